@@ -40,7 +40,7 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert --quiet -Wall -Wno-fatal \
 TEST_TIMEOUT         ?= 600
 MODEL_TIMEOUT        ?= 300
 
-.PHONY: all lint test elab model mutants synth pnr clean run-tests FORCE
+.PHONY: all lint test elab model mutants synth pnr flow-check clean run-tests FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -209,19 +209,39 @@ mutants:
 	@JOBS=$(JOBS) MUTANT_DIR=$(BUILD_DIR)/mutants scripts/mutants_run.sh
 
 # ---- synth and pnr ----------------------------------------------------------
-# OpenROAD flow on syn/config.mk, with its output under build/flow
-FLOW_MAKE := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# OpenROAD flow on syn/config.mk, with its output under build/flow. ABC hangs
+# where TERM is unset or dumb and where TMPDIR is long, so both are set here.
+FLOW_ENV  := TMPDIR=/tmp TERM=xterm
+FLOW_MAKE := $(FLOW_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) \
              WORK_HOME=$(abspath $(BUILD_DIR)/flow) \
              NUM_CORES=$(JOBS)
+FLOW_RESULTS = $(BUILD_DIR)/flow/results/asap7/$(TOP)/base
+FLOW_REPORTS = $(BUILD_DIR)/flow/reports/asap7/$(TOP)/base
+SYNTH_REPORT = $(BUILD_DIR)/synth/report.txt
 
-synth:
-	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL synth: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
-	$(FLOW_MAKE) synth synth-report
+flow-check:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
 
-pnr:
-	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL pnr: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
-	$(FLOW_MAKE) finish
+# Cells and area per unit from the flow's statistics, and the setup endpoints
+# of the synthesized netlist at the slow corner, read by scripts/synth_report.py
+synth: flow-check
+	@$(FLOW_MAKE) synth
+	@mkdir -p $(BUILD_DIR)/synth
+	@libs=$$($(FLOW_MAKE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	  test -n "$$libs" || { echo "FAIL synth: no slow-corner libraries"; exit 1; }; \
+	  CFX_LIBS="$$libs" CFX_NETLIST=$(FLOW_RESULTS)/1_2_yosys.v CFX_TOP=$(TOP) \
+	  CFX_SDC=$(FLOW_RESULTS)/1_synth.sdc CFX_ENDPOINT_COUNT=1000000 CFX_PATH_COUNT=10 \
+	  sta -no_init -exit syn/synth_timing.tcl > $(BUILD_DIR)/synth/timing.log 2>&1 \
+	  || { echo "FAIL synth: sta failed, see $(BUILD_DIR)/synth/timing.log"; exit 1; }
+	@python3 scripts/synth_report.py $(FLOW_REPORTS)/synth_stat.txt \
+	  $(BUILD_DIR)/synth/timing.log > $(SYNTH_REPORT) \
+	  || { cat $(SYNTH_REPORT); exit 1; }
+	@sed -n '1,/^Worst setup paths/p' $(SYNTH_REPORT)
+	@echo "PASS synth, report in $(SYNTH_REPORT)"
+
+pnr: flow-check
+	@$(FLOW_MAKE) finish
 
 # ---- clean ------------------------------------------------------------------
 clean:

@@ -23,6 +23,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
+# ABC maps module by module, because one flattened netlist of this size does
+# not finish. Modules under the keep size are merged into their parents.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
+
 # ---- Macros ------------------------------------------------------------------
 # Every fakeram7 shape the RAM wrapper can pick. Unused shapes cost nothing.
 CFX_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
