@@ -66,7 +66,8 @@ class MacDriver;
     if (forwarded != 0) begin
       f.number = forwarded_count;
       TbStats::frame_class_of[forwarded_count] = frame_class;
-      forwarded_count = (forwarded_count + 1) & 16'hFFFF;
+      TbStats::frame_latest = forwarded_count;
+      forwarded_count++;
     end else begin
       f.number = -1;
     end
@@ -227,5 +228,6 @@ class MacDriver;
     end
     epoch++;
     forwarded_count = 0;
+    TbStats::frame_latest = -1;
   endfunction
 endclass

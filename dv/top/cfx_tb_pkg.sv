@@ -130,6 +130,7 @@ package cfx_tb_pkg;
     static int context_total[int];
     static int context_host[3][2];
     static int frame_class_of[int];
+    static int frame_latest = -1;
     static int context_max;
     static int ram_reads[string];
     static int ram_writes[string];
@@ -146,8 +147,18 @@ package cfx_tb_pkg;
       context_access.delete();
       context_total.delete();
       frame_class_of.delete();
+      frame_latest = -1;
       context_max = 0;
       foreach (context_host[r, w]) context_host[r][w] = 0;
+    endfunction
+
+    // Frame of a 16-bit monitor number: the latest frame numbered so far with
+    // those low bits, or one a few ahead when a stalled frame is numbered only
+    // once it resumes.
+    static function int frame_of(int tag);
+      int ahead = (tag - frame_latest) & 16'hFFFF;
+      if (ahead < 16) return frame_latest + ahead;
+      return frame_latest - ((frame_latest - tag) & 16'hFFFF);
     endfunction
 
     static function void clear_ram();

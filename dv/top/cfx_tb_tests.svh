@@ -1049,7 +1049,7 @@ class TestLib;
     env.wait_quiet();
     env.reg_read(`CFX_REG_IRQ_STATUS, status);
     env.check(status[`CFX_IRQ_AXI_ERROR],
-              "IRQ_STATUS.AXI_ERROR not set second_login a ring write error");
+              "IRQ_STATUS.AXI_ERROR not set after a ring write error");
 
     // command entry and page list reads
     env.mem.add_error(CMD_BASE + 64 * env.host.cmd_producer, CMD_BASE + 64 * env.host.cmd_producer,
@@ -1263,7 +1263,7 @@ class TestLib;
       @(negedge env.ctrl.clk);
       if ((TbStats::enables & ~(UNIT_ENABLES'(1) << TIMER_ENABLE_BIT)) != 0) begin
         env.error($sformatf(
-                  "%s: unit clock enables %b second_login %0d idle cycles",
+                  "%s: unit clock enables %b after %0d idle cycles",
                   label,
                   TbStats::enables,
                   TbStats::cycle - TbStats::last_activity
@@ -1271,7 +1271,7 @@ class TestLib;
         return;
       end
     end
-    $display("RESULT idle %s: enables %b second_login %0d cycles without a transfer", label,
+    $display("RESULT idle %s: enables %b after %0d cycles without a transfer", label,
              TbStats::enables, TbStats::cycle - TbStats::last_activity);
   endtask
 
@@ -1280,11 +1280,11 @@ class TestLib;
     Xchg  x;
     Frame frames[$];
     env.start();
-    wait_idle_check(env, "second_login initialisation");
+    wait_idle_check(env, "after initialisation");
     env.install(1, 24'h1A1A01, env.param(), l);
     open_posted(env, l, 16'h1400, POLICY_PROCESS, 65536, x);
     env.send_sequence(x, 8192, 2048, frames);
-    wait_idle_check(env, "second_login traffic");
+    wait_idle_check(env, "after traffic");
     env.send_sequence(x, 3 * 512, 512, frames, 1, 1, 0);
     env.send(frames[0]);
     wait_idle_check(env, "with a sequence open");
@@ -1298,7 +1298,7 @@ class TestLib;
     env.start();
     env.install(1, 24'h1A1A02, env.param(), l);
     env.login_command(`CFX_LOGIN_OP_REMOVE, 1, 24'h0, 0, code);
-    wait_idle_check(env, "second_login a removal with no exchange open");
+    wait_idle_check(env, "after a removal with no exchange open");
     env.install(1, 24'h1A1A02, env.param(), l);
     for (int i = 0; i < 16; i++) begin
       open_posted(env, l, 16'h1410 + 16'(i), POLICY_PROCESS, 8192, x);
@@ -1307,17 +1307,13 @@ class TestLib;
     end
     env.wait_quiet();
     env.login_command(`CFX_LOGIN_OP_REMOVE, 1, 24'h0, 0, code);
-    wait_idle_check(env, "second_login a removal with 16 exchanges open");
+    wait_idle_check(env, "after a removal with 16 exchanges open");
   endtask
 
   // ---- Context accesses ------------------------------------------------------------------------
-  // Per frame class, as the context access table of the interface specification gives them.
-  static task ctx_access(Env env);
-    Login l;
-    Xchg x;
-    Frame frames[$];
-    Frame sample[$];
-    int table_counts[7][5] = '{
+  // Accesses of a frame class: ESB read, ESB write, SSB read, SSB write, login read
+  static function int access_table(int frame_class, int access);
+    int counts[7][5] = '{
         '{0, 0, 0, 0, 0},
         '{1, 0, 1, 1, 0},
         '{1, 1, 0, 1, 0},
@@ -1326,6 +1322,42 @@ class TestLib;
         '{0, 1, 0, 0, 1},
         '{0, 1, 0, 1, 1}
     };
+    return counts[frame_class][access];
+  endfunction
+
+  // Counted accesses of one frame against the table
+  static function void check_accesses(Env env, Frame f, string what);
+    int n = f.number;
+    int got[5];
+    if (n < 0 || f.frame_class <= 0) return;
+    for (int r = 0; r < 5; r++) got[r] = 0;
+    if (TbStats::context_access.exists(n)) begin
+      got[0] = TbStats::context_access[n][0][0];
+      got[1] = TbStats::context_access[n][0][1];
+      got[2] = TbStats::context_access[n][1][0];
+      got[3] = TbStats::context_access[n][1][1];
+      got[4] = TbStats::context_access[n][2][0];
+    end
+    // the monitor gives FFFFh for accesses of no frame
+    if ((n & 16'hFFFF) == 16'hFFFF) return;
+    for (int r = 0; r < 5; r++)
+    env.check(got[r] == access_table(f.frame_class, r), $sformatf(
+              "%s, frame %0d (class %0d): access %0d counted %0d, table gives %0d",
+              what,
+              n,
+              f.frame_class,
+              r,
+              got[r],
+              access_table(f.frame_class, r)
+              ));
+  endfunction
+
+  // Per frame class, as the context access table of the interface specification gives them.
+  static task ctx_access(Env env);
+    Login l;
+    Xchg x;
+    Frame frames[$];
+    Frame sample[$];
     string names[7] = '{
         "other",
         "middle",
@@ -1375,13 +1407,13 @@ class TestLib;
       $display("RESULT context accesses, %s: ESB r%0d w%0d, SSB r%0d w%0d, login r%0d", names[c],
                got[0], got[1], got[2], got[3], got[4]);
       for (int r = 0; r < 5; r++)
-      env.check(got[r] == table_counts[c][r], $sformatf(
+      env.check(got[r] == access_table(c, r), $sformatf(
                 "frame %0d (%s): access %0d counted %0d, table gives %0d",
                 n,
                 names[c],
                 r,
                 got[r],
-                table_counts[c][r]
+                access_table(c, r)
                 ));
     end
   endtask
@@ -1402,7 +1434,7 @@ class TestLib;
   endtask
 
   // ---- reset ---------------------------------------------------------------------------------
-  // Reset in mid-traffic, then an access on every port in the first cycle second_login reset.
+  // Reset in mid-traffic, then an access on every port in the first cycle after reset.
   static task reset(Env env);
     Login l;
     Xchg x;
@@ -1418,12 +1450,12 @@ class TestLib;
     repeat (150) @(negedge env.ctrl.clk);
     env.reset_block(5);
 
-    // first cycle second_login reset: a frame is offered, APB is read, AXI is ready
+    // first cycle after reset: a frame is offered, APB is read, AXI is ready
     f = env.firmware_frame(RCTL_ELS_REQUEST, TYPE_ELS, 24'hFFFFFE, env.port_id, 200);
     f.model_at_accept = 1'b1;
     env.send(f);
     env.reg_read(`CFX_REG_ID, value);
-    env.check(value == `CFX_REG_ID_VALUE, $sformatf("ID reads %08h right second_login reset", value
+    env.check(value == `CFX_REG_ID_VALUE, $sformatf("ID reads %08h right after reset", value
               ));
     env.wait_init();
     env.setup();
@@ -1684,7 +1716,7 @@ class TestLib;
     env.check_counters();
   endtask
 
-  // Timeout followed by the late frame, and a lost last frame first_login the next
+  // Timeout followed by the late frame, and a lost last frame before the next
   // sequence in continuously increasing SEQ_CNT mode.
   static task r2_late_frame(Env env);
     Login normal;
@@ -1785,7 +1817,7 @@ class TestLib;
     env.check_counters();
   endtask
 
-  // Slot reuse first_login reclaim and an OX_ID reused at once second_login re-login.
+  // Slot reuse before reclaim and an OX_ID reused at once after re-login.
   static task r5_slot_reuse(Env env);
     Login a;
     Login b;
@@ -1978,7 +2010,7 @@ class TestLib;
     env.wait_quiet();
     env.check_counters();
 
-    // only the last frame of A lost, A times out first_login B starts: B is whole
+    // only the last frame of A lost, A times out before B starts: B is whole
     open_posted(env, ci, 16'h1F01, POLICY_DISCARD_SEQ, 65536, x);
     env.send_sequence(x, 10 * 256, 256, a, 1, 1, 0);
     env.send_sequence(x, 10 * 256, 256, b, 1, 1, 0);
@@ -2326,6 +2358,7 @@ class TestLib;
     Login l;
     Xchg  x;
     Frame f;
+    Frame boundary[$];
     env.start();
     env.mac.keep_history = 1'b0;
     env.install(1, 24'h31000C, env.param(.ci(1)), l);
@@ -2333,18 +2366,35 @@ class TestLib;
       open_posted(env, l, 16'h0100 + 16'(lost), POLICY_DISCARD_EXCH, 65536, x);
 
       // one long sequence of empty frames brings the exchange to FFFDh
-      for (int cnt = 1; cnt <= 'hFFFD; cnt++)
-      env.send(cx(env, x, 9, cnt, cnt == 1, 0, 0, cnt == 'hFFFD, 0, 0));
+      for (int cnt = 1; cnt <= 'hFFFD; cnt++) begin
+        f = cx(env, x, 9, cnt, cnt == 1, 0, 0, cnt == 'hFFFD, 0, 0);
+        env.send(f);
+        if (cnt >= 'hFFFA) boundary.push_back(f);
+      end
       env.wait_quiet(4000000);
-      expect_frame(env, cx(env, x, 1, 'hFFFE, 1, 0, 0, 0, 0, 256), 0, "F1");
-      if (lost == 0) expect_frame(env, cx(env, x, 1, 'hFFFF, 0, 0, 0, 0, 256, 256), 0, "F2");
+      f = cx(env, x, 1, 'hFFFE, 1, 0, 0, 0, 0, 256);
+      expect_frame(env, f, 0, "F1");
+      boundary.push_back(f);
+      if (lost == 0) begin
+        f = cx(env, x, 1, 'hFFFF, 0, 0, 0, 0, 256, 256);
+        expect_frame(env, f, 0, "F2");
+        boundary.push_back(f);
+      end
       f = cx(env, x, 1, 'h0000, 0, 0, 0, 1, 512, 256);
       expect_frame(env, f, lost == 0 ? 0 : 12, "F3");
+      boundary.push_back(f);
       f = cx(env, x, 2, 'h0001, 1, 0, 1, 1, 1024, 256);
       expect_frame(env, f, lost == 0 ? 0 : 12, "F4");
+      boundary.push_back(f);
       env.wait_quiet();
       env.check_counters();
       env.close_exchange(x);
+
+      // frames past 65,536 in the test keep their own counts
+      if (!TbStats::tracker_observed)
+        env.error("the sequence tracker monitor is not present in this build");
+      foreach (boundary[i]) check_accesses(env, boundary[i], $sformatf("pass %0d", lost));
+      boundary.delete();
     end
   endtask
 

@@ -223,6 +223,7 @@ module cfx_tb_top #(
           end else if (frame == 16'hFFFF) begin
             TbStats::context_host[ram][write]++;
           end else begin
+            frame = TbStats::frame_of(frame);
             if (!TbStats::context_total.exists(frame)) begin
               TbStats::context_total[frame] = 0;
               for (int r = 0; r < 3; r++)
