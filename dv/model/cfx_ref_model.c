@@ -360,10 +360,11 @@ static ref_completion_t *cpl_push(int type, int stream, int exch) {
   return entry;
 }
 
-static void range_add(range_list_t *list, uint64_t addr, uint32_t length) {
+static void range_add(range_list_t *list, uint64_t addr, uint32_t length,
+                      uint32_t writes) {
   if (list->count > 0) {
     ref_range_t *last = &list->ranges[list->count - 1];
-    if (last->addr + last->length == addr) {
+    if (last->addr + last->length == addr && last->writes == writes) {
       last->length += length;
       return;
     }
@@ -375,6 +376,7 @@ static void range_add(range_list_t *list, uint64_t addr, uint32_t length) {
   }
   list->ranges[list->count].addr = addr;
   list->ranges[list->count].length = length;
+  list->ranges[list->count].writes = writes;
   list->count++;
 }
 
@@ -413,13 +415,13 @@ static void expect_write(int exch_id, exch_t *e, seq_t *s, uint32_t offset,
     unsigned k = (unsigned)(addr & (REF_PAGE_BYTES - 1));
     page->value[k] = data[i];
     if (page->count[k] < 255) page->count[k]++;
-    if (s != NULL) range_add(&seq_ranges[s->serial], addr, 1);
+    if (s != NULL) range_add(&seq_ranges[s->serial], addr, 1, page->count[k]);
     {
       range_list_t list;
       list.ranges = e->ranges;
       list.count = e->range_count;
       list.cap = e->range_cap;
-      range_add(&list, addr, 1);
+      range_add(&list, addr, 1, page->count[k]);
       e->ranges = list.ranges;
       e->range_count = list.count;
       e->range_cap = list.cap;
@@ -1465,7 +1467,7 @@ void ref_rx_begin(const ref_header_t *header) {
     if ((uint64_t)w->cut_offset + limit > e->buf_length)
       limit = e->buf_length > w->cut_offset ? e->buf_length - w->cut_offset : 0;
     for (i = 0; i < limit; i++)
-      range_add(&win_ranges, buffer_addr(e, w->cut_offset + i), 1);
+      range_add(&win_ranges, buffer_addr(e, w->cut_offset + i), 1, 0);
   }
 }
 

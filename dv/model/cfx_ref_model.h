@@ -239,10 +239,13 @@ typedef struct {
   const uint8_t *payload; /* valid until the next ref_next_uns_slot call */
 } ref_uns_slot_t;
 
-/* Host address range of placed bytes */
+/* Host address range of placed bytes. writes counts the expected writes of
+ * these bytes up to and including this placement, so a check can ask for
+ * this placement's write response even after a later one overwrote it. */
 typedef struct {
   uint64_t addr;
   uint32_t length;
+  uint32_t writes;
 } ref_range_t;
 
 /* State of one host byte, as ref_expected_byte returns it */

@@ -471,13 +471,34 @@ class Env;
           "RX_FRAMES is %0d, expected %0d", value, ref_dpi_rx_frames()));
   endtask
 
+  // The frame of a monitor number, when the MAC driver kept it
+  function string describe_number(int number);
+    foreach (mac.history[i])
+    if (mac.history[i].number == number) begin
+      Frame f = mac.history[i];
+      return $sformatf(": %s%s", f.describe(), f.sof ? " start" : "");
+    end
+    return "";
+  endfunction
+
   function void check_context();
     if (!TbStats::tracker_observed) return;
     foreach (TbStats::context_total[frame]) begin
       int total = TbStats::context_total[frame];
       int fclass = TbStats::frame_class_of.exists(frame) ? TbStats::frame_class_of[frame] : -1;
       if (fclass > REF_FC_NONE && total > 3)
-        error($sformatf("frame %0d (class %0d) made %0d context accesses", frame, fclass, total));
+        error($sformatf(
+              "frame %0d (class %0d) made %0d context accesses (ESB r%0d w%0d, SSB r%0d w%0d, login r%0d)%s",
+              frame,
+              fclass,
+              total,
+              TbStats::context_access[frame][0][0],
+              TbStats::context_access[frame][0][1],
+              TbStats::context_access[frame][1][0],
+              TbStats::context_access[frame][1][1],
+              TbStats::context_access[frame][2][0],
+              describe_number(frame)
+              ));
     end
   endfunction
 

@@ -38,9 +38,14 @@ enum region_kind {
 #define AXI_ID_RING 1
 #define AXI_ID_COMPLETION 2
 
+/* count and acked are the writes of a byte and their responses, which
+ * return in order per AXI ID; error_at is the response count of the latest
+ * error response. */
 typedef struct {
   uint8_t value[REF_PAGE_BYTES];
   uint8_t count[REF_PAGE_BYTES];
+  uint8_t acked[REF_PAGE_BYTES];
+  uint8_t error_at[REF_PAGE_BYTES];
   uint8_t flags[REF_PAGE_BYTES];
 } mem_page_t;
 
@@ -251,6 +256,8 @@ void tb_sb_block_reset(int exch_log2, int login_log2, int max_payload,
     mem_page_t *page = (mem_page_t *)memory.pages[i];
     if (page != NULL) {
       memset(page->count, 0, sizeof(page->count));
+      memset(page->acked, 0, sizeof(page->acked));
+      memset(page->error_at, 0, sizeof(page->error_at));
       memset(page->flags, 0, sizeof(page->flags));
     }
   }
@@ -396,6 +403,7 @@ typedef struct {
   int errored;
 } data_check_t;
 
+/* The placement is the range's own write of each byte, not the latest one */
 static void check_range(const ref_range_t *range, void *context) {
   data_check_t *check = (data_check_t *)context;
   uint32_t i;
@@ -403,11 +411,12 @@ static void check_range(const ref_range_t *range, void *context) {
     uint64_t addr = range->addr + i;
     mem_page_t *page = page_find(addr);
     unsigned k = (unsigned)(addr & (REF_PAGE_BYTES - 1));
-    if (page == NULL || page->count[k] == 0) {
+    unsigned writes = range->writes ? range->writes : 1;
+    if (page == NULL || page->count[k] < writes) {
       check->missing++;
     } else {
-      if (!(page->flags[k] & MEM_ACKED)) check->unacked++;
-      if (page->flags[k] & MEM_ERROR) check->errored++;
+      if (page->acked[k] < writes) check->unacked++;
+      if (page->error_at[k] == writes) check->errored++;
     }
   }
 }
@@ -655,7 +664,12 @@ static void slot_complete(unsigned slot) {
          slot, bad_count, unacked, mismatched);
   for (i = 0; i < UNS_SLOT; i++) {
     mem_page_t *page = page_find(base + i);
-    if (page != NULL) page->count[(base + i) & (REF_PAGE_BYTES - 1)] = 0;
+    unsigned k = (unsigned)((base + i) & (REF_PAGE_BYTES - 1));
+    if (page != NULL) {
+      page->count[k] = 0;
+      page->acked[k] = 0;
+      page->error_at[k] = 0;
+    }
   }
   uns_slot_filled[slot] = 1;
   uns_filled++;
@@ -782,9 +796,11 @@ void tb_axi_write_resp(int serial, int resp) {
     mem_page_t *page = page_of(b->addrs[i]);
     unsigned k = (unsigned)(b->addrs[i] & (REF_PAGE_BYTES - 1));
     page->flags[k] |= MEM_ACKED;
+    if (page->acked[k] < 255) page->acked[k]++;
     if (resp != 0) {
       ref_byte_t e;
       page->flags[k] |= MEM_ERROR;
+      page->error_at[k] = page->acked[k];
       ref_expected_byte(b->addrs[i], &e);
       if (e.exch >= 0) *exch_flag(e.exch) |= EXCH_WRITE_ERROR;
     }
