@@ -2692,6 +2692,24 @@ class TestLib;
   // ---- Drop precedence ---------------------------------------------------------------------
   // Frames with two faults are counted for the first in the order of the
   // specification.
+  // Software has taken every filled unsolicited slot
+  static task wait_uns_consumed(Env env, int limit = 20000);
+    bit [31:0] producer;
+    bit [31:0] consumer;
+    longint started = TbStats::cycle;
+    forever begin
+      env.reg_read(`CFX_REG_UNS_PRODUCER, producer);
+      env.reg_read(`CFX_REG_UNS_CONSUMER, consumer);
+      if (producer == consumer) break;
+      if (TbStats::cycle - started > limit) begin
+        env.error($sformatf("unsolicited ring not consumed within %0d cycles (producer %0d, consumer %0d)",
+                            limit, producer, consumer));
+        break;
+      end
+      repeat (16) @(negedge env.ctrl.clk);
+    end
+  endtask
+
   static task drop_precedence(Env env);
     Login l;
     Login other;
@@ -2744,21 +2762,28 @@ class TestLib;
     expect_frame(env, env.data(x, 2, 1, 8000, 300, 0, 0), 8, "past the buffer and offset");
     expect_frame(env, env.data(x, 2, 2, 1000, 256, 0, 0), 15, "offset");
 
-    // offset before a full ring
+    // offset before a full ring; the ring is full from 7 filled slots of 8
     env.open_exchange(l, 16'h0101, POLICY_PROCESS, ring);
     expect_frame(env, env.data(ring, 1, 0, 0, 64, 0, 1, 1), 0, "ring sequence opens");
     env.wait_quiet();
+    wait_uns_consumed(env);
     env.host.uns_pause = 1'b1;
-    for (int i = 0; i < 8; i++)
-      env.send(env.firmware_frame(RCTL_ELS_REQUEST, TYPE_ELS, 24'hFFFFFE, env.port_id, 64));
+    for (int i = 0; i < 8; i++) begin
+      f = env.firmware_frame(RCTL_ELS_REQUEST, TYPE_ELS, 24'hFFFFFE, env.port_id, 64);
+      env.send(f);
+    end
     env.wait_quiet();
+    env.expect_drop(f, 14, "eighth firmware frame");
     expect_frame(env, env.data(ring, 1, 1, 4000, 64, 0, 0, 1), 15, "offset and ring full");
     expect_frame(env, env.data(ring, 1, 2, 4064, 64, 0, 0, 1), 14, "ring full");
 
-    // an ABTS that finds the ring full aborts nothing
+    // an ABTS that finds the ring full aborts nothing. The model decides a
+    // frame's fate before it is driven, so the ring stays full until these
+    // frames have passed their end pass, and is empty again before the next.
     expect_frame(env, abts(env, ring), 14, "ABTS with the ring full");
-    env.host.uns_pause = 1'b0;
     env.wait_quiet();
+    env.host.uns_pause = 1'b0;
+    wait_uns_consumed(env);
     expect_frame(env, env.data(ring, 1, 3, 4128, 64, 1, 0, 1), 0, "ring exchange still open");
 
     // state of the exchange before the sequence checks
