@@ -56,6 +56,12 @@ void ref_dpi_stage_page(int index, long long addr) {
   staged_pages[index] = (uint64_t)addr;
 }
 
+/* Payload staged for the frame being modeled, for the scoreboard */
+const uint8_t *ref_dpi_staged_payload(unsigned length) {
+  ensure_payload(length + 32);
+  return staged_payload;
+}
+
 /* ---- Configuration ------------------------------------------------------ */
 void ref_dpi_reset(int exch_log2, int login_log2, int max_payload,
                    int timer_built, int reclaim_built) {
@@ -151,6 +157,21 @@ int ref_dpi_rx_end(int length, int crc_good, int *frame_class, int *dest,
 
 void ref_dpi_advance_time(long long cycle) {
   ref_advance_time((uint64_t)cycle);
+}
+
+void ref_dpi_set_timing(int slack, int reported) {
+  ref_set_timing((uint32_t)slack, reported);
+}
+
+void ref_dpi_frame_taken(long long cycle) { ref_frame_taken((uint64_t)cycle); }
+
+int ref_dpi_timeout_window(int exch, long long *first, long long *last) {
+  uint64_t low;
+  uint64_t high;
+  int found = ref_timeout_window(exch, &low, &high);
+  *first = (long long)low;
+  *last = (long long)high;
+  return found;
 }
 
 /* ---- Exchanges and expectations ----------------------------------------- */

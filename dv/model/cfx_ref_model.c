@@ -53,7 +53,7 @@
 #define LP_POLICY_MASK(p) ((unsigned)(((p) >> 24) & 0x7))
 #define LP_RANDOM_OFFSET(p) ((unsigned)(((p) >> 27) & 1))
 #define LP_SEQCNT_CI(p) ((unsigned)(((p) >> 28) & 1))
-#define LP_E_D_TOV(p) ((unsigned)(((p) >> 32) & 0xFFFF))
+#define LP_E_D_TOV(p) ((unsigned)(((p) >> 32) & 0x7FFF))
 
 enum frame_kind { KIND_CONTEXT = 0, KIND_ABTS = 1, KIND_FIRMWARE = 2 };
 enum lookup_kind { LU_NONE, LU_EXCH, LU_OPEN, LU_REPLACE };
@@ -84,7 +84,9 @@ typedef struct {
   int dest;
   int serial;
   uint64_t order;
-  uint64_t last_cycle;
+  uint64_t time_low;  /* last accepted frame, no later than its end pass */
+  uint64_t time_high; /* last frame of it, no earlier than its end pass */
+  int in_flight;      /* that frame is still being received */
   uint16_t end_flags;
   int last_slot;
 } seq_t;
@@ -237,6 +239,20 @@ static uint32_t rx_frames;
 static char last_error[512];
 static int quiet;
 
+/* Timeout bounds */
+#define WHEEL_SLOTS 64
+#define CHECK_SERVICE 8
+static uint32_t report_slack;
+static int frames_reported;
+static int touched_exch;
+static int touched_serial;
+static uint64_t timing_not_before;
+static uint64_t timing_not_after;
+static int timing_pending;
+static int timing_conflicts;
+static char conflict_text[512];
+static int race_frame;
+
 static login_t logins[1 << 9];
 static login_way_t *login_ways;
 static login_way_t login_cam[LOGIN_CAM];
@@ -356,6 +372,12 @@ static ref_completion_t *cpl_push(int type, int stream, int exch) {
   entry->stream = stream;
   entry->exch = exch;
   entry->sequence = NO_ID;
+  if (timing_pending) {
+    entry->timed = 1;
+    entry->not_before = timing_not_before;
+    entry->not_after = timing_not_after;
+    timing_pending = 0;
+  }
   set_field(entry->bytes, entry->care, CPL_TYPE, 8, (uint64_t)type);
   return entry;
 }
@@ -534,6 +556,14 @@ void ref_reset(const ref_config_t *config) {
   open_sequences = 0;
   rx_frames = 0;
   quiet = 0;
+  report_slack = 0;
+  frames_reported = 0;
+  touched_exch = NO_ID;
+  touched_serial = NO_ID;
+  timing_pending = 0;
+  timing_conflicts = 0;
+  conflict_text[0] = 0;
+  race_frame = 0;
   memset(drop_counts, 0, sizeof(drop_counts));
   memset(logins, 0, sizeof(logins));
   memset(login_cam, 0, sizeof(login_cam));
@@ -549,7 +579,7 @@ void ref_reset(const ref_config_t *config) {
 
 void ref_set_port_id(uint32_t value) { port_id = value & 0xFFFFFF; }
 void ref_set_fcp_type(uint8_t value) { fcp_type = value; }
-void ref_set_tick_period(uint32_t cycles) { tick_period = cycles ? cycles : 1; }
+void ref_set_tick_period(uint32_t cycles) { tick_period = cycles & 0xFFFFFF; }
 
 void ref_set_uns_ring(uint64_t base, unsigned size_log2) {
   uns_base = base;
@@ -583,6 +613,7 @@ int ref_login_slot(uint32_t s_id) {
 }
 
 static void terminate_exchange(int id);
+static void check_conflict(int id, const char *what);
 
 static void login_stale(unsigned slot) {
   int i;
@@ -1227,7 +1258,10 @@ int ref_command(const ref_command_t *c) {
       e->page_count = c->page_count;
     }
   }
-  if (!error && c->opcode == REF_CMD_ABORT_EXCHANGE) abort_exchange(id);
+  if (!error && c->opcode == REF_CMD_ABORT_EXCHANGE) {
+    check_conflict(id, "ABORT_EXCHANGE");
+    abort_exchange(id);
+  }
   if (!error && c->opcode == REF_CMD_CLOSE_EXCHANGE) {
     exch_t *e = &exchs[id];
     loss_t l;
@@ -1290,31 +1324,180 @@ int ref_close(uint16_t rx_id, uint32_t tag) {
 /* ---- Time --------------------------------------------------------------- */
 uint32_t ref_tick_period(void) { return tick_period; }
 
+void ref_race_frame(int on) { race_frame = on; }
+
+void ref_set_timing(uint32_t slack, int reported) {
+  report_slack = slack;
+  frames_reported = reported;
+}
+
+static unsigned e_d_tov(const exch_t *e) { return LP_E_D_TOV(e->param); }
+
+/* No timeout is reported at or before this cycle */
+static uint64_t bound_low(const exch_t *e, const seq_t *s) {
+  return s->time_low + (uint64_t)e_d_tov(e) * tick_period;
+}
+
+/* The timeout is reported by this cycle: E_D_TOV + 2 ticks, the service of
+ * every other open sequence in the same slot, one more revolution when an
+ * arm can miss its slot, and the completion write */
+static uint64_t bound_high(const exch_t *e, const seq_t *s) {
+  uint64_t others = open_sequences > 0 ? (uint64_t)open_sequences - 1 : 0;
+  uint64_t limit = (uint64_t)(e_d_tov(e) + 2) * tick_period + WHEEL_SLOTS +
+                   CHECK_SERVICE * others;
+  if (tick_period < WHEEL_SLOTS) limit += (uint64_t)WHEEL_SLOTS * tick_period;
+  return s->time_high + limit + report_slack;
+}
+
+/* The frame between its header and end pass keeps its sequence alive */
+static int seq_active(int id, const seq_t *s) {
+  if (s->in_flight) return 1;
+  return win.open && win.exch == id && win.hdr.seq_id == s->seq_id;
+}
+
+static int timer_running(void) { return cfg.timer_built && tick_period != 0; }
+
+/* A frame or command on an exchange whose sequence may or may not have timed
+ * out by now: the block may take either order, so the test must avoid it */
+static void check_conflict(int id, const char *what) {
+  exch_t *e = &exchs[id];
+  int i;
+  if (!timer_running() || !exch_active(e)) return;
+  for (i = 0; i < OPEN_PER_EXCH_MAX; i++) {
+    seq_t *s = &e->seq[i];
+    if (!s->used || seq_active(id, s)) continue;
+    if (now_cycle > bound_low(e, s) && now_cycle <= bound_high(e, s)) {
+      if (timing_conflicts++ == 0)
+        snprintf(conflict_text, sizeof(conflict_text),
+                 "%s of exchange %d at cycle %llu lands while SEQ_ID %02x may "
+                 "time out (cycles %llu to %llu)",
+                 what, id, (unsigned long long)now_cycle, s->seq_id,
+                 (unsigned long long)bound_low(e, s) + 1,
+                 (unsigned long long)bound_high(e, s));
+    }
+  }
+}
+
+int ref_timing_conflicts(char *text, size_t size) {
+  int count = timing_conflicts;
+  if (count && text != NULL) snprintf(text, size, "%s", conflict_text);
+  timing_conflicts = 0;
+  return count;
+}
+
+static void time_out(int id, seq_t *s) {
+  exch_t *e = &exchs[id];
+  loss_t l = loss_of(REF_LOSS_TIMEOUT, s, 0, 0, 0);
+  timing_pending = 1;
+  timing_not_before = bound_low(e, s);
+  timing_not_after = bound_high(e, s);
+  end_with_loss(id, s, &l, ENDED_TIMEOUT);
+  timing_pending = 0;
+}
+
 void ref_advance_time(uint64_t cycle) {
   int id;
   if (cycle > now_cycle) now_cycle = cycle;
-  if (!cfg.timer_built) return;
+  if (!timer_running()) return;
   for (id = 0; id < exch_ids; id++) {
     exch_t *e = &exchs[id];
-    uint64_t limit;
     int i;
-    if (!e->live || !exch_active(e) || e->window > 0) continue;
-    limit = (uint64_t)(LP_E_D_TOV(e->param) + 1) * tick_period;
-    /* oldest expired sequence first */
+    if (!e->live || !exch_active(e)) continue;
+    /* oldest overdue sequence first */
     for (;;) {
       seq_t *due = NULL;
-      loss_t l;
       for (i = 0; i < OPEN_PER_EXCH_MAX; i++) {
         seq_t *s = &e->seq[i];
-        if (s->used && now_cycle - s->last_cycle > limit &&
+        if (s->used && !seq_active(id, s) && now_cycle > bound_high(e, s) &&
             (due == NULL || s->order < due->order))
           due = s;
       }
       if (due == NULL || !exch_active(e)) break;
-      l = loss_of(REF_LOSS_TIMEOUT, due, 0, 0, 0);
-      end_with_loss(id, due, &l, ENDED_TIMEOUT);
+      time_out(id, due);
     }
   }
+}
+
+int ref_expire(int id, uint8_t seq_id, uint64_t cycle) {
+  exch_t *e;
+  int i;
+  if (cycle > now_cycle) now_cycle = cycle;
+  if (id < 0 || id >= exch_ids) {
+    set_error("no exchange %d", id);
+    return -1;
+  }
+  e = &exchs[id];
+  if (!timer_running()) {
+    set_error("no sequence times out while %s",
+              cfg.timer_built ? "TICK_PERIOD is 0" : "the timer is not modeled");
+    return -1;
+  }
+  for (i = 0; i < OPEN_PER_EXCH_MAX; i++) {
+    seq_t *s = &e->seq[i];
+    if (!s->used || s->seq_id != seq_id) continue;
+    if (seq_active(id, s)) {
+      set_error("SEQ_ID %02x timed out under a frame that is arriving", seq_id);
+      return -1;
+    }
+    if (now_cycle <= bound_low(e, s)) {
+      set_error("SEQ_ID %02x timed out at cycle %llu, before the bound %llu "
+                "(E_D_TOV %u ticks of %u cycles after cycle %llu)",
+                seq_id, (unsigned long long)now_cycle,
+                (unsigned long long)bound_low(e, s) + 1, e_d_tov(e),
+                tick_period, (unsigned long long)s->time_low);
+      return -1;
+    }
+    time_out(id, s);
+    return 0;
+  }
+  set_error("SEQ_ID %02x has no open sequence to time out", seq_id);
+  return -1;
+}
+
+int ref_timeout_window(int id, uint64_t *first, uint64_t *last) {
+  exch_t *e;
+  int i;
+  int found = 0;
+  *first = 0;
+  *last = 0;
+  if (id < 0 || id >= exch_ids || !timer_running()) return 0;
+  e = &exchs[id];
+  if (!exch_active(e)) return 0;
+  for (i = 0; i < OPEN_PER_EXCH_MAX; i++) {
+    seq_t *s = &e->seq[i];
+    if (!s->used) continue;
+    if (!found || bound_low(e, s) + 1 < *first) *first = bound_low(e, s) + 1;
+    if (!found || bound_high(e, s) > *last) *last = bound_high(e, s);
+    found = 1;
+  }
+  return found;
+}
+
+/* The last transfer of the frame modeled last was taken */
+void ref_frame_taken(uint64_t cycle) {
+  exch_t *e;
+  int i;
+  if (cycle > now_cycle) now_cycle = cycle;
+  if (touched_exch < 0) return;
+  e = &exchs[touched_exch];
+  for (i = 0; i < OPEN_PER_EXCH_MAX; i++) {
+    seq_t *s = &e->seq[i];
+    if (s->used && s->serial == touched_serial) {
+      s->time_high = now_cycle;
+      s->in_flight = 0;
+    }
+  }
+  if (e->held.used && e->held.serial == touched_serial) e->held.in_flight = 0;
+  touched_exch = NO_ID;
+}
+
+/* A frame reached sequence s. A race frame has been received whole. */
+static void touch(int id, seq_t *s) {
+  s->time_high = now_cycle;
+  s->in_flight = frames_reported && !race_frame;
+  if (!s->in_flight) return;
+  touched_exch = id;
+  touched_serial = s->serial;
 }
 
 /* ---- Received frames ---------------------------------------------------- */
@@ -1455,6 +1638,7 @@ void ref_rx_begin(const ref_header_t *header) {
   }
   if (w->lookup == LU_EXCH) {
     exch_t *e = &exchs[w->exch];
+    if (!race_frame) check_conflict(w->exch, "frame");
     e->window++;
     w->buf_valid = e->buf_valid;
   }
@@ -1503,7 +1687,7 @@ static int discard_frame(int id, seq_t *s, ref_verdict_t *v) {
   const ref_header_t *h = &win.hdr;
   exch_t *e = &exchs[id];
   s->exp_cnt = (uint16_t)(h->seq_cnt + 1);
-  s->last_cycle = now_cycle;
+  touch(id, s);
   advance(e, h->seq_cnt);
   apply_tolerance(&win, min_u(LP_RX_SIZE(e->param), cfg.max_payload));
   finish_drop(v, REF_DROP_DISCARD);
@@ -1651,7 +1835,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     s->serial = new_serial();
     s->order = ++order_serial;
     s->last_slot = NO_ID;
-    s->last_cycle = now_cycle;
+    s->time_low = now_cycle;
     if (!quiet) {
       open_sequences++;
       logins[e->slot].open++;
@@ -1676,7 +1860,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     }
     if (s->discarding) return discard_frame(id, s, v);
   }
-  s->last_cycle = now_cycle;
+  touch(id, s);
 
   /* ---- acceptance ---- */
   offset = rel ? h->parameter : s->running;
@@ -1725,6 +1909,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
   }
   s->bytes += data_length;
   s->running += data_length;
+  s->time_low = now_cycle;
 
   /* frame class of the context access table */
   if (h->flags & REF_RXF_END_SEQ)

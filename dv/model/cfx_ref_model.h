@@ -225,6 +225,9 @@ typedef struct {
   int whole_exch; /* every accepted byte of exch precedes the entry */
   uint32_t tag;
   int tag_care;
+  int timed;           /* first entry of a timeout, seen in the cycles below */
+  uint64_t not_before; /* exclusive */
+  uint64_t not_after;
 } ref_completion_t;
 
 /* Expected unsolicited slot. desc and desc_care as ref_completion_t, 64
@@ -299,11 +302,32 @@ int ref_rx_end(const uint8_t *payload, unsigned length, int crc_good,
                ref_verdict_t *out);
 
 /* ---- Time --------------------------------------------------------------- */
-/* Time in cycles, never moving back; with the timer built, every open
- * sequence whose deadline has passed times out (LOSS reason TIMEOUT, then its
- * policy). A frame's activity time is the time of its ref_rx_end. */
+/* Time in cycles, never moving back. A sequence may time out only after
+ * E_D_TOV ticks from its last accepted frame (ref_rx_end time), and must have
+ * timed out by the bound of the specification from its last frame, plus the
+ * slack given to ref_set_timing for the completion write. ref_advance_time
+ * times out every sequence past that bound (LOSS reason TIMEOUT, then its
+ * policy); one that the block times out earlier is named by ref_expire. A
+ * TICK_PERIOD of 0 stops the timer. */
 void ref_advance_time(uint64_t cycle);
 uint32_t ref_tick_period(void);
+/* slack: cycles from the bound to the entry in memory. reported: the caller
+ * reports the last transfer of every frame with ref_frame_taken, and the
+ * sequence counts as active until then. */
+void ref_set_timing(uint32_t slack, int reported);
+void ref_frame_taken(uint64_t cycle);
+/* The block timed out seq_id of exchange id at cycle. Returns 0, or -1 with a
+ * reason in ref_last_error when that is before its bound or not possible. */
+int ref_expire(int id, uint8_t seq_id, uint64_t cycle);
+/* Cycles in which an open sequence of the exchange may time out, first to
+ * last over its open sequences. Returns 0 when none is open. */
+int ref_timeout_window(int id, uint64_t *first, uint64_t *last);
+/* Frames and aborts that met a sequence inside its timeout window since the
+ * last call, with the text of the first. */
+int ref_timing_conflicts(char *text, size_t size);
+/* The next frame is one whose order against a timeout the caller has
+ * learned from the block, so it is no conflict. */
+void ref_race_frame(int on);
 
 /* ---- Exchanges ---------------------------------------------------------- */
 /* Exchange id of the exchange that holds the key, or -1. */

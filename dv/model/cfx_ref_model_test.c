@@ -432,13 +432,37 @@ static void test_timeout(void) {
   open_exchange(0x500, 20, DISCARD_SEQ);
   post(20, 0);
   CHECK(fx(1, 0, 0, 1, 0, 256) == 0);
-  ref_advance_time(100 + 11 * 8);
+  ref_advance_time(100 + 10 * 8);
+  CHECK(ref_expire(ref_exchange_find(SID, 0x500), 1, 100 + 10 * 8) != 0);
   CHECK(ref_open_sequences() == 1);
-  ref_advance_time(100 + 11 * 8 + 16);
+  ref_advance_time(100 + 10 * 8 + 200);
+  CHECK(ref_open_sequences() == 1);
+  ref_advance_time(100 + 2000);
   CHECK(ref_open_sequences() == 0);
   CHECK(fx(1, 1, 0, 0, 256, 256) == REF_DROP_STALE);
   skip_entries(3);
   EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, ANY, ANY), W_DISC(1));
+
+  begin("timeout named by the block inside its window");
+  setup_login(16, 2, 0, 0, 1);
+  ref_advance_time(100);
+  open_exchange(0x501, 21, PROCESS);
+  post(21, 0);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == 0);
+  CHECK(ref_expire(ref_exchange_find(SID, 0x501), 1, 100 + 10 * 8 + 1) == 0);
+  CHECK(ref_open_sequences() == 0);
+  skip_entries(3);
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, ANY, ANY), W_DELIV_LOSS(1));
+
+  begin("no timeout while TICK_PERIOD is 0");
+  setup_login(16, 2, 0, 0, 1);
+  ref_set_tick_period(0);
+  ref_advance_time(100);
+  open_exchange(0x502, 22, DISCARD_SEQ);
+  post(22, 0);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == 0);
+  ref_advance_time(1000000);
+  CHECK(ref_open_sequences() == 1);
 }
 
 /* ---- Counterexamples of the sequence rules model ------------------------ */
@@ -480,7 +504,7 @@ static void test_s2(void) {
   bind_current(0x100, 4, DISCARD_SEQ);
   CHECK(fx(2, 0, 0, 1, 0, 256) == REF_DROP_LIMIT);
   EXPECT(W_NEW, W_LIMIT(2));
-  ref_advance_time(10 + 200);
+  ref_advance_time(10 + 2000);
   EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, ANY, ANY), W_DISC(1));
   CHECK(fx(2, 1, ES, 0, 256, 256) == REF_DROP_DISCARD);
   EXPECT(W_DISC(2));
@@ -563,7 +587,7 @@ static void test_s5(void) {
   bind_current(0x100, 4, DISCARD_SEQ);
   CHECK(fx(2, 0, 0, 1, 0, 256) == REF_ACCEPT);
   CHECK(fx(2, 1, ES, 0, 256, 256) == REF_ACCEPT);
-  ref_advance_time(10 + 200);
+  ref_advance_time(10 + 2000);
   CHECK(fx(2, 1, ES, 0, 256, 256) == REF_DROP_STALE);
   EXPECT(W_NEW, W_DELIV(2), W_LOSS(REF_LOSS_TIMEOUT, 1, ANY, ANY), W_DISC(1));
 }
@@ -595,7 +619,7 @@ static void test_s7(void) {
   CHECK(ref_open_sequences() == 2);
   CHECK(ref_exchange_find(SID, 0x100) < 0);
   CHECK(fx(2, 1, ES, 0, 256, 256) == REF_DROP_DISCARD);
-  ref_advance_time(10 + 200);
+  ref_advance_time(10 + 2000);
   EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 2, ANY, ANY), W_DISC(2), W_DISC(3));
   CHECK(ref_open_sequences() == 0);
   CHECK(ref_close(4, 1) == REF_CMDERR_NONE);
@@ -811,7 +835,7 @@ static void test_flagged_frames(void) {
   open_exchange(0x100, 4, DISCARD_SEQ);
   skip_entries(2);
   CHECK(fx(1, 1, 0, 1, 0, 256) == REF_ACCEPT);
-  ref_advance_time(10 + 200);
+  ref_advance_time(10 + 2000);
   EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, ANY, ANY), W_DISC(1));
   CHECK(fx(2, 3, ES, 1, 0, 256) == REF_ACCEPT);
   EXPECT(W_DELIV(2));
@@ -912,7 +936,7 @@ static void test_exchange_end(void) {
   }
   CHECK(fx(1, 1, ES, 0, 256, 256) == REF_DROP_DISCARD);
   CHECK(ref_open_sequences() == 1);
-  ref_advance_time(10 + 200);
+  ref_advance_time(10 + 2000);
   EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, ANY, ANY), W_DELIV_LOSS(1));
 }
 

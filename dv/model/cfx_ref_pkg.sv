@@ -101,6 +101,16 @@ package cfx_ref_pkg;
     output longint last_byte_addr
   );
   import "DPI-C" function void ref_dpi_advance_time(longint cycle);
+  import "DPI-C" function void ref_dpi_set_timing(
+    int slack,
+    int reported
+  );
+  import "DPI-C" function void ref_dpi_frame_taken(longint cycle);
+  import "DPI-C" function int ref_dpi_timeout_window(
+    int exch,
+    output longint first,
+    output longint last
+  );
 
   // ---- Exchanges and expectations -------------------------------------------
   import "DPI-C" function int ref_dpi_exchange_find(

@@ -33,6 +33,7 @@ class Env;
   longint                         status_zero_cycle;
   bit                             finished;
   int                             quiet_cycles;
+  int                             timing_slack;
   string                          known_limits      [$];
 
   function new(virtual cfx_tb_ctrl_if ctrl, virtual cfx_tb_mac_rx_if rx, virtual cfx_tb_axi_if axi,
@@ -55,6 +56,7 @@ class Env;
     tag_next = 1;
     payload_seed = 1;
     quiet_cycles = 200;
+    timing_slack = 400;
   endfunction
 
   // ---- Messages -------------------------------------------------------------
@@ -115,7 +117,7 @@ class Env;
   task timer();
     forever begin
       repeat (8) @(negedge ctrl.clk);
-      if (timer_built != 0) ref_dpi_advance_time(TbStats::cycle);
+      ref_dpi_advance_time(TbStats::cycle);
     end
   endtask
 
@@ -130,6 +132,7 @@ class Env;
     mac.flush();
     repeat (cycles) @(negedge ctrl.clk);
     tb_sb_block_reset(exch_log2, login_log2, max_payload, timer_built, reclaim_built);
+    ref_dpi_set_timing(timing_slack, 1);
     TbStats::clear_context();
     host.reset_state();
     ctrl.rst <= 1'b0;

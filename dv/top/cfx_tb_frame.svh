@@ -63,6 +63,7 @@ class Frame;
   int                  idle_before;
   int                  stall_after;
   bit                  model_at_accept;
+  bit                  race;
   bit                  resume;
   bit                  stalled;
 

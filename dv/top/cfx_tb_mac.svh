@@ -22,9 +22,35 @@ class MacDriver;
 
   // ---- Model ----------------------------------------------------------------
   function void model_begin(Frame f);
+    ref_dpi_advance_time(TbStats::cycle);
     ref_dpi_rx_begin(int'(f.r_ctl), int'(f.d_id), int'(f.cs_ctl), int'(f.s_id), int'(f.type_),
                      int'(f.f_ctl()), int'(f.seq_id), int'(f.df_ctl), int'(f.seq_cnt),
                      int'(f.ox_id), int'(f.rx_id), int'(f.parameter_), int'(f.flags), int'(f.sof));
+  endfunction
+
+  function void stage_payload(Frame f);
+    for (int beat = 0; beat * 32 < f.payload.size(); beat++) begin
+      bit [255:0] data = '0;
+      for (int i = 0; i < 32 && beat * 32 + i < f.payload.size(); i++)
+      data[8*i+:8] = f.payload[beat*32+i];
+      ref_dpi_stage_beat(beat, data);
+    end
+  endfunction
+
+  // A frame of an exchange with a posted buffer that may meet its sequence's
+  // timeout: the scoreboard models it once the block has shown the order.
+  function void model_race(Frame f);
+    ref_dpi_advance_time(TbStats::cycle);
+    stage_payload(f);
+    tb_sb_race_frame(int'(f.r_ctl), int'(f.d_id), int'(f.s_id), int'(f.type_), int'(f.f_ctl()),
+                     int'(f.seq_id), int'(f.seq_cnt), int'(f.ox_id), int'(f.rx_id),
+                     int'(f.parameter_), int'(f.flags), int'(f.sof), f.payload.size(),
+                     int'(f.crc_good));
+    f.modeled = 1'b1;
+    f.number = forwarded_count;
+    TbStats::frame_class_of[forwarded_count] = REF_FC_NONE;
+    TbStats::frame_latest = forwarded_count;
+    forwarded_count++;
   endfunction
 
   function void model_end(Frame f);
@@ -36,12 +62,7 @@ class MacDriver;
     int     forwarded;
     int     slot;
     longint last_addr;
-    for (int beat = 0; beat * 32 < f.payload.size(); beat++) begin
-      bit [255:0] data = '0;
-      for (int i = 0; i < 32 && beat * 32 + i < f.payload.size(); i++)
-      data[8*i+:8] = f.payload[beat*32+i];
-      ref_dpi_stage_beat(beat, data);
-    end
+    stage_payload(f);
     f.drop = ref_dpi_rx_end(
         f.payload.size(),
         int'(f.crc_good),
@@ -148,7 +169,8 @@ class MacDriver;
     int beats = (f.payload.size() + 31) / 32;
     int my_epoch = epoch;
     bit ok;
-    if (!f.model_at_accept) begin
+    if (f.race) model_race(f);
+    else if (!f.model_at_accept) begin
       model_begin(f);
       if (f.stall_after < 0 || f.stall_after >= beats) model_end(f);
     end
@@ -183,6 +205,7 @@ class MacDriver;
       end
     end
     f.last_cycle = TbStats::cycle;
+    if (!f.race) ref_dpi_frame_taken(TbStats::cycle);
     if (f.drop == REF_ACCEPT && f.dest == REF_DEST_DATA && f.last_byte_addr != 0)
       TbStats::latency_watch[f.last_byte_addr] = f;
     f.done = 1'b1;

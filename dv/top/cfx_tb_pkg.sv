@@ -81,6 +81,23 @@ package cfx_tb_pkg;
   import "DPI-C" function int tb_sb_command_result(int tag);
   import "DPI-C" function int tb_sb_completions();
   import "DPI-C" function int tb_sb_slots();
+  import "DPI-C" function void tb_sb_race_frame(
+    int r_ctl,
+    int d_id,
+    int s_id,
+    int type_,
+    int f_ctl,
+    int seq_id,
+    int seq_cnt,
+    int ox_id,
+    int rx_id,
+    int parameter_,
+    int flags,
+    int sof,
+    int length,
+    int crc_good
+  );
+  import "DPI-C" function int tb_sb_race_result(output int timed_out);
 
   // ---- Memory regions and map -----------------------------------------------
   localparam int REGION_COMMAND = 1;

@@ -112,6 +112,24 @@ static int exch_flags_cap;
 static int completions_seen;
 static int slots_seen;
 
+/* A frame sent where it may meet its sequence's timeout. The model takes it
+ * once the block has shown which came first: a TIMEOUT entry of its
+ * sequence, or anything else of its exchange. */
+typedef struct {
+  int active;
+  ref_header_t header;
+  uint8_t *payload;
+  unsigned length;
+  int crc_good;
+  int exch;
+  int drop;
+  int timed_out;
+} race_t;
+
+static race_t race;
+
+const uint8_t *ref_dpi_staged_payload(unsigned length);
+
 /* ---- Messages ----------------------------------------------------------- */
 static void fail(const char *format, ...) {
   va_list args;
@@ -227,6 +245,8 @@ void tb_sb_reset(int exch_log2, int login_log2, int max_payload, int timer,
   exch_flags_cap = 0;
   completions_seen = 0;
   slots_seen = 0;
+  race.active = 0;
+  race.drop = -1;
 }
 
 /* Block reset in mid-test: expectations restart, host memory stays. */
@@ -251,6 +271,8 @@ void tb_sb_block_reset(int exch_log2, int login_log2, int max_payload,
   memset(uns_slot_filled, 0, 1u << 12);
   pending_count = pending_unmatched = 0;
   command_count = 0;
+  race.active = 0;
+  race.drop = -1;
   memset(exch_flags, 0, (size_t)exch_flags_cap);
   for (i = 0; i < memory.slots; i++) {
     mem_page_t *page = (mem_page_t *)memory.pages[i];
@@ -350,6 +372,9 @@ static int masked_equal(const uint8_t *a, const uint8_t *b, const uint8_t *care,
 /* ---- Completions -------------------------------------------------------- */
 static void pull_expected(void) {
   ref_completion_t entry;
+  char text[512];
+  if (ref_timing_conflicts(text, sizeof(text)))
+    fail("testbench: %s; the outcome is not predictable", text);
   while (ref_next_completion(&entry)) {
     if (pending_count == pending_cap) {
       int i;
@@ -394,6 +419,67 @@ int tb_sb_command_result(int tag) {
   for (i = command_count - 1; i >= 0; i--)
     if (commands[i].tag == (uint32_t)tag) return commands[i].result;
   return -1;
+}
+
+/* ---- Race frames -------------------------------------------------------- */
+static void race_resolve(int timed_out) {
+  ref_verdict_t verdict;
+  race.active = 0;
+  race.timed_out = timed_out;
+  if (timed_out &&
+      ref_expire(race.exch, race.header.seq_id, (uint64_t)now) != 0)
+    fail("TIMEOUT of SEQ_ID %02x of exchange %d: %s", race.header.seq_id,
+         race.exch, ref_last_error());
+  ref_race_frame(1);
+  ref_rx_begin(&race.header);
+  race.drop = ref_rx_end(race.payload, race.length, race.crc_good, &verdict);
+  ref_race_frame(0);
+  free(race.payload);
+  race.payload = NULL;
+}
+
+void tb_sb_race_frame(int r_ctl, int d_id, int s_id, int type, int f_ctl,
+                      int seq_id, int seq_cnt, int ox_id, int rx_id,
+                      int parameter, int flags, int sof, int length,
+                      int crc_good) {
+  ref_header_t *h = &race.header;
+  uint64_t first;
+  uint64_t last;
+  if (race.active) {
+    fail("testbench: a race frame is sent while another one waits");
+    return;
+  }
+  memset(h, 0, sizeof(*h));
+  h->r_ctl = (uint8_t)r_ctl;
+  h->d_id = (uint32_t)d_id & 0xFFFFFF;
+  h->s_id = (uint32_t)s_id & 0xFFFFFF;
+  h->type = (uint8_t)type;
+  h->f_ctl = (uint32_t)f_ctl & 0xFFFFFF;
+  h->seq_id = (uint8_t)seq_id;
+  h->seq_cnt = (uint16_t)seq_cnt;
+  h->ox_id = (uint16_t)ox_id;
+  h->rx_id = (uint16_t)rx_id;
+  h->parameter = (uint32_t)parameter;
+  h->flags = (uint16_t)(flags & 0x7FF);
+  h->sof_initiate = sof != 0;
+  race.length = (unsigned)length;
+  race.crc_good = crc_good;
+  race.payload = (uint8_t *)malloc(race.length + 1);
+  memcpy(race.payload, ref_dpi_staged_payload(race.length), race.length);
+  race.exch = ref_exchange_by_rx_id(h->rx_id);
+  race.drop = -1;
+  race.timed_out = 0;
+  race.active = 1;
+  /* its sequence already timed out in the model: nothing left to learn */
+  if (race.exch < 0 || !ref_timeout_window(race.exch, &first, &last))
+    race_resolve(0);
+}
+
+/* Drop reason of the last race frame, -1 while it waits; timed_out tells
+ * whether the block timed its sequence out first */
+int tb_sb_race_result(int *timed_out) {
+  *timed_out = race.timed_out;
+  return race.active ? -1 : race.drop;
 }
 
 typedef struct {
@@ -490,19 +576,30 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
     }
   } else {
     uint16_t rx_id = (uint16_t)bits_of(bytes, 32, 16);
-    int attempt;
-    /* A timeout may come up to two ticks before the model's own deadline */
-    for (attempt = 0; attempt < 2 && chosen < 0; attempt++) {
-      int exch_ids = ref_exchange_count();
-      int e;
-      if (attempt == 1) {
-        ref_advance_time((uint64_t)now + 2ULL * ref_tick_period());
-        pull_expected();
+    uint8_t seq_id = (uint8_t)bits_of(bytes, 88, 8);
+    int timeout = (type == REF_CPL_LOSS && bytes[2] == REF_LOSS_TIMEOUT) ||
+                  type == REF_CPL_SEQ_DISCARDED;
+    int exch_ids = ref_exchange_count();
+    int e;
+    if (race.active && ref_exchange_rx_id(race.exch) == rx_id)
+      race_resolve(type == REF_CPL_LOSS && bytes[2] == REF_LOSS_TIMEOUT &&
+                   seq_id == race.header.seq_id);
+    pull_expected();
+    for (e = 0; e < exch_ids && chosen < 0; e++) {
+      if (ref_exchange_rx_id(e) == rx_id) {
+        int first = first_pending_of_exch(e);
+        if (first >= 0) chosen = first;
       }
-      for (e = 0; e < exch_ids && chosen < 0; e++) {
-        if (ref_exchange_rx_id(e) == rx_id) {
-          int first = first_pending_of_exch(e);
-          if (first >= 0) chosen = first;
+    }
+    /* a timeout the model leaves open until its last bound */
+    for (e = 0; e < exch_ids && chosen < 0 && timeout; e++) {
+      if (ref_exchange_rx_id(e) == rx_id && ref_exchange_live(e)) {
+        if (ref_expire(e, seq_id, (uint64_t)now) == 0) {
+          pull_expected();
+          chosen = first_pending_of_exch(e);
+        } else {
+          fail("completion at entry %u: %s: %s", index, text, ref_last_error());
+          return;
         }
       }
     }
@@ -527,6 +624,10 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
       }
     }
     check_data_before(p, text, &errored);
+    if (p->entry.timed && (uint64_t)now > p->entry.not_after &&
+        masked_equal(bytes, expected, care, 32))
+      fail("timeout reported late: %s at cycle %lld, bound cycle %llu", text,
+           now, (unsigned long long)p->entry.not_after);
     if (p->entry.stream == REF_STREAM_EXCH && p->entry.exch >= 0) {
       uint8_t *flags = exch_flag(p->entry.exch);
       if (errored) *flags |= EXCH_WRITE_ERROR;
@@ -716,6 +817,10 @@ static void write_byte(int id, uint64_t addr, uint8_t value, int serial) {
         fail("write to data buffer %016llx with AXI ID %d",
              (unsigned long long)addr, id);
       ref_expected_byte(addr, &b);
+      if (race.active && b.exch == race.exch) {
+        race_resolve(0);
+        ref_expected_byte(addr, &b);
+      }
       if (b.expected == 0 && !b.tolerated) {
         fail("invariant: write of %02x at %016llx, which no accepted byte "
              "occupies (exchange %d RX_ID %d)",
@@ -813,7 +918,7 @@ void tb_axi_write_resp(int serial, int resp) {
 /* Completions and unsolicited slots still expected */
 int tb_sb_pending(void) {
   pull_expected();
-  return pending_unmatched + ref_pending_uns_slots();
+  return pending_unmatched + ref_pending_uns_slots() + race.active;
 }
 
 int tb_sb_completions(void) { return completions_seen; }
