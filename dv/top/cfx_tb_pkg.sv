@@ -98,6 +98,10 @@ package cfx_tb_pkg;
     int crc_good
   );
   import "DPI-C" function int tb_sb_race_result(output int timed_out);
+  import "DPI-C" function int tb_sb_timeout_stats(
+    output longint first,
+    output longint last
+  );
 
   // ---- Memory regions and map -----------------------------------------------
   localparam int REGION_COMMAND = 1;

@@ -128,6 +128,11 @@ typedef struct {
 
 static race_t race;
 
+/* TIMEOUT loss entries seen */
+static int timeouts_seen;
+static long long timeout_first;
+static long long timeout_last;
+
 const uint8_t *ref_dpi_staged_payload(unsigned length);
 
 /* ---- Messages ----------------------------------------------------------- */
@@ -247,6 +252,7 @@ void tb_sb_reset(int exch_log2, int login_log2, int max_payload, int timer,
   slots_seen = 0;
   race.active = 0;
   race.drop = -1;
+  timeouts_seen = 0;
 }
 
 /* Block reset in mid-test: expectations restart, host memory stays. */
@@ -534,6 +540,10 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
   ref_format_completion(bytes, text, sizeof(text));
   completions_seen++;
   pull_expected();
+  if (type == REF_CPL_LOSS && bytes[2] == REF_LOSS_TIMEOUT) {
+    if (timeouts_seen++ == 0) timeout_first = now;
+    timeout_last = now;
+  }
 
   if (type == REF_CPL_COMMAND_DONE || type == REF_CPL_COMMAND_ERROR) {
     /* one entry per command, in ring order */
@@ -922,6 +932,15 @@ int tb_sb_pending(void) {
 }
 
 int tb_sb_completions(void) { return completions_seen; }
+
+/* TIMEOUT losses since the last call, with the cycles of the first and last */
+int tb_sb_timeout_stats(long long *first, long long *last) {
+  int count = timeouts_seen;
+  *first = timeout_first;
+  *last = timeout_last;
+  timeouts_seen = 0;
+  return count;
+}
 int tb_sb_slots(void) { return slots_seen; }
 
 void tb_sb_report_pending(void) {

@@ -1552,8 +1552,10 @@ class TestLib;
   endtask
 
   // ---- random ----------------------------------------------------------------------------------
-  // Random logins, policies, sizes and faults on a fixed seed.
-  static task random_traffic(Env env);
+  // Random logins, policies, sizes and faults on a fixed seed. With gaps, the
+  // timer runs and some exchanges pause past their timeouts before their
+  // remaining frames.
+  static task random_traffic(Env env, bit gaps);
     Login l[$];
     Login one;
     Xchg x[$];
@@ -1563,22 +1565,30 @@ class TestLib;
     int first[$];
     int last[$];
     int next[$];
+    int cut[$];
     int left;
     int result;
+    int paused;
     int rx_sizes[3] = '{512, 1024, 2112};
     env.mac.gap_percent = 10;
+    env.timer_built = gaps;
+    if (gaps) env.timing_slack = 4000;
     env.start(.cmd_log2(8), .cpl_log2(13), .uns_log2(12));
+    if (gaps) env.set_tick(64);
     env.mem.backpressure(15);
     env.mem.b_latency_max = 60;
     for (int i = 0; i < 6; i++) begin
-      env.install(i, 24'h500000 + 24'($urandom_range(255) << 8) + 24'(i), env.param(
-                  .rx_size(rx_sizes[$urandom_range(2)]),
-                  .concurrent($urandom_range(255, 4)),
-                  .per_exch($urandom_range(2, 1)),
-                  .mask($urandom_range(7, 1)),
-                  .random($urandom_range(1)),
-                  .ci($urandom_range(1))
-                  ), one);
+      bit [23:0] s_id = 24'h500000 + 24'($urandom_range(255) << 8) + 24'(i);
+      bit [63:0] p = env.param(
+          .rx_size(rx_sizes[$urandom_range(2)]),
+          .concurrent($urandom_range(255, 4)),
+          .per_exch($urandom_range(2, 1)),
+          .mask($urandom_range(7, 1)),
+          .random($urandom_range(1)),
+          .ci($urandom_range(1))
+      );
+      if (gaps) p[`CFX_LP_E_D_TOV] = 16'($urandom_range(600, 300));
+      env.install(i, s_id, p, one);
       l.push_back(one);
     end
     for (int round = 0; round < 3; round++) begin
@@ -1587,6 +1597,7 @@ class TestLib;
       first.delete();
       last.delete();
       next.delete();
+      cut.delete();
       for (int i = 0; i < 24; i++) begin
         Login who = l[$urandom_range(l.size()-1)];
         env.open_exchange(who, 16'h0100 * (round + 1) + 16'(i), $urandom_range(2), more);
@@ -1621,17 +1632,38 @@ class TestLib;
         end
         last.push_back(flat.size());
         next.push_back(first[first.size()-1]);
+        cut.push_back(flat.size());
+        if (gaps && $urandom_range(3) == 0 && last[i] - first[i] >= 2)
+          cut[i] = $urandom_range(last[i] - 1, first[i] + 1);
       end
-      left = flat.size();
+      left = 0;
+      foreach (cut[i]) left += cut[i] - first[i];
       while (left > 0) begin
         foreach (next[i]) begin
           int burst = $urandom_range(3, 1);
-          while (burst > 0 && next[i] < last[i]) begin
+          while (burst > 0 && next[i] < cut[i]) begin
             env.send(flat[next[i]]);
             next[i]++;
             burst--;
             left--;
           end
+        end
+      end
+
+      // paused exchanges wait longer than E_D_TOV, and until every open
+      // sequence of theirs has timed out
+      paused = 0;
+      foreach (x[i]) if (cut[i] != last[i]) paused++;
+      if (paused > 0) begin
+        while (!env.mac.idle_now()) @(negedge env.ctrl.clk);
+        wait_cycles(env, 64 * 601);
+        foreach (x[i]) if (cut[i] != last[i]) wait_expired(env, x[i]);
+      end
+      if (paused > 0) begin
+        env.note($sformatf("round %0d: %0d exchanges paused past their timeouts", round, paused));
+        foreach (x[i]) while (next[i] < last[i]) begin
+          env.send(flat[next[i]]);
+          next[i]++;
         end
       end
       env.wait_quiet(2000000);
@@ -3020,6 +3052,518 @@ class TestLib;
   endtask
 
   // ---- Dispatch -------------------------------------------------------------------------
+  // ---- Timeouts --------------------------------------------------------------------------------
+  static task timeout_start(Env env, int tick, int cmd_log2 = 8, int cpl_log2 = 12,
+                            int uns_log2 = 8);
+    env.timer_built = 1;
+    env.start(cmd_log2, cpl_log2, uns_log2);
+    env.set_tick(tick);
+  endtask
+
+  // TIMER_NOW where the register map has it; a check that needs it fails without it
+  static task read_timer_now(Env env, output int value, output bit present);
+`ifdef CFX_REG_TIMER_NOW
+    bit [31:0] data;
+    env.reg_read(`CFX_REG_TIMER_NOW, data);
+    value   = int'(data[15:0]);
+    present = 1'b1;
+`else
+    value   = 0;
+    present = 1'b0;
+`endif
+  endtask
+
+  // Until the model has no open sequence left in x: every one timed out by its bound
+  static task wait_expired(Env env, Xchg x, int limit = 4000000);
+    longint first;
+    longint last;
+    longint started = TbStats::cycle;
+    while (!env.mac.idle_now()) @(negedge env.ctrl.clk);
+    while (ref_dpi_timeout_window(x.exch, first, last) != 0) begin
+      @(negedge env.ctrl.clk);
+      if (TbStats::cycle - started > limit) begin
+        env.error($sformatf("OX_ID %04h: a sequence still open after %0d cycles", x.ox_id, limit));
+        return;
+      end
+    end
+  endtask
+
+  static task wait_cycles(Env env, longint count);
+    longint target = TbStats::cycle + count;
+    while (TbStats::cycle < target) @(negedge env.ctrl.clk);
+  endtask
+
+  // Policies at a timeout, the late frame, the freed sequence block and the
+  // frame in its window that keeps its sequence alive.
+  static task timeout_policies(Env env);
+    Login l;
+    Login one;
+    Xchg  x;
+    Frame frames [$];
+    Frame late;
+    int   late_drop [3] = '{12, 10, 10};
+    int   open_before;
+    timeout_start(env, 64);
+    env.install(1, 24'h3A0001, env.param(.edtov(10)), l);
+    env.install(2, 24'h3A0002, env.param(.concurrent(1), .edtov(10)), one);
+
+    for (int policy = 0; policy < 3; policy++) begin
+      open_posted(env, l, 16'h0A00 + 16'(policy), policy, 65536, x);
+      env.send_sequence(x, 3 * 512, 512, frames, 1, 1, 0);
+      late = frames[2];
+      frames.delete(2);
+      send_all(env, frames);
+      wait_expired(env, x);
+      env.wait_quiet();
+      expect_frame(env, late, late_drop[policy], "last frame after its sequence timed out");
+      env.send_sequence(x, 2 * 512, 512, frames);
+      env.wait_quiet();
+      env.check_counters();
+      env.close_exchange(x);
+    end
+
+    // the block and the login's count are free again after the timeout
+    open_before = ref_dpi_open_sequences();
+    open_posted(env, one, 16'h0A10, POLICY_DISCARD_SEQ, 65536, x);
+    env.send_sequence(x, 2 * 512, 512, frames, 1, 1, 0);
+    expect_frame(env, frames[0], 0, "only sequence of the login opens");
+    env.check(ref_dpi_open_sequences() == open_before + 1, "the model holds no new sequence");
+    wait_expired(env, x);
+    env.wait_quiet();
+    env.send_sequence(x, 2 * 512, 512, frames, 1, 1, 0);
+    foreach (frames[i]) expect_frame(env, frames[i], 0, "sequence after the timeout");
+    env.wait_quiet();
+    env.close_exchange(x);
+
+    // a frame held in its window for twice E_D_TOV keeps its sequence
+    open_posted(env, l, 16'h0A20, POLICY_DISCARD_SEQ, 65536, x);
+    env.send_sequence(x, 3 * 1024, 1024, frames, 1, 1, 0);
+    env.send(frames[0]);
+    frames[1].stall_after = 2;
+    env.send(frames[1]);
+    while (!frames[1].stalled) @(negedge env.ctrl.clk);
+    wait_cycles(env, 20 * 64);
+    frames[1].resume = 1'b1;
+    env.send(frames[2]);
+    env.wait_done(frames[2]);
+    env.wait_quiet();
+    foreach (frames[i]) env.expect_drop(frames[i], 0, "frame of the sequence held in a window");
+
+    // an exchange with no open sequence has no timer
+    wait_cycles(env, 30 * 64);
+    env.wait_quiet();
+    env.check(env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) == 0,
+              "an exchange with no open sequence reported a loss");
+    env.check_counters();
+    env.close_exchange(x);
+  endtask
+
+  // The end frame of a sequence sent at every cycle around its expiry: the
+  // block may take it first or time the sequence out first, never both.
+  static task timeout_edge(Env env);
+    Login l;
+    Xchg  x;
+    Frame a;
+    Frame b;
+    int   edtov = 3;
+    int   tick = 64;
+    int   timed_out;
+    int   drop;
+    int   seq_id;
+    int   step;
+    int   first_timed [3];
+    int   last_taken [3];
+    int   taken_count [3];
+    int   timed_count [3];
+    timeout_start(env, tick);
+    // random offset mode holds every frame until it is accepted
+    env.install(1, 24'h3B0001, env.param(.random(1), .edtov(edtov)), l);
+    for (int policy = 0; policy < 3; policy++) begin
+      first_timed[policy] = -1;
+      last_taken[policy] = -1;
+      taken_count[policy] = 0;
+      timed_count[policy] = 0;
+      x = null;
+      seq_id = 1;
+      step = policy == POLICY_DISCARD_SEQ ? 1 : 4;
+      for (int delay = edtov * tick - 8; delay <= (edtov + 1) * tick + 72; delay += step) begin
+        longint started;
+        if (x == null) begin
+          open_posted(env, l, 16'h0B00 + 16'(policy * 256 + delay), policy, 1 << 20, x, 16);
+          seq_id = 1;
+        end
+        a = env.data(x, 8'(seq_id), 0, 0, 64, 0, 1);
+        b = env.data(x, 8'(seq_id), 1, 64, 32, 1, 0);
+        env.send_wait(a);
+        while (TbStats::cycle < a.last_cycle + delay) @(negedge env.ctrl.clk);
+        b.race = 1'b1;
+        env.send_wait(b);
+        started = TbStats::cycle;
+        do begin
+          @(negedge env.ctrl.clk);
+          drop = tb_sb_race_result(timed_out);
+          if (TbStats::cycle - started > 100000) begin
+            env.error($sformatf("delay %0d: the block shows no result for the end frame", delay));
+            return;
+          end
+        end while (drop < 0);
+        if (timed_out != 0) begin
+          timed_count[policy]++;
+          if (first_timed[policy] < 0) first_timed[policy] = delay;
+          env.check(drop != 0, $sformatf(
+                    "delay %0d: end frame accepted after its sequence timed out", delay));
+        end else begin
+          taken_count[policy]++;
+          last_taken[policy] = delay;
+          env.check(drop == 0, $sformatf(
+                    "delay %0d: end frame dropped (%0d) although its sequence was open", delay, drop));
+        end
+        env.wait_quiet();
+        seq_id++;
+        if (policy == POLICY_DISCARD_EXCH && timed_out != 0) begin
+          env.close_exchange(x);
+          x = null;
+        end
+      end
+      $display("RESULT timeout edge, policy %0d: %0d end frames taken (last at %0d cycles), %0d timed out (first at %0d cycles), E_D_TOV %0d ticks of %0d cycles",
+               policy, taken_count[policy], last_taken[policy], timed_count[policy],
+               first_timed[policy], edtov, tick);
+      env.check(taken_count[policy] > 0 && timed_count[policy] > 0, $sformatf(
+                "policy %0d: the sweep did not cross the expiry", policy));
+      if (x != null) env.close_exchange(x);
+    end
+    env.wait_quiet();
+    env.check_counters();
+  endtask
+
+  // TICK_PERIOD 1, where an arm can miss its slot by one revolution
+  static task timeout_tick1(Env env);
+    Login l [$];
+    Login one;
+    Xchg  x [$];
+    Xchg  more;
+    Frame frames [$];
+    int   edtov [6] = '{1, 2, 5, 63, 64, 100};
+    timeout_start(env, 1);
+    foreach (edtov[i]) begin
+      env.install(i + 1, 24'h3C0001 + 24'(i), env.param(.edtov(edtov[i])), one);
+      l.push_back(one);
+    end
+    for (int policy = 0; policy < 3; policy++) begin
+      x.delete();
+      foreach (l[i]) begin
+        open_posted(env, l[i], 16'h0C00 + 16'(policy * 16 + i), policy, 65536, more);
+        x.push_back(more);
+      end
+      foreach (x[i]) begin
+        env.send_sequence(x[i], 3 * 256, 256, frames, 1, 1, 0);
+        frames.delete(2);
+        send_all(env, frames);
+      end
+      foreach (x[i]) wait_expired(env, x[i]);
+      env.wait_quiet();
+      env.check_counters();
+      foreach (x[i]) env.close_exchange(x[i]);
+    end
+  endtask
+
+  // TICK_PERIOD FFFFFFh: no timeout, and TIMER_NOW advances once over a
+  // period; TICK_PERIOD 0 stops it.
+  static task timeout_tick_max(Env env);
+    Login l;
+    Xchg  x;
+    Frame frames [$];
+    int   tick_before;
+    int   tick_after;
+    bit   present;
+    longint window;
+    timeout_start(env, 24'hFFFFFF);
+    TbStats::watchdog = TbStats::cycle + 64'd40_000_000;
+    env.install(1, 24'h3D0001, env.param(.edtov(2)), l);
+    open_posted(env, l, 16'h0D00, POLICY_DISCARD_SEQ, 65536, x);
+    env.send_sequence(x, 2 * 512, 512, frames, 1, 1, 0);
+    expect_frame(env, frames[0], 0, "sequence opens");
+    read_timer_now(env, tick_before, present);
+    if (!present) begin
+      env.error("TIMER_NOW is not in the register map, the tick cannot be observed");
+      return;
+    end
+    window = 64'hFFFFFF + 4096;
+    wait_cycles(env, window);
+    read_timer_now(env, tick_after, present);
+    $display("RESULT TICK_PERIOD FFFFFFh: TIMER_NOW %0d to %0d over %0d cycles", tick_before, tick_after,
+             window);
+    env.check(((tick_after - tick_before) & 16'hFFFF) inside {1, 2}, $sformatf(
+              "TIMER_NOW advanced by %0d over %0d cycles of ticks of 16,777,215 cycles",
+              (tick_after - tick_before) & 16'hFFFF, window));
+    env.wait_quiet();
+    env.check(env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) == 0,
+              "a sequence timed out before two ticks of 16,777,215 cycles");
+    env.close_exchange(x);
+
+    // a stopped tick times nothing out
+    env.set_tick(0);
+    env.install(2, 24'h3D0002, env.param(.edtov(1)), l);
+    open_posted(env, l, 16'h0D01, POLICY_DISCARD_SEQ, 65536, x);
+    env.send_sequence(x, 2 * 512, 512, frames, 1, 1, 0);
+    expect_frame(env, frames[0], 0, "sequence opens with the tick stopped");
+    read_timer_now(env, tick_before, present);
+    wait_cycles(env, 20000);
+    read_timer_now(env, tick_after, present);
+    env.check(tick_after == tick_before, $sformatf("TIMER_NOW moved from %0d to %0d with TICK_PERIOD 0",
+                                         tick_before, tick_after));
+    env.wait_quiet();
+    env.close_exchange(x);
+    env.check_counters();
+  endtask
+
+  // E_D_TOV past one revolution of the wheel, and deadlines across the wrap of
+  // the 16-bit tick count.
+  static task timeout_wrap(Env env);
+    Login long_login;
+    Login wrap_login;
+    Login one;
+    Xchg  x [$];
+    Xchg  more;
+    Frame frames [$];
+    int   edtov [6] = '{63, 64, 65, 127, 128, 300};
+    int   next;
+    int   started_now;
+    int   ended_now;
+    bit   present;
+    longint started;
+    int   opened;
+    timeout_start(env, 64);
+    foreach (edtov[i]) begin
+      env.install(i + 1, 24'h3E0001 + 24'(i), env.param(.edtov(edtov[i])), one);
+      open_posted(env, one, 16'h0E00 + 16'(i), POLICY_DISCARD_SEQ, 65536, more);
+      x.push_back(more);
+    end
+    foreach (x[i]) begin
+      env.send_sequence(x[i], 2 * 256, 256, frames, 1, 1, 0);
+      env.send(frames[0]);
+    end
+    foreach (x[i]) wait_expired(env, x[i]);
+    env.wait_quiet();
+    foreach (x[i]) env.close_exchange(x[i]);
+
+    // one tick per cycle; sequences of eight exchanges open in turn until the
+    // tick count has passed 65,535
+    env.set_tick(1);
+    TbStats::watchdog = TbStats::cycle + 64'd4_000_000;
+    env.install(8, 24'h3E0010, env.param(.edtov(1000)), wrap_login);
+    x.delete();
+    for (int i = 0; i < 8; i++) begin
+      open_posted(env, wrap_login, 16'h0E10 + 16'(i), POLICY_DISCARD_SEQ, 1 << 20, more, 16);
+      more.next_seq_id = 8'h01;
+      x.push_back(more);
+    end
+    read_timer_now(env, started_now, present);
+    started = TbStats::cycle;
+    next = 0;
+    opened = 0;
+    while (TbStats::cycle - started < 65536 + 4000) begin
+      longint first;
+      longint last;
+      if (ref_dpi_timeout_window(x[next].exch, first, last) == 0) begin
+        env.send_sequence(x[next], 2 * 64, 64, frames, 1, 1, 0);
+        env.send(frames[0]);
+        env.wait_done(frames[0]);
+        opened++;
+      end
+      next = (next + 1) % 8;
+      wait_cycles(env, 250);
+    end
+    foreach (x[i]) wait_expired(env, x[i]);
+    env.wait_quiet();
+    read_timer_now(env, ended_now, present);
+    $display("RESULT wheel wrap: %0d sequences opened and timed out over %0d cycles%s", opened,
+             TbStats::cycle - started, present ? $sformatf(
+             ", TIMER_NOW %0d to %0d", started_now, ended_now) : "");
+    if (present)
+      env.check(ended_now < started_now, "TIMER_NOW did not wrap in the wrap test");
+    env.check_counters();
+    foreach (x[i]) env.close_exchange(x[i]);
+  endtask
+
+  // Opens count exchanges of filler logins, each with one open sequence
+  static task fill_open(Env env, int count, int edtov, int policy, bit [15:0] ox_base,
+                        ref Xchg fillers[$]);
+    Login filler;
+    int   left = 0;
+    int   slot = 100;
+    for (int i = 0; i < count; i++) begin
+      Frame f;
+      Xchg  more;
+      if (left == 0) begin
+        env.install(slot, 24'h6B0000 + 24'(slot), env.param(.concurrent(200), .edtov(edtov)),
+                    filler);
+        slot++;
+        left = 200;
+      end
+      f = env.command_frame(filler, ox_base + 16'(i), policy, 16);
+      f.flags[FL_END_SEQ] = 1'b0;
+      more = new(filler, f.ox_id, policy);
+      env.send(f);
+      fillers.push_back(more);
+      left--;
+    end
+  endtask
+
+  // A slot of 1,023 expiries in one tick beside one sequence received at full rate
+  static task timeout_full_slot(Env env);
+    Login active_login;
+    Xchg  active;
+    Xchg  fillers [$];
+    Frame frames [$];
+    Frame f;
+    int   tick = 16384;
+    int   edtov = 2;
+    int   fill_count;
+    int   seen;
+    int   count;
+    int   phase;
+    int   now_tick;
+    bit   present;
+    longint first;
+    longint last;
+    longint fill_started;
+    longint fill_ended;
+    longint offset;
+    real  rate;
+    env.timing_slack = 16384;
+    timeout_start(env, tick, 8, 13, 12);
+    TbStats::watchdog = TbStats::cycle + 64'd8_000_000;
+    env.install(1, 24'h3F0001, env.param(.edtov(1000)), active_login);
+    open_posted(env, active_login, 16'h0F00, POLICY_PROCESS, 1 << 22, active, 16);
+    fill_count = env.seq_count - ref_dpi_open_sequences() - 1;
+
+    // start just after a tick where TIMER_NOW shows it
+    read_timer_now(env, phase, present);
+    if (present) begin
+      do read_timer_now(env, now_tick, present); while (now_tick == phase);
+    end
+    env.send_sequence(active, 1024 * 2048, 2048, frames, 1, 1, 0);
+    env.send(frames[0]);
+    fill_started = TbStats::cycle;
+    fill_open(env, fill_count, edtov, POLICY_DISCARD_SEQ, 16'h1000, fillers);
+    while (!env.mac.idle_now()) @(negedge env.ctrl.clk);
+    fill_ended = TbStats::cycle;
+    $display("RESULT full slot: %0d sequences opened in %0d cycles (tick %0d cycles)", fill_count,
+             fill_ended - fill_started, tick);
+    env.check(fill_ended - fill_started < tick, "the sequences were not opened within one tick");
+    count = tb_sb_timeout_stats(first, last);
+
+    // full-rate frames of the active sequence from before the earliest expiry
+    // to the end of the drain; the rate is measured from the earliest expiry
+    while (TbStats::cycle < fill_started + edtov * tick - 2000) @(negedge env.ctrl.clk);
+    TbStats::rx_offered = 0;
+    TbStats::rx_taken   = 0;
+    seen = 0;
+    for (int k = 1; k < frames.size() - 1 && seen < fill_count; k++) begin
+      env.send(frames[k]);
+      if (k >= 2) env.wait_done(frames[k-1]);
+      if (TbStats::cycle >= fill_started + edtov * tick) TbStats::rx_window = 1'b1;
+      count = tb_sb_timeout_stats(first, last);
+      seen += count;
+      if (TbStats::cycle > fill_started + (edtov + 2) * tick + 8 * fill_count + env.timing_slack)
+        break;
+    end
+    TbStats::rx_window = 1'b0;
+    rate = TbStats::rx_offered == 0 ? 0.0 : real'(TbStats::rx_taken) / real'(TbStats::rx_offered);
+    foreach (fillers[i]) begin
+      fillers[i].exch = ref_dpi_exchange_find(int'(fillers[i].login.s_id), int'(fillers[i].ox_id));
+      wait_expired(env, fillers[i]);
+    end
+    env.wait_quiet(400000);
+    count = tb_sb_timeout_stats(first, last);
+    seen += count;
+    if (seen > 0)
+      $display("RESULT full slot: %0d timeouts, last one %0d cycles after the opening of the first sequence, receive rate %0.4f (%0d of %0d) while they drained",
+               seen, last - fill_started, rate, TbStats::rx_taken, TbStats::rx_offered);
+    env.check(seen == fill_count, $sformatf("%0d timeouts seen, %0d sequences opened", seen,
+                                            fill_count));
+    env.check(rate >= 0.75, $sformatf(
+              "receive rate %0.4f while the slot drained, checks take at most one issue slot in four",
+              rate));
+    env.check_counters();
+    env.close_exchange(active);
+  endtask
+
+  // A timeout that lands on an exchange being aborted or closed does nothing.
+  static task timeout_abort_close(Env env);
+    Login l;
+    Xchg  x;
+    Frame frames [$];
+    longint first;
+    longint last;
+    int   result;
+    timeout_start(env, 64);
+    env.install(1, 24'h400001, env.param(.edtov(10)), l);
+    for (int variant = 0; variant < 4; variant++) begin
+      int opcode = variant % 2 == 0 ? `CFX_CMD_ABORT_EXCHANGE : `CFX_CMD_CLOSE_EXCHANGE;
+      open_posted(env, l, 16'h1000 + 16'(variant), POLICY_PROCESS, 65536, x);
+      // slow write responses keep the abort waiting over the expiry
+      env.mem.b_latency_min = variant < 2 ? 1500 : 2;
+      env.mem.b_latency_max = variant < 2 ? 2000 : 8;
+      env.send_sequence(x, 3 * 1024, 1024, frames, 1, 1, 0);
+      env.send(frames[0]);
+      env.wait_done(frames[0]);
+      void'(ref_dpi_timeout_window(x.exch, first, last));
+      if (variant < 2) begin
+        // before the earliest expiry, with room for the command fetch
+        while (TbStats::cycle < first - 300) @(negedge env.ctrl.clk);
+      end else begin
+        // after the sequence has timed out
+        wait_expired(env, x);
+        env.wait_quiet();
+      end
+      env.exchange_command(opcode, x, result, 0);
+      wait_cycles(env, last - first + 2000);
+      env.mem.b_latency_min = 2;
+      env.mem.b_latency_max = 8;
+      env.wait_quiet();
+      if (opcode == `CFX_CMD_ABORT_EXCHANGE) env.close_exchange(x);
+      env.check_counters();
+    end
+  endtask
+
+  // Discard Exchange: the older sequence times out with a completed one held
+  // behind it, and both are discarded.
+  static task timeout_held(Env env);
+    Login l;
+    Xchg  x;
+    Frame older [$];
+    Frame younger [$];
+    int   delivered;
+    timeout_start(env, 64);
+    env.install(1, 24'h410001, env.param(.edtov(10)), l);
+    for (int variant = 0; variant < 2; variant++) begin
+      open_posted(env, l, 16'h1100 + 16'(variant), POLICY_DISCARD_EXCH, 65536, x);
+      env.wait_quiet();
+      delivered = env.host.count_entries(`CFX_CPL_SEQ_DELIVERED, x.rx_id);
+      env.send_sequence(x, 3 * 512, 512, older, 1, 1, 0);
+      env.send_sequence(x, 2 * 512, 512, younger, 1, 1, 0);
+      if (variant == 1) foreach (younger[i]) younger[i].flags[FL_LAST_SEQ] = 1'b1;
+      env.send(older[0]);
+      env.send(older[1]);
+      send_all(env, younger);
+      env.wait_quiet();
+      env.check(env.host.count_entries(`CFX_CPL_SEQ_DELIVERED, x.rx_id) == delivered,
+                "a sequence was delivered while the older one is open");
+      wait_expired(env, x);
+      env.wait_quiet();
+      expect_frame(env, older[2], 12, "last frame of the timed-out sequence");
+      env.wait_quiet();
+      env.check(env.host.count_entries(`CFX_CPL_SEQ_DISCARDED, x.rx_id) == 2,
+                "the timed-out sequence and the held one are not both discarded");
+      env.check(env.host.count_entries(`CFX_CPL_SEQ_DELIVERED, x.rx_id) == delivered,
+                "a held sequence was delivered after the older one timed out");
+      env.check_counters();
+      env.close_exchange(x);
+    end
+  endtask
+
   static task run(Env env, string name);
     case (name)
       "smoke": smoke(env);
@@ -3056,7 +3600,7 @@ class TestLib;
       "reset": reset(env);
       "sizes": sizes(env);
       "sizes_payload": sizes_payload(env);
-      "random": random_traffic(env);
+      "random": random_traffic(env, 0);
       "r1_stale_writeback": r1_stale_writeback(env);
       "r2_late_frame": r2_late_frame(env);
       "r3_crc_header": r3_crc_header(env);
@@ -3097,6 +3641,15 @@ class TestLib;
       "model_p3": model_p3(env);
       "model_p4": model_p4(env);
       "model_p5": model_p5(env);
+      "timeout_policies": timeout_policies(env);
+      "timeout_edge": timeout_edge(env);
+      "timeout_tick1": timeout_tick1(env);
+      "timeout_tick_max": timeout_tick_max(env);
+      "timeout_wrap": timeout_wrap(env);
+      "timeout_full_slot": timeout_full_slot(env);
+      "timeout_abort_close": timeout_abort_close(env);
+      "timeout_held": timeout_held(env);
+      "random_gaps": random_traffic(env, 1);
       default: env.fatal($sformatf("no test named %s", name));
     endcase
   endtask

@@ -42,6 +42,10 @@ TOP_MODEL_CASES := model_s1 model_s2 model_s3 model_s4 model_s5 model_s6 model_s
                    model_s9 model_s10 model_s11 model_s12 \
                    model_p1 model_p2 model_p3 model_p4 model_p5
 
+# Sequence timeouts against the bounds of the specification
+TOP_TIMEOUT_CASES := timeout_policies timeout_edge timeout_tick1 timeout_tick_max timeout_wrap \
+                     timeout_full_slot timeout_abort_close timeout_held
+
 TOP_TESTS := smoke registers init filters firmware_frames policy_refused \
              loss_process loss_discard_seq loss_discard_exch duplicates crc_bad \
              seqcnt_wrap offset_modes random_reverse fill_bytes oversize limits \
@@ -54,7 +58,7 @@ TOP_TESTS := smoke registers init filters firmware_frames policy_refused \
              c1_ring_full_loss c2_command_reuse c3_boundary_loss \
              c4_firmware_frames c5_first_frame_offset \
              page_shift cmd_precedence drop_precedence reg_details close_open seq_rules \
-             $(TOP_MODEL_CASES)
+             $(TOP_MODEL_CASES) $(TOP_TIMEOUT_CASES) random_gaps
 
 TOP_MIN_TESTS := smoke sizes sizes_payload oversize tag_full login_commands rate random
 
