@@ -87,6 +87,7 @@ typedef struct {
   uint64_t time_low;  /* last accepted frame, no later than its end pass */
   uint64_t time_high; /* last frame of it, no earlier than its end pass */
   int in_flight;      /* that frame is still being received */
+  int peers;          /* most other sequences open beside it */
   uint16_t end_flags;
   int last_slot;
 } seq_t;
@@ -1343,6 +1344,7 @@ static uint64_t bound_low(const exch_t *e, const seq_t *s) {
  * arm can miss its slot, and the completion write */
 static uint64_t bound_high(const exch_t *e, const seq_t *s) {
   uint64_t others = open_sequences > 0 ? (uint64_t)open_sequences - 1 : 0;
+  if ((uint64_t)s->peers > others) others = (uint64_t)s->peers;
   uint64_t limit = (uint64_t)(e_d_tov(e) + 2) * tick_period + WHEEL_SLOTS +
                    CHECK_SERVICE * others;
   if (tick_period < WHEEL_SLOTS) limit += (uint64_t)WHEEL_SLOTS * tick_period;
@@ -1403,6 +1405,9 @@ void ref_advance_time(uint64_t cycle) {
     exch_t *e = &exchs[id];
     int i;
     if (!e->live || !exch_active(e)) continue;
+    for (i = 0; i < OPEN_PER_EXCH_MAX; i++)
+      if (e->seq[i].used && e->seq[i].peers < open_sequences - 1)
+        e->seq[i].peers = open_sequences - 1;
     /* oldest overdue sequence first */
     for (;;) {
       seq_t *due = NULL;

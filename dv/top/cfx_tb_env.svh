@@ -500,7 +500,9 @@ class Env;
               TbStats::context_access[frame][1][0],
               TbStats::context_access[frame][1][1],
               TbStats::context_access[frame][2][0],
-              describe_number(frame)
+              describe_number(
+                  frame
+              )
               ));
     end
   endfunction

@@ -169,7 +169,7 @@ package cfx_tb_pkg;
       context_total.delete();
       frame_class_of.delete();
       frame_latest = -1;
-      context_max = 0;
+      context_max  = 0;
       foreach (context_host[r, w]) context_host[r][w] = 0;
     endfunction
 

@@ -1048,8 +1048,7 @@ class TestLib;
     env.send_sequence(ring, 512, 512, frames, 0);
     env.wait_quiet();
     env.reg_read(`CFX_REG_IRQ_STATUS, status);
-    env.check(status[`CFX_IRQ_AXI_ERROR],
-              "IRQ_STATUS.AXI_ERROR not set after a ring write error");
+    env.check(status[`CFX_IRQ_AXI_ERROR], "IRQ_STATUS.AXI_ERROR not set after a ring write error");
 
     // command entry and page list reads
     env.mem.add_error(CMD_BASE + 64 * env.host.cmd_producer, CMD_BASE + 64 * env.host.cmd_producer,
@@ -1348,7 +1347,9 @@ class TestLib;
               f.frame_class,
               r,
               got[r],
-              access_table(f.frame_class, r)
+              access_table(
+                  f.frame_class, r
+              )
               ));
   endfunction
 
@@ -1413,7 +1414,9 @@ class TestLib;
                 names[c],
                 r,
                 got[r],
-                access_table(c, r)
+                access_table(
+                    c, r
+                )
                 ));
     end
   endtask
@@ -1455,8 +1458,7 @@ class TestLib;
     f.model_at_accept = 1'b1;
     env.send(f);
     env.reg_read(`CFX_REG_ID, value);
-    env.check(value == `CFX_REG_ID_VALUE, $sformatf("ID reads %08h right after reset", value
-              ));
+    env.check(value == `CFX_REG_ID_VALUE, $sformatf("ID reads %08h right after reset", value));
     env.wait_init();
     env.setup();
     env.wait_done(f);
@@ -1661,7 +1663,8 @@ class TestLib;
       end
       if (paused > 0) begin
         env.note($sformatf("round %0d: %0d exchanges paused past their timeouts", round, paused));
-        foreach (x[i]) while (next[i] < last[i]) begin
+        foreach (x[i])
+        while (next[i] < last[i]) begin
           env.send(flat[next[i]]);
           next[i]++;
         end
@@ -2734,8 +2737,12 @@ class TestLib;
       env.reg_read(`CFX_REG_UNS_CONSUMER, consumer);
       if (producer == consumer) break;
       if (TbStats::cycle - started > limit) begin
-        env.error($sformatf("unsolicited ring not consumed within %0d cycles (producer %0d, consumer %0d)",
-                            limit, producer, consumer));
+        env.error($sformatf(
+                  "unsolicited ring not consumed within %0d cycles (producer %0d, consumer %0d)",
+                  limit,
+                  producer,
+                  consumer
+                  ));
         break;
       end
       repeat (16) @(negedge env.ctrl.clk);
@@ -3079,7 +3086,9 @@ class TestLib;
     longint last;
     longint started = TbStats::cycle;
     while (!env.mac.idle_now()) @(negedge env.ctrl.clk);
-    while (ref_dpi_timeout_window(x.exch, first, last) != 0) begin
+    while (ref_dpi_timeout_window(
+        x.exch, first, last
+    ) != 0) begin
       @(negedge env.ctrl.clk);
       if (TbStats::cycle - started > limit) begin
         env.error($sformatf("OX_ID %04h: a sequence still open after %0d cycles", x.ox_id, limit));
@@ -3098,11 +3107,11 @@ class TestLib;
   static task timeout_policies(Env env);
     Login l;
     Login one;
-    Xchg  x;
-    Frame frames [$];
+    Xchg x;
+    Frame frames[$];
     Frame late;
-    int   late_drop [3] = '{12, 10, 10};
-    int   open_before;
+    int late_drop[3] = '{12, 10, 10};
+    int open_before;
     timeout_start(env, 64);
     env.install(1, 24'h3A0001, env.param(.edtov(10)), l);
     env.install(2, 24'h3A0002, env.param(.concurrent(1), .edtov(10)), one);
@@ -3171,10 +3180,10 @@ class TestLib;
     int   drop;
     int   seq_id;
     int   step;
-    int   first_timed [3];
+    int   first_timed[3];
     int   last_taken [3];
-    int   taken_count [3];
-    int   timed_count [3];
+    int   taken_count[3];
+    int   timed_count[3];
     timeout_start(env, tick);
     // random offset mode holds every frame until it is accepted
     env.install(1, 24'h3B0001, env.param(.random(1), .edtov(edtov)), l);
@@ -3216,7 +3225,8 @@ class TestLib;
           taken_count[policy]++;
           last_taken[policy] = delay;
           env.check(drop == 0, $sformatf(
-                    "delay %0d: end frame dropped (%0d) although its sequence was open", delay, drop));
+                    "delay %0d: end frame dropped (%0d) although its sequence was open", delay, drop
+                    ));
         end
         env.wait_quiet();
         seq_id++;
@@ -3225,9 +3235,10 @@ class TestLib;
           x = null;
         end
       end
-      $display("RESULT timeout edge, policy %0d: %0d end frames taken (last at %0d cycles), %0d timed out (first at %0d cycles), E_D_TOV %0d ticks of %0d cycles",
-               policy, taken_count[policy], last_taken[policy], timed_count[policy],
-               first_timed[policy], edtov, tick);
+      $display(
+          "RESULT timeout edge, policy %0d: %0d end frames taken (last at %0d cycles), %0d timed out (first at %0d cycles), E_D_TOV %0d ticks of %0d cycles",
+          policy, taken_count[policy], last_taken[policy], timed_count[policy],
+          first_timed[policy], edtov, tick);
       env.check(taken_count[policy] > 0 && timed_count[policy] > 0, $sformatf(
                 "policy %0d: the sweep did not cross the expiry", policy));
       if (x != null) env.close_exchange(x);
@@ -3238,12 +3249,12 @@ class TestLib;
 
   // TICK_PERIOD 1, where an arm can miss its slot by one revolution
   static task timeout_tick1(Env env);
-    Login l [$];
+    Login l[$];
     Login one;
-    Xchg  x [$];
-    Xchg  more;
-    Frame frames [$];
-    int   edtov [6] = '{1, 2, 5, 63, 64, 100};
+    Xchg x[$];
+    Xchg more;
+    Frame frames[$];
+    int edtov[6] = '{1, 2, 5, 63, 64, 100};
     timeout_start(env, 1);
     foreach (edtov[i]) begin
       env.install(i + 1, 24'h3C0001 + 24'(i), env.param(.edtov(edtov[i])), one);
@@ -3271,11 +3282,11 @@ class TestLib;
   // period; TICK_PERIOD 0 stops it.
   static task timeout_tick_max(Env env);
     Login l;
-    Xchg  x;
-    Frame frames [$];
-    int   tick_before;
-    int   tick_after;
-    bit   present;
+    Xchg x;
+    Frame frames[$];
+    int tick_before;
+    int tick_after;
+    bit present;
     longint window;
     timeout_start(env, 24'hFFFFFF);
     TbStats::watchdog = TbStats::cycle + 64'd40_000_000;
@@ -3291,11 +3302,13 @@ class TestLib;
     window = 64'hFFFFFF + 4096;
     wait_cycles(env, window);
     read_timer_now(env, tick_after, present);
-    $display("RESULT TICK_PERIOD FFFFFFh: TIMER_NOW %0d to %0d over %0d cycles", tick_before, tick_after,
-             window);
+    $display("RESULT TICK_PERIOD FFFFFFh: TIMER_NOW %0d to %0d over %0d cycles", tick_before,
+             tick_after, window);
     env.check(((tick_after - tick_before) & 16'hFFFF) inside {1, 2}, $sformatf(
               "TIMER_NOW advanced by %0d over %0d cycles of ticks of 16,777,215 cycles",
-              (tick_after - tick_before) & 16'hFFFF, window));
+              (tick_after - tick_before) & 16'hFFFF,
+              window
+              ));
     env.wait_quiet();
     env.check(env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) == 0,
               "a sequence timed out before two ticks of 16,777,215 cycles");
@@ -3310,8 +3323,8 @@ class TestLib;
     read_timer_now(env, tick_before, present);
     wait_cycles(env, 20000);
     read_timer_now(env, tick_after, present);
-    env.check(tick_after == tick_before, $sformatf("TIMER_NOW moved from %0d to %0d with TICK_PERIOD 0",
-                                         tick_before, tick_after));
+    env.check(tick_after == tick_before, $sformatf(
+              "TIMER_NOW moved from %0d to %0d with TICK_PERIOD 0", tick_before, tick_after));
     env.wait_quiet();
     env.close_exchange(x);
     env.check_counters();
@@ -3323,16 +3336,16 @@ class TestLib;
     Login long_login;
     Login wrap_login;
     Login one;
-    Xchg  x [$];
-    Xchg  more;
-    Frame frames [$];
-    int   edtov [6] = '{63, 64, 65, 127, 128, 300};
-    int   next;
-    int   started_now;
-    int   ended_now;
-    bit   present;
+    Xchg x[$];
+    Xchg more;
+    Frame frames[$];
+    int edtov[6] = '{63, 64, 65, 127, 128, 300};
+    int next;
+    int started_now;
+    int ended_now;
+    bit present;
     longint started;
-    int   opened;
+    int opened;
     timeout_start(env, 64);
     foreach (edtov[i]) begin
       env.install(i + 1, 24'h3E0001 + 24'(i), env.param(.edtov(edtov[i])), one);
@@ -3378,10 +3391,9 @@ class TestLib;
     env.wait_quiet();
     read_timer_now(env, ended_now, present);
     $display("RESULT wheel wrap: %0d sequences opened and timed out over %0d cycles%s", opened,
-             TbStats::cycle - started, present ? $sformatf(
-             ", TIMER_NOW %0d to %0d", started_now, ended_now) : "");
-    if (present)
-      env.check(ended_now < started_now, "TIMER_NOW did not wrap in the wrap test");
+             TbStats::cycle - started, present ? $sformatf(", TIMER_NOW %0d to %0d", started_now,
+                                                           ended_now) : "");
+    if (present) env.check(ended_now < started_now, "TIMER_NOW did not wrap in the wrap test");
     env.check_counters();
     foreach (x[i]) env.close_exchange(x[i]);
   endtask
@@ -3413,24 +3425,24 @@ class TestLib;
   // A slot of 1,023 expiries in one tick beside one sequence received at full rate
   static task timeout_full_slot(Env env);
     Login active_login;
-    Xchg  active;
-    Xchg  fillers [$];
-    Frame frames [$];
+    Xchg active;
+    Xchg fillers[$];
+    Frame frames[$];
     Frame f;
-    int   tick = 16384;
-    int   edtov = 2;
-    int   fill_count;
-    int   seen;
-    int   count;
-    int   phase;
-    int   now_tick;
-    bit   present;
+    int tick = 16384;
+    int edtov = 2;
+    int fill_count;
+    int seen;
+    int count;
+    int phase;
+    int now_tick;
+    bit present;
     longint first;
     longint last;
     longint fill_started;
     longint fill_ended;
     longint offset;
-    real  rate;
+    real rate;
     env.timing_slack = 16384;
     timeout_start(env, tick, 8, 13, 12);
     TbStats::watchdog = TbStats::cycle + 64'd8_000_000;
@@ -3458,7 +3470,7 @@ class TestLib;
     // to the end of the drain; the rate is measured from the earliest expiry
     while (TbStats::cycle < fill_started + edtov * tick - 2000) @(negedge env.ctrl.clk);
     TbStats::rx_offered = 0;
-    TbStats::rx_taken   = 0;
+    TbStats::rx_taken = 0;
     seen = 0;
     for (int k = 1; k < frames.size() - 1 && seen < fill_count; k++) begin
       env.send(frames[k]);
@@ -3479,13 +3491,20 @@ class TestLib;
     count = tb_sb_timeout_stats(first, last);
     seen += count;
     if (seen > 0)
-      $display("RESULT full slot: %0d timeouts, last one %0d cycles after the opening of the first sequence, receive rate %0.4f (%0d of %0d) while they drained",
-               seen, last - fill_started, rate, TbStats::rx_taken, TbStats::rx_offered);
-    env.check(seen == fill_count, $sformatf("%0d timeouts seen, %0d sequences opened", seen,
-                                            fill_count));
+      $display(
+          "RESULT full slot: %0d timeouts, last one %0d cycles after the opening of the first sequence, receive rate %0.4f (%0d of %0d) while they drained",
+          seen,
+          last - fill_started,
+          rate,
+          TbStats::rx_taken,
+          TbStats::rx_offered
+      );
+    env.check(seen == fill_count, $sformatf(
+              "%0d timeouts seen, %0d sequences opened", seen, fill_count));
     env.check(rate >= 0.75, $sformatf(
               "receive rate %0.4f while the slot drained, checks take at most one issue slot in four",
-              rate));
+              rate
+              ));
     env.check_counters();
     env.close_exchange(active);
   endtask
@@ -3493,11 +3512,11 @@ class TestLib;
   // A timeout that lands on an exchange being aborted or closed does nothing.
   static task timeout_abort_close(Env env);
     Login l;
-    Xchg  x;
-    Frame frames [$];
+    Xchg x;
+    Frame frames[$];
     longint first;
     longint last;
-    int   result;
+    int result;
     timeout_start(env, 64);
     env.install(1, 24'h400001, env.param(.edtov(10)), l);
     for (int variant = 0; variant < 4; variant++) begin
@@ -3532,10 +3551,10 @@ class TestLib;
   // behind it, and both are discarded.
   static task timeout_held(Env env);
     Login l;
-    Xchg  x;
-    Frame older [$];
-    Frame younger [$];
-    int   delivered;
+    Xchg x;
+    Frame older[$];
+    Frame younger[$];
+    int delivered;
     timeout_start(env, 64);
     env.install(1, 24'h410001, env.param(.edtov(10)), l);
     for (int variant = 0; variant < 2; variant++) begin
