@@ -3107,6 +3107,7 @@ class TestLib;
   static task timeout_policies(Env env);
     Login l;
     Login one;
+    Login wide;
     Xchg x;
     Frame frames[$];
     Frame late;
@@ -3130,6 +3131,15 @@ class TestLib;
       env.check_counters();
       env.close_exchange(x);
     end
+
+    // bit 15 of E_D_TOV is ignored
+    env.install(3, 24'h3A0003, env.param(.edtov('h800A)), wide);
+    open_posted(env, wide, 16'h0A08, POLICY_PROCESS, 65536, x);
+    env.send_sequence(x, 2 * 512, 512, frames, 1, 1, 0);
+    expect_frame(env, frames[0], 0, "sequence of a login with E_D_TOV bit 15 set");
+    wait_expired(env, x);
+    env.wait_quiet();
+    env.close_exchange(x);
 
     // the block and the login's count are free again after the timeout
     open_before = ref_dpi_open_sequences();
