@@ -3403,7 +3403,17 @@ class TestLib;
     $display("RESULT wheel wrap: %0d sequences opened and timed out over %0d cycles%s", opened,
              TbStats::cycle - started, present ? $sformatf(", TIMER_NOW %0d to %0d", started_now,
                                                            ended_now) : "");
-    if (present) env.check(ended_now < started_now, "TIMER_NOW did not wrap in the wrap test");
+    // one tick per cycle: the count passed 65,535 and kept pace with the cycles
+    if (present) begin
+      longint elapsed = TbStats::cycle - started;
+      int drift = ((ended_now - started_now) - int'(elapsed)) & 16'hFFFF;
+      env.check(started_now + elapsed > 65535, "the tick count did not pass 65,535");
+      env.check(drift <= 8 || drift >= 16'hFFF8, $sformatf(
+                "TIMER_NOW moved %0d ticks over %0d cycles of one tick each",
+                (ended_now - started_now) & 16'hFFFF,
+                elapsed
+                ));
+    end
     env.check_counters();
     foreach (x[i]) env.close_exchange(x[i]);
   endtask
