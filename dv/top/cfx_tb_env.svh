@@ -33,6 +33,7 @@ class Env;
   longint                         status_zero_cycle;
   bit                             finished;
   int                             quiet_cycles;
+  int                             timing_slack;
   string                          known_limits      [$];
 
   function new(virtual cfx_tb_ctrl_if ctrl, virtual cfx_tb_mac_rx_if rx, virtual cfx_tb_axi_if axi,
@@ -55,6 +56,7 @@ class Env;
     tag_next = 1;
     payload_seed = 1;
     quiet_cycles = 200;
+    timing_slack = 400;
   endfunction
 
   // ---- Messages -------------------------------------------------------------
@@ -115,7 +117,7 @@ class Env;
   task timer();
     forever begin
       repeat (8) @(negedge ctrl.clk);
-      if (timer_built != 0) ref_dpi_advance_time(TbStats::cycle);
+      ref_dpi_advance_time(TbStats::cycle);
     end
   endtask
 
@@ -130,6 +132,7 @@ class Env;
     mac.flush();
     repeat (cycles) @(negedge ctrl.clk);
     tb_sb_block_reset(exch_log2, login_log2, max_payload, timer_built, reclaim_built);
+    ref_dpi_set_timing(timing_slack, 1);
     TbStats::clear_context();
     host.reset_state();
     ctrl.rst <= 1'b0;
@@ -471,13 +474,36 @@ class Env;
           "RX_FRAMES is %0d, expected %0d", value, ref_dpi_rx_frames()));
   endtask
 
+  // The frame of a monitor number, when the MAC driver kept it
+  function string describe_number(int number);
+    foreach (mac.history[i])
+    if (mac.history[i].number == number) begin
+      Frame f = mac.history[i];
+      return $sformatf(": %s%s", f.describe(), f.sof ? " start" : "");
+    end
+    return "";
+  endfunction
+
   function void check_context();
     if (!TbStats::tracker_observed) return;
     foreach (TbStats::context_total[frame]) begin
       int total = TbStats::context_total[frame];
       int fclass = TbStats::frame_class_of.exists(frame) ? TbStats::frame_class_of[frame] : -1;
       if (fclass > REF_FC_NONE && total > 3)
-        error($sformatf("frame %0d (class %0d) made %0d context accesses", frame, fclass, total));
+        error($sformatf(
+              "frame %0d (class %0d) made %0d context accesses (ESB r%0d w%0d, SSB r%0d w%0d, login r%0d)%s",
+              frame,
+              fclass,
+              total,
+              TbStats::context_access[frame][0][0],
+              TbStats::context_access[frame][0][1],
+              TbStats::context_access[frame][1][0],
+              TbStats::context_access[frame][1][1],
+              TbStats::context_access[frame][2][0],
+              describe_number(
+                  frame
+              )
+              ));
     end
   endfunction
 
