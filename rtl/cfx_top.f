@@ -64,6 +64,10 @@ axi/cfx_axi_arbiter.v
 axi/cfx_axi_manager.v
 axi/cfx_axi_slice.v
 
+// ---- reclaim ---------------------------------------------------------------
+reclaim/cfx_reclaim.v
+reclaim/cfx_reclaim_map.v
+
 // ---- clock -----------------------------------------------------------------
 
 // ---- top -------------------------------------------------------------------

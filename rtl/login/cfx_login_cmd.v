@@ -21,6 +21,7 @@ module cfx_login_cmd #(
     output wire [  `CFX_LOGIN_ERR_W-1:0] m_cmd_error,
     output wire                          m_stale_valid,
     output wire [       `CFX_SLOT_W-1:0] m_stale_slot,
+    input  wire                          s_pass_done,
 
     // ---- Lookup pipeline ----------------------------------------------------
     input  wire lookup_in_index,
@@ -76,15 +77,16 @@ module cfx_login_cmd #(
   localparam [WAIT_W-1:0] WAIT_LAST = WAIT_LIMIT - 1;
 
   // ---- States ---------------------------------------------------------------
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_CHECK = 3'd1;
-  localparam [STATE_W-1:0] ST_LOGIN_READ = 3'd2;
-  localparam [STATE_W-1:0] ST_LOGIN_DATA = 3'd3;
-  localparam [STATE_W-1:0] ST_INDEX_READ = 3'd4;
-  localparam [STATE_W-1:0] ST_INDEX_DATA = 3'd5;
-  localparam [STATE_W-1:0] ST_COMMIT = 3'd6;
-  localparam [STATE_W-1:0] ST_REPORT = 3'd7;
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_CHECK = 4'd1;
+  localparam [STATE_W-1:0] ST_LOGIN_READ = 4'd2;
+  localparam [STATE_W-1:0] ST_LOGIN_DATA = 4'd3;
+  localparam [STATE_W-1:0] ST_INDEX_READ = 4'd4;
+  localparam [STATE_W-1:0] ST_INDEX_DATA = 4'd5;
+  localparam [STATE_W-1:0] ST_COMMIT = 4'd6;
+  localparam [STATE_W-1:0] ST_REPORT = 4'd7;
+  localparam [STATE_W-1:0] ST_PASS = 4'd8;
 
   reg  [         STATE_W-1:0] state_reg;
   reg  [         STATE_W-1:0] state_next;
@@ -105,8 +107,10 @@ module cfx_login_cmd #(
   reg  [          WAIT_W-1:0] wait_next;
   reg                         hold_reg;
   reg                         hold_next;
+  reg                         done_next;
   reg                         done_reg;
   reg  [`CFX_LOGIN_ERR_W-1:0] done_error_reg;
+  reg                         stale_next;
   reg                         stale_reg;
   reg  [     `CFX_SLOT_W-1:0] stale_slot_reg;
 
@@ -115,6 +119,7 @@ module cfx_login_cmd #(
   wire                        slot_live;
   wire                        op_install;
   wire                        op_stage;
+  wire                        op_relogin;
   wire                        op_remove;
   wire                        needs_drain;
   wire                        needs_login_port;
@@ -129,6 +134,7 @@ module cfx_login_cmd #(
 
   assign op_install    = (s_cmd_op == `CFX_LOGIN_OP_INSTALL);
   assign op_stage      = (s_cmd_op == `CFX_LOGIN_OP_STAGE);
+  assign op_relogin    = (s_cmd_op == `CFX_LOGIN_OP_RELOGIN);
   assign op_remove     = (s_cmd_op == `CFX_LOGIN_OP_REMOVE);
 
   // ---- Index row search -----------------------------------------------------
@@ -193,6 +199,8 @@ module cfx_login_cmd #(
     login_read     = 1'b0;
     login_write    = 1'b0;
     live_update    = 1'b0;
+    done_next      = 1'b0;
+    stale_next     = 1'b0;
 
     case (state_reg)
       ST_IDLE: begin
@@ -281,6 +289,8 @@ module cfx_login_cmd #(
         end
       end
 
+      // A re-login or remove starts the reclaim pass of its slot and reports
+      // done when the pass has finished.
       ST_COMMIT: begin
         if (commit) begin
           s_cmd_ready = 1'b1;
@@ -288,12 +298,22 @@ module cfx_login_cmd #(
           login_write = needs_login_port;
           index_write = found_reg && !in_cam_reg && (op_install || op_remove);
           cam_write   = found_reg && in_cam_reg && (op_install || op_remove);
-          state_next  = ST_IDLE;
+          stale_next  = op_relogin || op_remove;
+          done_next   = !stale_next;
+          state_next  = stale_next ? ST_PASS : ST_IDLE;
+        end
+      end
+
+      ST_PASS: begin
+        if (s_pass_done) begin
+          done_next  = 1'b1;
+          state_next = ST_IDLE;
         end
       end
 
       default: begin
         s_cmd_ready = !rst;
+        done_next   = !rst;
         state_next  = ST_IDLE;
       end
     endcase
@@ -376,10 +396,12 @@ module cfx_login_cmd #(
       cam_entry_reg  <= cam_entry_next;
       wait_reg       <= wait_next;
       hold_reg       <= hold_next;
-      done_reg       <= s_cmd_ready;
+      done_reg       <= done_next;
       done_error_reg <= error_reg;
-      stale_reg      <= live_update;
-      stale_slot_reg <= s_cmd_slot;
+      stale_reg      <= stale_next;
+      if (stale_next) begin
+        stale_slot_reg <= s_cmd_slot;
+      end
     end
   end
 

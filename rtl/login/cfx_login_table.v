@@ -47,6 +47,9 @@ module cfx_login_table #(
     output wire                          m_stale_valid,
     output wire [       `CFX_SLOT_W-1:0] m_stale_slot,
 
+    // ---- Reclaim pass -------------------------------------------------------
+    input wire s_pass_done,
+
     output wire init_done,
     output wire busy
 );
@@ -322,6 +325,7 @@ module cfx_login_table #(
       .m_cmd_error      (m_cmd_error),
       .m_stale_valid    (m_stale_valid),
       .m_stale_slot     (m_stale_slot),
+      .s_pass_done      (s_pass_done),
       .lookup_in_index  (index_lookup),
       .lookup_in_compare(s2_valid_reg && s2_lookup_reg),
       .hold             (hold),
