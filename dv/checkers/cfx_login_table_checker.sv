@@ -22,6 +22,8 @@ module cfx_login_table_checker #(
     input logic                         m_cmd_done,
     input logic [ `CFX_LOGIN_ERR_W-1:0] m_cmd_error,
     input logic                         m_stale_valid,
+    input logic                         s_pass_done,
+    input logic                         pass_wait,
     input logic                         s_param_rd_valid,
     input logic [      `CFX_SLOT_W-1:0] s_param_rd_slot,
     input logic                         s_seq_inc_valid,
@@ -126,18 +128,32 @@ module cfx_login_table_checker #(
   assert property (@(posedge clk) disable iff (rst) push |-> fifo_ready);
 
   // ---- Commands -------------------------------------------------------------
+  // A re-login or remove reports done the cycle after its reclaim pass ends,
+  // every other command the cycle after it is accepted.
+  logic [1:0] cmd_op;
+  logic       pass_start;
+
+  assign cmd_op = s_cmd_bundle[CMD_BUNDLE_W-1-:2];
+  assign pass_start = s_cmd_valid && s_cmd_ready && live_update &&
+      (cmd_op == `CFX_LOGIN_OP_RELOGIN || cmd_op == `CFX_LOGIN_OP_REMOVE);
+
   a_done :
   assert property (@(posedge clk) disable iff (rst) m_cmd_done == $past(
-      s_cmd_valid && s_cmd_ready
+      (s_cmd_valid && s_cmd_ready && !pass_start) || (pass_wait && s_pass_done)
   ));
+
+  a_pass_wait :
+  assert property (@(posedge clk) disable iff (rst) pass_start |=> pass_wait);
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (rst) pass_wait |-> !s_cmd_ready);
 
   a_error_code :
   assert property (@(posedge clk) disable iff (rst)
       m_cmd_done |-> m_cmd_error <= `CFX_LOGIN_ERR_NOT_VALID);
 
-  a_stale_done :
-  assert property (@(posedge clk) disable iff (rst)
-      m_stale_valid |-> m_cmd_done && m_cmd_error == `CFX_LOGIN_ERR_NONE);
+  a_stale_start :
+  assert property (@(posedge clk) disable iff (rst) m_stale_valid |-> pass_wait && !m_cmd_done);
 
   // State that header passes read changes only with no header pass between
   // the index read and the liveness read.

@@ -130,8 +130,7 @@ module cfx_reclaim_checker #(
       pending_esb.delete();
     end else begin
       if (queue_pop) begin
-        a_pop_order :
-        assert (pending_esb.size() != 0 && pending_esb[0] == int'(queue_head_esb));
+        a_pop_order : assert (pending_esb.size() != 0 && pending_esb[0] == int'(queue_head_esb));
         if (pending_esb.size() != 0) void'(pending_esb.pop_front());
       end
       if (queue_push) begin

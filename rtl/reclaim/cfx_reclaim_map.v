@@ -66,7 +66,7 @@ module cfx_reclaim_map #(
   wire [`CFX_SLOT_W-1:0] map_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [   UPDATE_W-1:0] queue_data_reg [0:QUEUE_DEPTH-1];
+  reg  [   UPDATE_W-1:0] queue_data_reg  [0:QUEUE_DEPTH-1];
   reg  [QUEUE_DEPTH-1:0] queue_used_reg;
   reg  [QUEUE_DEPTH-1:0] queue_used_next;
   reg  [ QUEUE_LOG2-1:0] queue_head_reg;
@@ -97,15 +97,15 @@ module cfx_reclaim_map #(
   // ---- Read-modify-write ----------------------------------------------------
   // The row is read in one cycle and written in the next, with nothing between,
   // so back-to-back updates of one row need no forwarding.
-  reg                  write_pending_reg;
-  reg [  ROW_LOG2-1:0] write_row_reg;
-  reg [ENTRY_LOG2-1:0] write_entry_reg;
-  reg [   ENTRY_W-1:0] write_value_reg;
-  reg [     ROW_W-1:0] write_data;
+  reg                      write_pending_reg;
+  reg     [  ROW_LOG2-1:0] write_row_reg;
+  reg     [ENTRY_LOG2-1:0] write_entry_reg;
+  reg     [   ENTRY_W-1:0] write_value_reg;
+  reg     [     ROW_W-1:0] write_data;
 
-  wire [ROW_W-1:0] ram_rdata;
+  wire    [     ROW_W-1:0] ram_rdata;
 
-  integer entry;
+  integer                  entry;
 
   always @(*) begin
     write_data = ram_rdata;
@@ -173,8 +173,9 @@ module cfx_reclaim_map #(
   // ---- Registers ------------------------------------------------------------
   always @(posedge clk) begin
     if (queue_push) begin
-      queue_data_reg[queue_tail_reg] <=
-          {s_map_set, map_slot[LOGIN_LOG2-1:0], map_esb[EXCH_LOG2-1:0]};
+      queue_data_reg[queue_tail_reg] <= {
+        s_map_set, map_slot[LOGIN_LOG2-1:0], map_esb[EXCH_LOG2-1:0]
+      };
     end
     if (queue_pop) begin
       write_row_reg <= queue_data[EXCH_LOG2-1:ENTRY_LOG2];

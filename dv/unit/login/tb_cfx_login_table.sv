@@ -74,6 +74,7 @@ module tb_cfx_login_table #(
   logic [            7:0] m_seq_query_count;
   logic                   m_stale_valid;
   logic [`CFX_SLOT_W-1:0] m_stale_slot;
+  logic                   s_pass_done;
   logic                   init_done;
   logic                   busy;
   logic                   query_valid;
@@ -90,7 +91,7 @@ module tb_cfx_login_table #(
   cfx_clock_gate gate (
       .clk(clk),
       .enable     (busy || s_op_valid || s_cmd_valid || s_param_rd_valid || s_seq_inc_valid ||
-                   s_seq_dec_valid || query_valid || rst),
+                   s_seq_dec_valid || query_valid || s_pass_done || rst),
       .test_enable(1'b0),
       .gated_clk(unit_clk)
   );
@@ -129,6 +130,7 @@ module tb_cfx_login_table #(
       .m_seq_query_count(m_seq_query_count),
       .m_stale_valid    (m_stale_valid),
       .m_stale_slot     (m_stale_slot),
+      .s_pass_done      (s_pass_done),
       .init_done        (init_done),
       .busy             (busy)
   );
@@ -364,12 +366,15 @@ module tb_cfx_login_table #(
   int commands_accepted;
   int gap_left;
   int first_cycle_ops;
+  bit command_waiting;
+  bit early_commands;
 
   always @(posedge clk) begin
     if (rst) begin
       // With first_cycle_ops a record and a command are already offered in
       // the first cycle after reset, and wait for init_done.
       gap_left = 0;
+      command_waiting = 1'b0;
       if (first_cycle_ops != 0) begin
         if (!s_op_valid) begin
           s_op_valid <= 1'b1;
@@ -410,13 +415,20 @@ module tb_cfx_login_table #(
       if (!init_done) begin
         command_start = cycle + 1;
       end
+      if (m_cmd_done) begin
+        command_waiting = 1'b0;
+        if (command_start < 0) begin
+          command_start = cycle + 1;
+        end
+      end
       if (s_cmd_valid && s_cmd_ready) begin
+        command_waiting = 1'b1;
         commands_accepted++;
         last_progress = cycle;
-        if (cycle - command_start > command_latency_max) begin
+        if (command_start >= 0 && cycle - command_start > command_latency_max) begin
           command_latency_max = cycle - command_start;
         end
-        if (cycle - command_start > CMD_LATENCY_LIMIT) begin
+        if (command_start >= 0 && cycle - command_start > CMD_LATENCY_LIMIT) begin
           $display(
               "FAIL tb_cfx_login_table: command op %0d slot %0d took %0d cycles, accepted at cycle %0d in phase %s",
               s_cmd_op, s_cmd_slot, cycle - command_start, cycle, phase);
@@ -425,10 +437,12 @@ module tb_cfx_login_table #(
         gap_left = command_gap;
       end
       if (!(s_cmd_valid && !s_cmd_ready)) begin
+        // The registers offer the next command once the last one is done.
+        // With early_commands it is offered at once and must wait for DONE.
         if (gap_left > 0) begin
           gap_left--;
           s_cmd_valid <= 1'b0;
-        end else if (command_queue.size() != 0) begin
+        end else if (command_queue.size() != 0 && (!command_waiting || early_commands)) begin
           command_t command;
           command = command_queue.pop_front();
           s_cmd_valid <= 1'b1;
@@ -436,7 +450,7 @@ module tb_cfx_login_table #(
           s_cmd_slot  <= 9'(command.slot);
           s_cmd_s_id  <= command.s_id;
           s_cmd_param <= command.param;
-          command_start = cycle + 1;
+          command_start = command_waiting ? -1 : cycle + 1;
         end else begin
           s_cmd_valid <= 1'b0;
           s_cmd_op    <= 2'($urandom());
@@ -480,12 +494,38 @@ module tb_cfx_login_table #(
     end
   end
 
+  // ---- Reclaim pass ---------------------------------------------------------
+  // Each stale event is answered by a pass end after a random delay of 1 to
+  // pass_delay_max cycles, as the reclaim unit answers it.
+  int pass_delay_max;
+  bit pass_running;
+  int pass_due;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pass_running = 1'b0;
+      s_pass_done <= 1'b0;
+    end else begin
+      s_pass_done <= 1'b0;
+      if (m_stale_valid) begin
+        pass_running = 1'b1;
+        pass_due     = cycle + $urandom_range(pass_delay_max, 1);
+      end
+      if (pass_running && cycle >= pass_due) begin
+        pass_running = 1'b0;
+        s_pass_done <= 1'b1;
+      end
+    end
+  end
+
   // ---- Scoreboard -----------------------------------------------------------
   logic [`CFX_RXOP_W+`CFX_LKL_W-1:0] expected_out      [$];
   bit                                expect_done;
   logic [                       2:0] expect_error;
   bit                                expect_stale;
   int                                expect_stale_slot;
+  bit                                waiting_pass;
+  int                                passes_waited;
   bit                                expect_param;
   bit                                check_param;
   logic [                      63:0] expected_param;
@@ -502,6 +542,7 @@ module tb_cfx_login_table #(
       expect_stale = 1'b0;
       expect_param = 1'b0;
       expect_query = 1'b0;
+      waiting_pass = 1'b0;
       if (s_op_ready || s_cmd_ready) begin
         $display("FAIL tb_cfx_login_table: ready in reset at cycle %0d", cycle);
         errors++;
@@ -563,16 +604,32 @@ module tb_cfx_login_table #(
         expected_param = slot_active[slot];
       end
 
-      // Command accepted this cycle, then records accepted this cycle
+      // A command accepted this cycle reports done in the next one, except a
+      // re-login or remove, which starts a reclaim pass and reports done in
+      // the cycle after the pass ends. One command runs at a time.
       if (s_cmd_valid && s_cmd_ready) begin
+        if (waiting_pass) begin
+          $display("FAIL tb_cfx_login_table: cycle %0d command accepted before the pass ended",
+                   cycle);
+          errors++;
+        end
         expect_error = model_command(s_cmd_op, int'(s_cmd_slot), s_cmd_s_id, s_cmd_param);
-        expect_done  = 1'b1;
         errors_by_code[expect_error]++;
         ops_done[s_cmd_op]++;
-        if (expect_error == `CFX_LOGIN_ERR_NONE && s_cmd_op != `CFX_LOGIN_OP_STAGE) begin
+        if (expect_error == `CFX_LOGIN_ERR_NONE &&
+            (s_cmd_op == `CFX_LOGIN_OP_RELOGIN || s_cmd_op == `CFX_LOGIN_OP_REMOVE)) begin
           expect_stale      = 1'b1;
           expect_stale_slot = int'(s_cmd_slot);
+          waiting_pass      = 1'b1;
+          passes_waited++;
+        end else begin
+          expect_done = 1'b1;
         end
+      end
+      if (s_pass_done && waiting_pass) begin
+        expect_done  = 1'b1;
+        expect_error = `CFX_LOGIN_ERR_NONE;
+        waiting_pass = 1'b0;
       end
       if (s_op_valid && s_op_ready) begin
         logic [`CFX_LKL_W-1:0] result;
@@ -645,12 +702,11 @@ module tb_cfx_login_table #(
   // was chosen for, then checks the error code of each.
   task automatic run_command(logic [1:0] op, int slot, logic [23:0] s_id, logic [63:0] param,
                              logic [2:0] expected);
-    int count_before = commands_accepted;
+    int count_before = commands_done;
     command(op, slot, s_id, param);
-    while (commands_accepted == count_before) begin
+    while (commands_done == count_before) begin
       @(posedge clk);
     end
-    @(posedge clk);
     @(posedge clk);
     if (expect_error_last != expected) begin
       $display("FAIL tb_cfx_login_table: %s op %0d slot %0d error %0d, expected %0d", phase, op,
@@ -660,10 +716,12 @@ module tb_cfx_login_table #(
   endtask
 
   logic [2:0] expect_error_last;
+  int         commands_done;
 
   always @(posedge clk) begin
     if (m_cmd_done) begin
       expect_error_last <= m_cmd_error;
+      commands_done <= commands_done + 1;
     end
   end
 
@@ -671,7 +729,7 @@ module tb_cfx_login_table #(
     int quiet = 0;
     while (quiet < 6) begin
       @(posedge clk);
-      if (command_queue.size() == 0 && !s_cmd_valid && expected_out.size() == 0 &&
+      if (command_queue.size() == 0 && !s_cmd_valid && !command_waiting && expected_out.size() == 0 &&
           (!ops_enabled || op_percent == 0) && !s_op_valid) begin
         quiet++;
       end else begin
@@ -681,7 +739,7 @@ module tb_cfx_login_table #(
   endtask
 
   task automatic wait_commands();
-    while (command_queue.size() != 0 || s_cmd_valid) begin
+    while (command_queue.size() != 0 || s_cmd_valid || command_waiting) begin
       @(posedge clk);
     end
     repeat (3) @(posedge clk);
@@ -883,6 +941,8 @@ module tb_cfx_login_table #(
         set_traffic($urandom_range(100, 10), $urandom_range(100, 30), $urandom_range(100, 30),
                     $urandom_range(100, 20), $urandom_range(50), $urandom_range(60));
         command_gap = $urandom_range(20);
+        pass_delay_max = $urandom_range(400, 1);
+        early_commands = 1'($urandom_range(1));
       end
       random_command();
       while (command_queue.size() > 2) begin
@@ -905,6 +965,8 @@ module tb_cfx_login_table #(
     set_traffic(100, 100, 80, 100, 0, 0);
     command_gap = 0;
     command_latency_max = 0;
+    pass_delay_max = 2;
+    early_commands = 1'b1;
     repeat (20) @(posedge clk);
     sent_before = records_sent;
     accepted_before = commands_accepted;
@@ -970,6 +1032,8 @@ module tb_cfx_login_table #(
     first_cycle_ops = 0;
     ops_enabled     = 1'b0;
     command_gap     = 0;
+    pass_delay_max  = 300;
+    early_commands  = 1'b0;
     phase           = "reset";
     set_traffic(0, 0, 0, 100, 0, 0);
     model_reset();
@@ -1001,8 +1065,9 @@ module tb_cfx_login_table #(
         commands_accepted, ops_done[0], ops_done[1], ops_done[2], ops_done[3], errors_by_code[0],
         errors_by_code[1], errors_by_code[2], errors_by_code[3], errors_by_code[4]);
     $display(
-        "INFO tb_cfx_login_table: records %0d, hits %0d, misses %0d, parameter reads %0d, counter queries %0d",
-        records_received, lookups_hit, lookups_missed, params_checked, queries_checked);
+        "INFO tb_cfx_login_table: records %0d, hits %0d, misses %0d, parameter reads %0d, counter queries %0d, reclaim passes waited %0d",
+        records_received, lookups_hit, lookups_missed, params_checked, queries_checked,
+        passes_waited);
     if (errors == 0) begin
       $display("PASS tb_cfx_login_table: LOGIN_LOG2 %0d, %0d checks, %0d cycles", LOGIN_LOG2,
                checks, cycle);
@@ -1033,6 +1098,8 @@ bind cfx_login_table cfx_login_table_checker #(
     .m_cmd_done      (m_cmd_done),
     .m_cmd_error     (m_cmd_error),
     .m_stale_valid   (m_stale_valid),
+    .s_pass_done     (s_pass_done),
+    .pass_wait       (cmd.state_reg == 4'd8),
     .s_param_rd_valid(s_param_rd_valid),
     .s_param_rd_slot (s_param_rd_slot),
     .s_seq_inc_valid (s_seq_inc_valid),

@@ -113,11 +113,11 @@ module tb_cfx_reclaim #(
     int      slot;
     int      stale_cycle;
     int      begin_cycle;
-    bit      snap_valid   [];
-    int      snap_slot    [];
-    update_t log          [$];
-    bit      sent         [int];
-    int      row_passed   [];
+    bit      snap_valid  [];
+    int      snap_slot   [];
+    update_t log         [$ ];
+    bit      sent[int];
+    int      row_passed  [];
     int      passed_upto;
     int      updates;
     int      requests;
@@ -157,21 +157,21 @@ module tb_cfx_reclaim #(
     endfunction
   endclass
 
-  bit      map_valid[];
-  int      map_slot [];
-  pass_t   passes   [$];
-  int      last_done_cycle;
-  int      init_end_cycle;
+  bit    map_valid          [];
+  int    map_slot           [];
+  pass_t passes             [$ ];
+  int    last_done_cycle;
+  int    init_end_cycle;
 
   // Statistics over the run
-  int      passes_done;
-  int      requests_total;
-  int      stable_matches;
-  int      ahead_opens;
-  int      ahead_frees;
-  int      raced_either;
-  int      behind_opens;
-  int      longest_empty_pass;
+  int    passes_done;
+  int    requests_total;
+  int    stable_matches;
+  int    ahead_opens;
+  int    ahead_frees;
+  int    raced_either;
+  int    behind_opens;
+  int    longest_empty_pass;
 
   task automatic model_reset();
     foreach (map_valid[esb]) begin
@@ -204,7 +204,7 @@ module tb_cfx_reclaim #(
       bit      raced = 1'b0;
       bit      early = 1'b0;
       bit      snap_match = slot_match(valid, entry_slot, pass.slot);
-      update_t entry_log[$];
+      update_t entry_log                                                              [$];
       if (by_esb.exists(esb)) begin
         entry_log = by_esb[esb];
       end
@@ -291,11 +291,11 @@ module tb_cfx_reclaim #(
       if (s_map_valid && !map_offered) begin
         update_t update;
         update.cycle = cycle;
-        update.esb   = int'(s_map_esb);
-        update.set   = s_map_set;
-        update.slot  = int'(s_map_slot);
+        update.esb = int'(s_map_esb);
+        update.set = s_map_set;
+        update.slot = int'(s_map_slot);
         map_valid[update.esb] = update.set;
-        map_slot[update.esb]  = update.set ? update.slot : 0;
+        map_slot[update.esb] = update.set ? update.slot : 0;
         foreach (passes[i]) begin
           passes[i].add(update);
         end
@@ -372,7 +372,7 @@ module tb_cfx_reclaim #(
   // Directed updates are sent first. Otherwise random opens and frees go to
   // rows random_low to random_high, as the tracker makes them: an open takes a
   // free ESB and a free releases an open one.
-  update_t directed[$];
+  update_t directed           [ $];
   bit      random_updates;
   int      random_low;
   int      random_high;
@@ -380,7 +380,7 @@ module tb_cfx_reclaim #(
   int      random_slot_b;
   int      map_percent;
   int      term_ready_percent;
-  bit      driver_valid[];
+  bit      driver_valid       [];
   bit      first_cycle_update;
 
   function automatic update_t random_update();
@@ -388,7 +388,9 @@ module tb_cfx_reclaim #(
     int row = $urandom_range(random_high, random_low);
     update.esb = row * ENTRIES + $urandom_range(ENTRIES - 1);
     update.set = !driver_valid[update.esb];
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0:       update.slot = random_slot_a;
       1:       update.slot = random_slot_b;
       default: update.slot = $urandom_range(LOGINS - 1);
@@ -398,9 +400,9 @@ module tb_cfx_reclaim #(
 
   task automatic drive_update(update_t update);
     s_map_valid <= 1'b1;
-    s_map_esb   <= `CFX_ESB_W'(update.esb);
-    s_map_set   <= update.set;
-    s_map_slot  <= update.set ? `CFX_SLOT_W'(update.slot) : `CFX_SLOT_W'($urandom_range(LOGINS - 1));
+    s_map_esb <= `CFX_ESB_W'(update.esb);
+    s_map_set <= update.set;
+    s_map_slot <= update.set ? `CFX_SLOT_W'(update.slot) : `CFX_SLOT_W'($urandom_range(LOGINS - 1));
     driver_valid[update.esb] = update.set;
   endtask
 
@@ -598,7 +600,9 @@ module tb_cfx_reclaim #(
         int progress;
         progress = cycle - start - HOLDOFF;
         // Rows far ahead early, rows behind late, anything between
-        case ($urandom_range(2))
+        case ($urandom_range(
+            2
+        ))
           0: begin
             random_low  = (progress + 24 < ROWS) ? progress + 24 : ROWS - 1;
             random_high = ROWS - 1;
@@ -684,8 +688,9 @@ module tb_cfx_reclaim #(
       // Updates and a stale event from the first cycle after reset
       first_cycle_update = round % 2 == 0;
       for (int i = 0; i < 8; i++) begin
-        directed.push_back(make_update($urandom_range(EXCHANGES - 1), 1'b1,
-                                       (i % 2 == 0) ? slot : $urandom_range(LOGINS - 1)));
+        directed.push_back(
+            make_update(
+            $urandom_range(EXCHANGES - 1), 1'b1, (i % 2 == 0) ? slot : $urandom_range(LOGINS - 1)));
       end
       apply_reset($urandom_range(3, 1), 1'b1, slot);
       first_cycle_update = 1'b0;
@@ -777,28 +782,28 @@ bind cfx_reclaim cfx_reclaim_checker #(
     .EXCH_LOG2 (EXCH_LOG2),
     .LOGIN_LOG2(LOGIN_LOG2)
 ) reclaim_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .s_stale_valid(s_stale_valid),
-    .s_stale_slot (s_stale_slot),
-    .m_pass_done  (m_pass_done),
-    .s_map_valid  (s_map_valid),
-    .s_map_ready  (s_map_ready),
-    .s_map_esb    (s_map_esb),
-    .s_map_slot   (s_map_slot),
-    .s_map_set    (s_map_set),
-    .m_term_valid (m_term_valid),
-    .m_term_ready (m_term_ready),
-    .m_term_esb   (m_term_esb),
-    .busy         (busy),
-    .event_ready  (event_ready),
-    .match_push   (found_valid_reg),
-    .match_ready  (match_ready),
-    .pass_active  (state_reg != 2'd0),
-    .walking      (state_reg == 2'd2),
-    .init_active  (map.init_active_reg),
-    .write_pending(map.write_pending_reg),
-    .queue_pop    (map.queue_pop),
+    .clk           (clk),
+    .rst           (rst),
+    .s_stale_valid (s_stale_valid),
+    .s_stale_slot  (s_stale_slot),
+    .m_pass_done   (m_pass_done),
+    .s_map_valid   (s_map_valid),
+    .s_map_ready   (s_map_ready),
+    .s_map_esb     (s_map_esb),
+    .s_map_slot    (s_map_slot),
+    .s_map_set     (s_map_set),
+    .m_term_valid  (m_term_valid),
+    .m_term_ready  (m_term_ready),
+    .m_term_esb    (m_term_esb),
+    .busy          (busy),
+    .event_ready   (event_ready),
+    .match_push    (found_valid_reg),
+    .match_ready   (match_ready),
+    .pass_active   (state_reg != 2'd0),
+    .walking       (state_reg == 2'd2),
+    .init_active   (map.init_active_reg),
+    .write_pending (map.write_pending_reg),
+    .queue_pop     (map.queue_pop),
     .queue_valid   (map.queue_valid),
     .queue_push    (map.queue_push),
     .queue_head_esb(`CFX_ESB_W'(map.queue_data[EXCH_LOG2-1:0])),
