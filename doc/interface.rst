@@ -391,11 +391,15 @@ started by writing ``LOGIN_CMD`` with ``GO`` set, after ``LOGIN_S_ID`` and
 ``LOGIN_PARAM_LO/HI`` have been written. ``LOGIN_STATUS.BUSY`` is set until the
 command is done. Then ``DONE`` and the error code are set, and
 ``IRQ_STATUS.LOGIN_DONE`` is raised. A command written while ``BUSY`` is set is
-ignored. A command takes effect for every frame whose login check comes after
-it, and ``DONE`` is set at most about 50 cycles after ``GO`` under full receive
-traffic. Install reports ``SLOT`` before ``DUPLICATE`` before ``FULL``. A
-re-login with nothing staged is not an error: the generation advances and the
-active parameters stay. Install clears the staged record.
+ignored, so commands are executed one at a time and in the order written, and
+a command that follows a re-login or remove waits for its reclaim pass. A
+command takes effect for every frame whose login check comes after it. Under
+full receive traffic ``DONE`` is set at most about 50 cycles after ``GO`` for
+install and stage, and at most about 50 cycles plus the reclaim pass bound of
+section 9.5 (``EXCHANGES/16 + 16`` cycles, 272 at the default build) for
+re-login and remove. Install reports ``SLOT`` before ``DUPLICATE`` before
+``FULL``. A re-login with nothing staged is not an error: the generation
+advances and the active parameters stay. Install clears the staged record.
 
 .. list-table::
    :header-rows: 1
@@ -427,9 +431,11 @@ slot is stale is dropped and counted (``NO_LOGIN``) from the cycle after the
 command is accepted. Staged parameters never change an open exchange, because
 an exchange keeps a copy of the parameters it opened with.
 
-Exchanges of a stale slot are terminated by the reclaim pass (section 9.5).
-Re-login and remove report done only after that pass has finished. Until the
-reclaim pass is built (section 17), they report done once the slot is stale.
+A re-login or remove starts the reclaim pass of its slot (section 9.5), which
+terminates the exchanges of the old login, and reports done only after that
+pass has finished. Install starts no pass, because the slot it fills holds no
+exchange of a current login: the remove that freed the slot has already
+reclaimed them.
 
 6.3 Login lookup
 ----------------
@@ -723,6 +729,63 @@ frame replaces its tag. A terminated exchange is quiesced as for an abort, then
 reported once in a ``TERMINATED`` entry. Its ESB index stays reserved until the
 host's ``CLOSE_EXCHANGE`` for it is read, so a command queued for the old
 exchange never acts on a new one.
+
+Exchanges of a stale login are found by the reclaim pass. The engine keeps a
+login map that holds the login slot of every ESB index, 16 indices to a row,
+so the map has ``EXCHANGES/16`` rows (256 at the default build). An entry is
+set when an exchange opens and cleared when its ESB index is freed by the
+host's close. A re-login or remove starts a pass for its slot in the cycle
+after the command is accepted. The pass reads every row once, in increasing
+order, and sends a terminate request to the context pipeline for every valid
+entry of the slot, in increasing ESB order. A terminate request terminates the
+exchange only when the ESB is valid, is not yet terminated and its login is
+stale. Otherwise it does nothing, so an entry of the slot that belongs to an
+exchange of the new login, or to an ESB index closed and opened again, is left
+as it is. Passes run one at a time, in the order of their commands.
+
+The timing of a pass is listed below. A map update is counted from the first
+cycle it is offered to the reclaim unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - first row read
+     - no earlier than 9 cycles after the pass starts
+   * - row reads
+     - at most one per cycle
+   * - map updates seen by a row read
+     - every update of that row offered in or before the cycle of the read
+   * - pass with no request and no map update
+     - ends within ``EXCHANGES/16 + 16`` cycles of its start (272 at the default build)
+   * - each map update offered during the pass
+     - adds at most 2 cycles
+   * - each terminate request
+     - adds at most 1 cycle, plus the cycles the context pipeline holds it
+   * - after reset
+     - the map is cleared in ``EXCHANGES/16`` cycles, and a pass started meanwhile waits
+
+An exchange whose opening end pass checked its login before the command was
+accepted opens with the old generation. The sequence tracker offers its map
+update no later than 8 cycles after the pass starts, so the pass always finds
+it. An exchange whose end pass comes after the acceptance is not opened after a
+remove, and belongs to the new login after a re-login.
+
+From the cycle after the command is accepted, every frame of an exchange of
+the old login is dropped and counted (``NO_LOGIN``), whether the pass has
+reached its exchange or not. A first-sequence frame whose tag is that of an
+exchange of the old login replaces the tag and terminates the old exchange at
+once (section 7.2), and the pass then finds it terminated and leaves it. The
+``TERMINATED`` entries of the old login are written as the context pipeline
+executes the requests, so some of them can follow ``DONE``.
+
+After a re-login the slot is valid with its new generation from the cycle
+after the acceptance, and frames of the new login are handled normally while
+the pass runs. An exchange that the new login opens during the pass can receive
+a terminate request, because its map entry carries the same slot, but its
+login is live and the request does nothing. After a remove, the slot can be
+installed again only after ``DONE``, when the pass has ended.
 
 10 Placement
 ============
@@ -1209,6 +1272,16 @@ arrival at the pipeline, and each outcome below follows from that order.
      - applied in pipeline order; no way is lost or held twice
    * - login command and frames
      - frames whose login check follows the command's acceptance see the new state
+   * - re-login or remove and an exchange opening in the same slot
+     - an exchange whose end pass checked the login before the acceptance is opened with the old generation and terminated by the pass; a later one is not opened (remove) or belongs to the new login (re-login)
+   * - terminate request and ``CLOSE_EXCHANGE`` on one exchange
+     - applied in pipeline order; a close first frees the ESB index and the request does nothing, a request first terminates the exchange and the close then frees it
+   * - terminate request and a first-sequence frame that replaces the tag of the same exchange
+     - the exchange is terminated once, by the first of the two, and reported once
+   * - terminate request and an ESB index closed and opened again
+     - the request acts on the exchange that holds the index when it is executed, and leaves it unless that exchange's login is stale too
+   * - login command during a reclaim pass
+     - ignored while ``BUSY`` is set; the next command runs after ``DONE``
    * - two commands
      - executed in ring order
    * - completion ring full
@@ -1328,7 +1401,5 @@ by the protocol model.
 ============================
 
 The following parts of the specification are not built yet: the timer wheel
-(sequences do not time out), the transmit sequencer (``m_tx_valid`` is held
-low, ``SEND_SEQUENCE`` and ``SEND_FRAME`` fail), and the login reclaim pass
-(re-login and remove report done once the slot is stale, and exchanges of a
-stale login stay until the host closes them).
+(sequences do not time out) and the transmit sequencer (``m_tx_valid`` is held
+low, ``SEND_SEQUENCE`` and ``SEND_FRAME`` fail).
