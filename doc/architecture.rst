@@ -58,6 +58,10 @@ through valid/ready interfaces that carry the records of ``cfx_defs.vh``.
      - ``rtl/host``
      - ``cfx_regs``
      - APB, register file, drop counters, interrupt
+   * - Login reclaim
+     - ``rtl/reclaim``
+     - ``cfx_reclaim``
+     - login map RAM, map update queue, reclaim pass
    * - Common
      - ``rtl/common``
      - ``cfx_ram_sp``, ``cfx_clock_gate``, ``cfx_fifo``
@@ -198,7 +202,11 @@ pass has the oversize flag set.
    * - ``m_stale_valid``, ``m_stale_slot``
      - out
      - 1, 9
-     - a slot became stale (remove, re-login, reinstall)
+     - a re-login or remove was accepted: start the reclaim pass of the slot
+   * - ``s_pass_done``
+     - in
+     - 1
+     - the reclaim pass has ended; the waiting re-login or remove reports done in the next cycle
    * - ``init_done``, ``busy``
      - out
      - 1, 1
@@ -408,6 +416,71 @@ engine, writes completion entries through the ``cw`` requester, and keeps the
 unsolicited ring's reserved, filled and consumer indices. Commands it rejects
 itself (unknown opcode, range, read error) get their ``COMMAND_ERROR`` entry
 directly.
+
+3.9 Login reclaim
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_stale_valid``, ``s_stale_slot``
+     - in
+     - 1, 9
+     - from the login table: start a pass for the slot (no ready; at most two passes wait)
+   * - ``m_pass_done``
+     - out
+     - 1
+     - one-cycle pulse when a pass has read every row and every request it made was accepted
+   * - ``s_map_valid``, ``s_map_ready``, ``s_map_esb``, ``s_map_slot``, ``s_map_set``
+     - in/out/in/in/in
+     - 1, 1, 12, 9, 1
+     - map update from the sequence tracker: set 1 when an exchange opens for the slot, 0 when its ESB index is freed
+   * - ``m_term_valid``, ``m_term_ready``, ``m_term_esb``
+     - out/in/out
+     - 1, 1, 12
+     - terminate request to the sequence tracker, acted on only when the exchange's login is stale
+   * - ``busy``
+     - out
+     - 1
+     - 
+
+The login map is one ``cfx_ram_sp`` of ``EXCHANGES/16`` rows, each holding 16
+entries of a valid bit and a slot (256 x 160 bits at the default build). ESB
+index ``e`` is entry ``e mod 16`` of row ``e/16``. The RAM has one port and no
+write mask, so a map update is a read of the row in one cycle and its write in
+the next, with no other access between them. Back-to-back updates of one row
+therefore need no forwarding. After reset the rows are cleared one per cycle
+before any update or walk read is served.
+
+Updates wait in an eight-entry flop queue, and ``s_map_ready`` is low only
+while it is full. The queue is kept in flops so that the row of every entry can
+be compared with the row the walk is about to read. The port goes to
+initialisation, then to the write half of an update, then to either the read of
+the next update or a walk read. A walk read is granted only when no update of
+its row is queued, being written or offered at ``s_map``, so a row read sees
+every update offered up to that cycle. When both wait, updates and walk reads
+take turns, so neither stops the other for long.
+
+A pass is taken from a two-entry queue of stale events. It waits 8 cycles
+(``CFX_RECLAIM_HOLDOFF``) before its first row read, which covers the cycles
+between the liveness check of an opening end pass and its map update. The walk
+then reads rows 0 to ``EXCHANGES/16 - 1`` in order. The row data is compared
+with the slot in the cycle after the read (16 comparators), and a row with a
+match is queued as its row number and a 16-bit match mask in a four-entry
+match queue. A row is read only when the match queue has room for it and for
+every row still in the compare stages, so the walk stalls and the compare never
+does. The head of the match queue sends its entries lowest first into the
+``m_term`` output register. The pass ends, and ``m_pass_done`` is pulsed, when
+the last row has been read and the compare stages, the match queue and the
+output register are empty. The ESB RAM is never read.
+
+``busy`` is high while initialisation runs, a stale event or update waits, a
+pass runs or its done pulse is being sent. The clock enable of the unit is
+``rst | busy | s_stale_valid | s_map_valid``.
 
 4 Clock Gating
 ==============
