@@ -126,3 +126,8 @@ The cases found by the later reading are listed below.
      - high
      - The ESB keeps the next offset; a first frame is cut through only if it matches it and no other sequence is open, and is held otherwise.
      - top_c5_first_frame_offset (passes)
+   * - C6
+     - Host closes free ESB indices one per cycle, faster than the login map takes updates (one per two cycles), so the tracker's map updates queue behind ``s_map_ready``. An exchange of slot 5 opens at the end pass in the cycle a re-login of slot 5 is accepted, and its map update reaches the reclaim unit after the walk has read its row. The exchange keeps the old generation and is not terminated until the next pass of slot 5 or the host's close.
+     - medium
+     - The reclaim unit reads no row before 9 cycles after the pass starts and sees every update of a row offered up to its read. The specification bounds the other side: the map update of an opening exchange is offered no later than 8 cycles after the pass starts, so the tracker must not queue it behind other updates.
+     - reclaim_default, reclaim_small (updates racing the walk, passes); the tracker side is not yet covered at the top level
