@@ -402,9 +402,7 @@
 `define CFX_LOGIN_STATUS_ERROR      6:4
 
 // ---- Login reclaim -------------------------------------------------------------
-// The login map packs the slot of 16 ESBs into a row. The walk of a pass reads
-// its first row no earlier than CFX_RECLAIM_HOLDOFF cycles after the stale
-// event, so map updates of exchanges opened just before the event are in.
+// Map entries per row, and the cycles a pass waits before its first row read
 `define CFX_MAP_ENTRIES             16
 `define CFX_MAP_ENTRY_LOG2          4
 `define CFX_RECLAIM_HOLDOFF         8
