@@ -30,8 +30,11 @@ login/cfx_login_table.v
 // ---- lookup ----------------------------------------------------------------
 lookup/cfx_xlookup.v
 lookup/cfx_xlookup_cam.v
+lookup/cfx_xlookup_decide.v
 lookup/cfx_xlookup_free.v
+lookup/cfx_xlookup_pending.v
 lookup/cfx_xlookup_wbuf.v
+lookup/cfx_xlookup_watch.v
 
 // ---- tracker ---------------------------------------------------------------
 +incdir+tracker

@@ -61,7 +61,6 @@ module cfx_xlookup #(
   localparam SETS = 1 << SET_W;
   localparam WAYS = `CFX_TAG_WAYS;
   localparam CAM_ENTRIES = `CFX_TAG_CAM_ENTRIES;
-  localparam PENDING = 4;
   localparam PENDING_W = 2;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH) + 1;
@@ -69,9 +68,6 @@ module cfx_xlookup #(
   localparam WB_ENTRIES = 8;
   localparam WB_HIGH_WATER = 2;
   localparam WB_AGE_LIMIT = 8;
-  localparam WATCH = 4;
-  localparam WATCH_W = 2;
-  localparam SETTLE_W = 3;
 
   // ---- Tag way ---------------------------------------------------------------
   // valid, login slot, login generation, OX_ID and ESB index
@@ -82,9 +78,6 @@ module cfx_xlookup #(
   localparam WAY_SLOT_LSB = 32;
   localparam WAY_GEN_LSB = 28;
   localparam WAY_OX_ID_LSB = 12;
-
-  // Spare bit of a REFUSED result, set when no ESB index was free
-  localparam XLU_SPARE_NO_ESB = 0;
 
   // ---- Initialisation --------------------------------------------------------
   // Every tag row is cleared after reset, one row a cycle.
@@ -169,206 +162,92 @@ module cfx_xlookup #(
   // ---- Provisional opens -----------------------------------------------------
   // Opens and replaces wait here, oldest first, until the tracker keeps or
   // abandons them.
-  reg     [      PENDING-1:0] pending_valid_reg;
-  reg     [      PENDING-1:0] pending_valid_next;
-  reg     [    PENDING_W-1:0] pending_head_reg;
-  reg     [    PENDING_W-1:0] pending_tail_reg;
-  reg     [PENDING*SET_W-1:0] pending_set_reg;
-  reg     [    PENDING*4-1:0] pending_place_reg;
-  reg     [      PENDING-1:0] pending_in_cam_reg;
-  reg     [PENDING*TAG_W-1:0] pending_tag_reg;
-
-  wire                        pending_push;
-  wire    [        SET_W-1:0] pending_push_set;
-  wire    [              3:0] pending_push_place;
-  wire                        pending_push_in_cam;
-  wire    [        TAG_W-1:0] pending_push_tag;
-  wire                        commit;
-  wire    [        SET_W-1:0] head_set;
-  wire    [              3:0] head_place;
-  wire                        head_in_cam;
-  wire    [        TAG_W-1:0] head_tag;
-  wire    [      PENDING_W:0] pending_count;
-  wire                        pending_full;
-  reg                         pending_set_match;
-  integer                     pending_slot;
+  wire               pending_push;
+  wire [  SET_W-1:0] pending_push_set;
+  wire [        3:0] pending_push_place;
+  wire               pending_push_in_cam;
+  wire [  TAG_W-1:0] pending_push_tag;
+  wire               pending_head_valid;
+  wire               commit;
+  wire [  SET_W-1:0] head_set;
+  wire [        3:0] head_place;
+  wire               head_in_cam;
+  wire [  TAG_W-1:0] head_tag;
+  wire [PENDING_W:0] pending_count;
+  wire               pending_full;
+  wire               pending_set_match;
 
   // Updates from the tracker are ignored until initialisation has finished.
-  assign commit = s_commit_valid && pending_valid_reg[pending_head_reg] && init_done_reg;
+  assign commit = s_commit_valid && pending_head_valid && init_done_reg;
 
-  assign pending_count = {{PENDING_W{1'b0}}, pending_valid_reg[0]} +
-      {{PENDING_W{1'b0}}, pending_valid_reg[1]} + {{PENDING_W{1'b0}}, pending_valid_reg[2]} +
-      {{PENDING_W{1'b0}}, pending_valid_reg[3]};
-  assign pending_full = &pending_valid_reg;
-
-  reg     [SET_W-1:0] head_set_mux;
-  reg     [      3:0] head_place_mux;
-  reg                 head_in_cam_mux;
-  reg     [TAG_W-1:0] head_tag_mux;
-  integer             head_slot;
-
-  always @(*) begin
-    head_set_mux    = {SET_W{1'b0}};
-    head_place_mux  = 4'd0;
-    head_in_cam_mux = 1'b0;
-    head_tag_mux    = {TAG_W{1'b0}};
-    for (head_slot = 0; head_slot < PENDING; head_slot = head_slot + 1) begin
-      if (pending_head_reg == head_slot[PENDING_W-1:0]) begin
-        head_set_mux    = pending_set_reg[head_slot*SET_W+:SET_W];
-        head_place_mux  = pending_place_reg[head_slot*4+:4];
-        head_in_cam_mux = pending_in_cam_reg[head_slot];
-        head_tag_mux    = pending_tag_reg[head_slot*TAG_W+:TAG_W];
-      end
-    end
-  end
-
-  assign head_set    = head_set_mux;
-  assign head_place  = head_place_mux;
-  assign head_in_cam = head_in_cam_mux;
-  assign head_tag    = head_tag_mux;
-
-  always @(*) begin
-    pending_set_match = 1'b0;
-    for (pending_slot = 0; pending_slot < PENDING; pending_slot = pending_slot + 1) begin
-      if (pending_valid_reg[pending_slot] &&
-          pending_set_reg[pending_slot*SET_W+:SET_W] == p0_set) begin
-        pending_set_match = 1'b1;
-      end
-    end
-  end
-
-  always @(*) begin
-    pending_valid_next = pending_valid_reg;
-    if (commit) begin
-      pending_valid_next[pending_head_reg] = 1'b0;
-    end
-    if (pending_push) begin
-      pending_valid_next[pending_tail_reg] = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pending_valid_reg <= {PENDING{1'b0}};
-      pending_head_reg  <= {PENDING_W{1'b0}};
-      pending_tail_reg  <= {PENDING_W{1'b0}};
-    end else begin
-      pending_valid_reg <= pending_valid_next;
-      if (commit) begin
-        pending_head_reg <= pending_head_reg + 1'b1;
-      end
-      if (pending_push) begin
-        pending_tail_reg <= pending_tail_reg + 1'b1;
-      end
-    end
-  end
-
-  integer tail_slot;
-
-  always @(posedge clk) begin
-    for (tail_slot = 0; tail_slot < PENDING; tail_slot = tail_slot + 1) begin
-      if (pending_push && pending_tail_reg == tail_slot[PENDING_W-1:0]) begin
-        pending_set_reg[tail_slot*SET_W+:SET_W] <= pending_push_set;
-        pending_place_reg[tail_slot*4+:4]       <= pending_push_place;
-        pending_in_cam_reg[tail_slot]           <= pending_push_in_cam;
-        pending_tag_reg[tail_slot*TAG_W+:TAG_W] <= pending_push_tag;
-      end
-    end
-  end
+  cfx_xlookup_pending #(
+      .SET_W       (SET_W),
+      .TAG_W       (TAG_W),
+      .ENTRIES_LOG2(PENDING_W)
+  ) pending (
+      .clk        (clk),
+      .rst        (rst),
+      .push_valid (pending_push),
+      .push_set   (pending_push_set),
+      .push_place (pending_push_place),
+      .push_in_cam(pending_push_in_cam),
+      .push_tag   (pending_push_tag),
+      .resolve    (commit),
+      .head_valid (pending_head_valid),
+      .head_set   (head_set),
+      .head_place (head_place),
+      .head_in_cam(head_in_cam),
+      .head_tag   (head_tag),
+      .query_set  (p0_set),
+      .query_match(pending_set_match),
+      .count      (pending_count),
+      .full       (pending_full)
+  );
 
   // ---- Free list and CAM wiring ----------------------------------------------
-  wire                         esb_ready_valid;
-  wire    [    `CFX_ESB_W-1:0] esb_ready;
-  wire                         esb_take;
-  wire    [       EXCH_LOG2:0] esb_free_count;
-  wire                         free_busy;
-  wire                         cam_reserved_any;
+  wire                  esb_ready_valid;
+  wire [`CFX_ESB_W-1:0] esb_ready;
+  wire                  esb_take;
+  wire [   EXCH_LOG2:0] esb_free_count;
+  wire                  free_busy;
+  wire                  cam_reserved_any;
 
   // ---- Delete watch ----------------------------------------------------------
-  // A frame that can end or abort its exchange deletes the tag only when the
-  // tracker has its end pass, and a later key header pass of the set could
-  // still find the old tag. Such header passes wait until the end pass has
-  // been taken by the tracker and has had time to reach its write stage.
-  // Cycles in which the tracker refuses a record are not counted, because its
-  // pipeline may be stalled.
-  reg     [         WATCH-1:0] watch_valid_reg;
-  reg     [         WATCH-1:0] watch_taken_reg;
-  reg     [   WATCH*SET_W-1:0] watch_set_reg;
-  reg     [      WATCH*16-1:0] watch_frame_reg;
-  reg     [WATCH*SETTLE_W-1:0] watch_count_reg;
-  reg                          watch_set_match;
-  reg                          watch_free_found;
-  reg     [       WATCH_W-1:0] watch_free;
-  integer                      watch_slot;
-
-  wire                         p0_deleter;
-  wire                         watch_full;
-  wire                         watch_push;
-  wire                         out_taken;
-  wire                         out_refused;
-  wire    [              15:0] out_frame;
-  wire                         out_end;
+  // Key header passes of a set wait while a frame that deletes one of its
+  // tags is on its way to the tracker's write stage.
+  wire                  p0_deleter;
+  wire                  watch_full;
+  wire                  watch_push;
+  wire                  watch_set_match;
+  wire                  watch_busy;
+  wire                  out_taken;
+  wire                  out_refused;
+  wire [          15:0] out_frame;
+  wire                  out_end;
 
   // Context frames ending the last sequence, and ABTS frames
   assign p0_deleter = !p0_pass &&
       ((p0_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_CONTEXT &&
         p0_flags[`CFX_FLAG_END_SEQ] && p0_flags[`CFX_FLAG_LAST_SEQ]) ||
        p0_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_ABTS);
-  assign watch_full = &watch_valid_reg;
   assign watch_push = p0_issue && p0_deleter;
 
-  always @(*) begin
-    watch_set_match  = 1'b0;
-    watch_free_found = 1'b0;
-    watch_free       = {WATCH_W{1'b0}};
-    for (watch_slot = WATCH - 1; watch_slot >= 0; watch_slot = watch_slot - 1) begin
-      if (watch_valid_reg[watch_slot] && watch_set_reg[watch_slot*SET_W+:SET_W] == p0_set) begin
-        watch_set_match = 1'b1;
-      end
-      if (!watch_valid_reg[watch_slot]) begin
-        watch_free_found = 1'b1;
-        watch_free       = watch_slot[WATCH_W-1:0];
-      end
-    end
-  end
-
-  integer watch_index;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      watch_valid_reg <= {WATCH{1'b0}};
-      watch_taken_reg <= {WATCH{1'b0}};
-      watch_count_reg <= {(WATCH * SETTLE_W) {1'b0}};
-    end else begin
-      for (watch_index = 0; watch_index < WATCH; watch_index = watch_index + 1) begin
-        if (watch_valid_reg[watch_index] && watch_taken_reg[watch_index] && !out_refused) begin
-          watch_count_reg[watch_index*SETTLE_W+:SETTLE_W] <=
-              watch_count_reg[watch_index*SETTLE_W+:SETTLE_W] + 1'b1;
-          if (&watch_count_reg[watch_index*SETTLE_W+:SETTLE_W]) begin
-            watch_valid_reg[watch_index] <= 1'b0;
-          end
-        end
-        if (watch_valid_reg[watch_index] && out_taken && out_end &&
-            watch_frame_reg[watch_index*16+:16] == out_frame) begin
-          watch_taken_reg[watch_index] <= 1'b1;
-        end
-        if (watch_push && watch_free_found && watch_free == watch_index[WATCH_W-1:0]) begin
-          watch_valid_reg[watch_index]                    <= 1'b1;
-          watch_taken_reg[watch_index]                    <= 1'b0;
-          watch_count_reg[watch_index*SETTLE_W+:SETTLE_W] <= {SETTLE_W{1'b0}};
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (watch_index = 0; watch_index < WATCH; watch_index = watch_index + 1) begin
-      if (watch_push && watch_free == watch_index[WATCH_W-1:0]) begin
-        watch_set_reg[watch_index*SET_W+:SET_W] <= p0_set;
-        watch_frame_reg[watch_index*16+:16]     <= p0_op_reg[`CFX_RXOP_FRAME];
-      end
-    end
-  end
+  cfx_xlookup_watch #(
+      .SET_W(SET_W)
+  ) watch (
+      .clk        (clk),
+      .rst        (rst),
+      .push_valid (watch_push),
+      .pass_set   (p0_set),
+      .pass_frame (p0_op_reg[`CFX_RXOP_FRAME]),
+      .set_match  (watch_set_match),
+      .full       (watch_full),
+      .out_taken  (out_taken),
+      .out_refused(out_refused),
+      .out_frame  (out_frame),
+      .out_end    (out_end),
+      .busy       (watch_busy)
+  );
 
   // ---- Issue -----------------------------------------------------------------
   // A header pass waits while its set has an unresolved open, so it sees the
@@ -610,96 +489,42 @@ module cfx_xlookup #(
     end
   end
 
-  wire    [                    15:0] p2_rx_id;
-  // Header fields and the zero extension of the set are used in part.
+  // Only RX_ID and OX_ID are read from the header.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [          `CFX_HDR_W-1:0] p2_hdr;
-  wire    [`CFX_TAG_SET_W+SET_W-1:0] p2_set_wide;
+  wire [`CFX_HDR_W-1:0] p2_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                                free_way_found;
-  reg     [                     3:0] free_way;
-  reg                                free_entry_found;
-  reg     [                     3:0] free_entry;
-  integer                            free_way_index;
-  integer                            free_entry_index;
+  wire [`CFX_XLU_W-1:0] lookup;
+  wire                  allocate;
+  wire                  allocate_in_cam;
+  wire [           3:0] allocate_place;
 
-  assign p2_hdr      = p2_op_reg[`CFX_RXOP_HDR];
-  assign p2_rx_id    = p2_hdr[`CFX_HDR_RX_ID];
-  assign p2_set_wide = {{`CFX_TAG_SET_W{1'b0}}, p2_set_reg};
+  assign p2_hdr = p2_op_reg[`CFX_RXOP_HDR];
 
-  // lowest free way and CAM entry
-  always @(*) begin
-    free_way_found   = 1'b0;
-    free_way         = 4'd0;
-    free_entry_found = 1'b0;
-    free_entry       = 4'd0;
-    for (free_way_index = WAYS - 1; free_way_index >= 0; free_way_index = free_way_index - 1) begin
-      if (p2_way_free_reg[free_way_index]) begin
-        free_way_found = 1'b1;
-        free_way       = free_way_index[3:0];
-      end
-    end
-    for (
-        free_entry_index = CAM_ENTRIES - 1;
-        free_entry_index >= 0;
-        free_entry_index = free_entry_index - 1
-    ) begin
-      if (p2_cam_free_reg[free_entry_index]) begin
-        free_entry_found = 1'b1;
-        free_entry       = free_entry_index[3:0];
-      end
-    end
-  end
-
-  reg [`CFX_XLU_W-1:0] lookup;
-  reg [           1:0] lookup_spare;
-  reg                  allocate;
-  reg                  allocate_in_cam;
-  reg [           3:0] allocate_place;
-
-  always @(*) begin
-    lookup          = {`CFX_XLU_W{1'b0}};
-    lookup_spare    = 2'b00;
-    allocate        = 1'b0;
-    allocate_in_cam = 1'b0;
-    allocate_place  = 4'd0;
-
-    if (p2_pass_reg) begin
-      lookup[`CFX_XLU_DROP] = p2_login_reg[`CFX_LKL_DROP];
-    end else if (!p2_key_reg) begin
-      lookup[`CFX_XLU_RESULT] = `CFX_XLU_BY_RX_ID;
-      lookup[`CFX_XLU_ESB]    = p2_rx_id[`CFX_ESB_W-1:0];
-      if (|(p2_rx_id >> EXCH_LOG2)) begin
-        lookup[`CFX_XLU_DROP] = `CFX_DROP_RX_ID;
-      end
-    end else if (p2_hit_reg && !p2_stale_reg) begin
-      lookup[`CFX_XLU_RESULT] = `CFX_XLU_HIT;
-      lookup[`CFX_XLU_ESB]    = p2_hit_esb_reg;
-      lookup[`CFX_XLU_IN_CAM] = p2_hit_in_cam_reg;
-      lookup[`CFX_XLU_WAY]    = p2_hit_place_reg;
-      lookup[`CFX_XLU_SET]    = p2_set_wide[`CFX_TAG_SET_W-1:0];
-    end else if (p2_hit_reg && !p2_alloc_reg) begin
-      lookup[`CFX_XLU_DROP] = `CFX_DROP_NO_LOGIN;
-    end else if (!p2_alloc_reg) begin
-      lookup[`CFX_XLU_DROP] = `CFX_DROP_NO_EXCHANGE;
-    end else if (!p2_hit_reg && !free_way_found && !free_entry_found) begin
-      lookup[`CFX_XLU_DROP] = `CFX_DROP_REFUSED;
-    end else if (!p2_esb_available_reg) begin
-      lookup[`CFX_XLU_DROP]          = `CFX_DROP_REFUSED;
-      lookup_spare[XLU_SPARE_NO_ESB] = 1'b1;
-    end else begin
-      allocate = 1'b1;
-      allocate_in_cam = p2_hit_reg ? p2_hit_in_cam_reg : !free_way_found;
-      allocate_place = p2_hit_reg ? p2_hit_place_reg : free_way_found ? free_way : free_entry;
-      lookup[`CFX_XLU_RESULT] = p2_hit_reg ? `CFX_XLU_REPLACE : `CFX_XLU_OPEN;
-      lookup[`CFX_XLU_ESB] = esb_ready;
-      lookup[`CFX_XLU_OLD_ESB] = p2_hit_reg ? p2_hit_esb_reg : {`CFX_ESB_W{1'b0}};
-      lookup[`CFX_XLU_IN_CAM] = allocate_in_cam;
-      lookup[`CFX_XLU_WAY] = allocate_place;
-      lookup[`CFX_XLU_SET] = p2_set_wide[`CFX_TAG_SET_W-1:0];
-    end
-    lookup[`CFX_XLU_SPARE] = lookup_spare;
-  end
+  cfx_xlookup_decide #(
+      .EXCH_LOG2  (EXCH_LOG2),
+      .WAYS       (WAYS),
+      .CAM_ENTRIES(CAM_ENTRIES)
+  ) decide (
+      .pass           (p2_pass_reg),
+      .key            (p2_key_reg),
+      .alloc          (p2_alloc_reg),
+      .login_drop     (p2_login_reg[`CFX_LKL_DROP]),
+      .rx_id          (p2_hdr[`CFX_HDR_RX_ID]),
+      .set            (p2_set_reg),
+      .hit            (p2_hit_reg),
+      .hit_in_cam     (p2_hit_in_cam_reg),
+      .hit_place      (p2_hit_place_reg),
+      .hit_esb        (p2_hit_esb_reg),
+      .stale          (p2_stale_reg),
+      .way_free       (p2_way_free_reg),
+      .cam_free       (p2_cam_free_reg),
+      .esb_available  (p2_esb_available_reg),
+      .esb_ready      (esb_ready),
+      .lookup         (lookup),
+      .allocate       (allocate),
+      .allocate_in_cam(allocate_in_cam),
+      .allocate_place (allocate_place)
+  );
 
   assign esb_take = p2_valid_reg && allocate;
   assign pending_push = esb_take;
@@ -784,6 +609,6 @@ module cfx_xlookup #(
   );
 
   assign busy = !init_done_reg || p0_valid_reg || p1_valid_reg || p2_valid_reg ||
-      out_count != 0 || wb_busy || free_busy || (|watch_valid_reg);
+      out_count != 0 || wb_busy || free_busy || watch_busy;
 
 endmodule
