@@ -30,6 +30,7 @@ login/cfx_login_table.v
 // ---- lookup ----------------------------------------------------------------
 lookup/cfx_xlookup.v
 lookup/cfx_xlookup_cam.v
+lookup/cfx_xlookup_compare.v
 lookup/cfx_xlookup_decide.v
 lookup/cfx_xlookup_free.v
 lookup/cfx_xlookup_pending.v

@@ -51,8 +51,8 @@ module cfx_xlookup #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire wait_resolution;
   wire out_ready;
-  wire wb_alloc_overflow;
-  wire wb_cond_overflow;
+  wire write_buffer_alloc_overflow;
+  wire write_buffer_delete_overflow;
   wire esb_stage_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -65,9 +65,9 @@ module cfx_xlookup #(
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH) + 1;
   localparam OUT_W = `CFX_RXOP_W + `CFX_LKL_W + `CFX_XLU_W;
-  localparam WB_ENTRIES = 8;
-  localparam WB_HIGH_WATER = 2;
-  localparam WB_AGE_LIMIT = 8;
+  localparam WRITE_BUFFER_ENTRIES = 8;
+  localparam WRITE_BUFFER_HIGH_WATER = 2;
+  localparam WRITE_BUFFER_AGE_LIMIT = 8;
 
   // ---- Tag way ---------------------------------------------------------------
   // valid, login slot, login generation, OX_ID and ESB index
@@ -99,65 +99,65 @@ module cfx_xlookup #(
   assign init_done = init_done_reg;
 
   // ---- Input stage -----------------------------------------------------------
-  reg                       p0_valid_reg;
-  reg  [   `CFX_RXOP_W-1:0] p0_op_reg;
-  reg  [    `CFX_LKL_W-1:0] p0_login_reg;
+  reg                       input_valid_reg;
+  reg  [   `CFX_RXOP_W-1:0] input_op_reg;
+  reg  [    `CFX_LKL_W-1:0] input_login_reg;
 
   // Only RX_ID, OX_ID and the first-sequence flag are read from a record.
   // Smaller builds use only the low bits of the set and the login slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    `CFX_HDR_W-1:0] p0_hdr;
-  wire [  `CFX_FLAGS_W-1:0] p0_flags;
-  wire [   `CFX_SLOT_W-1:0] p0_slot;
-  wire [`CFX_TAG_SET_W-1:0] p0_tag_set;
+  wire [    `CFX_HDR_W-1:0] input_header;
+  wire [  `CFX_FLAGS_W-1:0] input_flags;
+  wire [   `CFX_SLOT_W-1:0] input_slot;
+  wire [`CFX_TAG_SET_W-1:0] input_tag_set;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         SET_W-1:0] p0_set;
-  wire                      p0_pass;
-  wire                      p0_key;
-  wire                      p0_alloc;
-  wire                      p0_issue;
+  wire [         SET_W-1:0] input_set;
+  wire                      input_pass;
+  wire                      input_key;
+  wire                      input_alloc;
+  wire                      issue;
   wire                      accept;
 
-  assign p0_hdr = p0_op_reg[`CFX_RXOP_HDR];
-  assign p0_flags = p0_op_reg[`CFX_RXOP_FLAGS];
-  assign p0_slot = p0_login_reg[`CFX_LKL_SLOT];
-  assign p0_tag_set = p0_op_reg[`CFX_RXOP_TAG_SET];
-  assign p0_set = p0_tag_set[SET_W-1:0];
+  assign input_header = input_op_reg[`CFX_RXOP_HDR];
+  assign input_flags = input_op_reg[`CFX_RXOP_FLAGS];
+  assign input_slot = input_login_reg[`CFX_LKL_SLOT];
+  assign input_tag_set = input_op_reg[`CFX_RXOP_TAG_SET];
+  assign input_set = input_tag_set[SET_W-1:0];
 
   // Records other than a context or ABTS header pass that its login found
   // leave with no lookup. Only a context first-sequence frame may open.
-  assign p0_pass  = p0_op_reg[`CFX_RXOP_KIND] != `CFX_OP_HEADER ||
-      p0_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_FIRMWARE ||
-      p0_login_reg[`CFX_LKL_DROP] != `CFX_DROP_NONE;
-  assign p0_key = !p0_pass && p0_hdr[`CFX_HDR_RX_ID] == `CFX_RX_ID_NONE;
-  assign p0_alloc = p0_key && p0_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_CONTEXT &&
-      p0_flags[`CFX_FLAG_FIRST_SEQ];
+  assign input_pass  = input_op_reg[`CFX_RXOP_KIND] != `CFX_OP_HEADER ||
+      input_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_FIRMWARE ||
+      input_login_reg[`CFX_LKL_DROP] != `CFX_DROP_NONE;
+  assign input_key = !input_pass && input_header[`CFX_HDR_RX_ID] == `CFX_RX_ID_NONE;
+  assign input_alloc = input_key && input_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_CONTEXT &&
+      input_flags[`CFX_FLAG_FIRST_SEQ];
 
   assign accept = s_op_valid && s_op_ready;
 
   always @(posedge clk) begin
     if (rst) begin
-      p0_valid_reg <= 1'b0;
+      input_valid_reg <= 1'b0;
     end else if (accept) begin
-      p0_valid_reg <= 1'b1;
-    end else if (p0_issue) begin
-      p0_valid_reg <= 1'b0;
+      input_valid_reg <= 1'b1;
+    end else if (issue) begin
+      input_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (accept) begin
-      p0_op_reg    <= s_op_data;
-      p0_login_reg <= s_op_login;
+      input_op_reg    <= s_op_data;
+      input_login_reg <= s_op_login;
     end
   end
 
   // ---- Liveness of the frame's slot ------------------------------------------
-  wire                  p0_live_valid;
-  wire [`CFX_GEN_W-1:0] p0_live_gen;
+  wire                  input_live_valid;
+  wire [`CFX_GEN_W-1:0] input_live_gen;
 
-  assign p0_live_valid = live_valid[p0_slot[LOGIN_LOG2-1:0]];
-  assign p0_live_gen   = live_gen[p0_slot[LOGIN_LOG2-1:0]*`CFX_GEN_W+:`CFX_GEN_W];
+  assign input_live_valid = live_valid[input_slot[LOGIN_LOG2-1:0]];
+  assign input_live_gen   = live_gen[input_slot[LOGIN_LOG2-1:0]*`CFX_GEN_W+:`CFX_GEN_W];
 
   // ---- Provisional opens -----------------------------------------------------
   // Opens and replaces wait here, oldest first, until the tracker keeps or
@@ -198,7 +198,7 @@ module cfx_xlookup #(
       .head_place (head_place),
       .head_in_cam(head_in_cam),
       .head_tag   (head_tag),
-      .query_set  (p0_set),
+      .query_set  (input_set),
       .query_match(pending_set_match),
       .count      (pending_count),
       .full       (pending_full)
@@ -215,7 +215,7 @@ module cfx_xlookup #(
   // ---- Delete watch ----------------------------------------------------------
   // Key header passes of a set wait while a frame that deletes one of its
   // tags is on its way to the tracker's write stage.
-  wire                  p0_deleter;
+  wire                  input_deleter;
   wire                  watch_full;
   wire                  watch_push;
   wire                  watch_set_match;
@@ -226,11 +226,11 @@ module cfx_xlookup #(
   wire                  out_end;
 
   // Context frames ending the last sequence, and ABTS frames
-  assign p0_deleter = !p0_pass &&
-      ((p0_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_CONTEXT &&
-        p0_flags[`CFX_FLAG_END_SEQ] && p0_flags[`CFX_FLAG_LAST_SEQ]) ||
-       p0_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_ABTS);
-  assign watch_push = p0_issue && p0_deleter;
+  assign input_deleter = !input_pass &&
+      ((input_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_CONTEXT &&
+        input_flags[`CFX_FLAG_END_SEQ] && input_flags[`CFX_FLAG_LAST_SEQ]) ||
+       input_op_reg[`CFX_RXOP_CLASS] == `CFX_CLASS_ABTS);
+  assign watch_push = issue && input_deleter;
 
   cfx_xlookup_watch #(
       .SET_W(SET_W)
@@ -238,8 +238,8 @@ module cfx_xlookup #(
       .clk        (clk),
       .rst        (rst),
       .push_valid (watch_push),
-      .pass_set   (p0_set),
-      .pass_frame (p0_op_reg[`CFX_RXOP_FRAME]),
+      .pass_set   (input_set),
+      .pass_frame (input_op_reg[`CFX_RXOP_FRAME]),
       .set_match  (watch_set_match),
       .full       (watch_full),
       .out_taken  (out_taken),
@@ -255,14 +255,14 @@ module cfx_xlookup #(
   // CAM entry or last ESB index, because the lowest free entry and the
   // refusal depend on them. The opening frame's end pass is always ahead of
   // the waiting pass, so the tracker can resolve it.
-  reg                    p1_valid_reg;
-  reg                    p1_key_reg;
-  reg                    p1_alloc_reg;
-  reg  [      SET_W-1:0] p1_set_reg;
-  reg                    p2_valid_reg;
-  reg                    p2_key_reg;
-  reg                    p2_alloc_reg;
-  reg  [      SET_W-1:0] p2_set_reg;
+  reg                    compare_valid_reg;
+  reg                    compare_key_reg;
+  reg                    compare_alloc_reg;
+  reg  [      SET_W-1:0] compare_set_reg;
+  reg                    decide_valid_reg;
+  reg                    decide_key_reg;
+  reg                    decide_alloc_reg;
+  reg  [      SET_W-1:0] decide_set_reg;
 
   wire [OUT_COUNT_W-1:0] out_count;
   wire [  OUT_COUNT_W:0] in_flight;
@@ -273,26 +273,26 @@ module cfx_xlookup #(
   wire                   alloc_wait;
   wire                   drain_priority;
 
-  assign in_flight = {1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, p1_valid_reg} +
-      {{OUT_COUNT_W{1'b0}}, p2_valid_reg};
+  assign in_flight = {1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, compare_valid_reg} +
+      {{OUT_COUNT_W{1'b0}}, decide_valid_reg};
   assign out_space = in_flight < OUT_DEPTH;
 
-  assign set_in_flight = (p1_valid_reg && p1_alloc_reg && p1_set_reg == p0_set) ||
-      (p2_valid_reg && p2_alloc_reg && p2_set_reg == p0_set);
-  assign alloc_in_flight = (p1_valid_reg && p1_alloc_reg) || (p2_valid_reg && p2_alloc_reg);
+  assign set_in_flight = (compare_valid_reg && compare_alloc_reg && compare_set_reg == input_set) ||
+      (decide_valid_reg && decide_alloc_reg && decide_set_reg == input_set);
+  assign alloc_in_flight = (compare_valid_reg && compare_alloc_reg) || (decide_valid_reg && decide_alloc_reg);
   assign esb_known = esb_ready_valid || (esb_free_count == 0 && pending_count == 0);
   assign alloc_wait = alloc_in_flight || cam_reserved_any || pending_full || !esb_known;
 
-  assign p0_issue = p0_valid_reg && init_done_reg && out_space &&
-      !(p0_deleter && watch_full) &&
-      (!p0_key || (!drain_priority && !pending_set_match && !set_in_flight &&
-                   !watch_set_match && !(p0_alloc && alloc_wait)));
+  assign issue = input_valid_reg && init_done_reg && out_space &&
+      !(input_deleter && watch_full) &&
+      (!input_key || (!drain_priority && !pending_set_match && !set_in_flight &&
+                   !watch_set_match && !(input_alloc && alloc_wait)));
 
-  assign wait_resolution = p0_valid_reg && p0_key && (pending_set_match ||
-      (p0_alloc && (cam_reserved_any || pending_full ||
+  assign wait_resolution = input_valid_reg && input_key && (pending_set_match ||
+      (input_alloc && (cam_reserved_any || pending_full ||
                     (esb_free_count == 0 && pending_count != 0))));
 
-  assign s_op_ready = init_done_reg && (!p0_valid_reg || p0_issue);
+  assign s_op_ready = init_done_reg && (!input_valid_reg || issue);
 
   // ---- Tag RAM port ----------------------------------------------------------
   // Initialisation, then lookups, then the write buffer. The buffer raises
@@ -309,11 +309,11 @@ module cfx_xlookup #(
   wire [ROW_W-1:0] tag_ram_wdata;
   wire [ROW_W-1:0] tag_ram_rdata;
 
-  assign lookup_read   = p0_issue && p0_key;
+  assign lookup_read   = issue && input_key;
   assign drain_grant   = init_done_reg && !lookup_read && drain_valid;
   assign tag_ram_en    = !init_done_reg || lookup_read || drain_grant;
   assign tag_ram_we    = !init_done_reg || (drain_grant && drain_write);
-  assign tag_ram_addr  = !init_done_reg ? init_row_reg : lookup_read ? p0_set : drain_set;
+  assign tag_ram_addr  = !init_done_reg ? init_row_reg : lookup_read ? input_set : drain_set;
   assign tag_ram_wdata = init_done_reg ? drain_row : {ROW_W{1'b0}};
 
   cfx_ram_sp #(
@@ -329,37 +329,37 @@ module cfx_xlookup #(
   );
 
   // ---- Write buffer ----------------------------------------------------------
-  wire                  update_enable;
-  wire                  wb_insert;
-  wire                  wb_delete;
-  wire [WB_ENTRIES-1:0] query_match;
-  wire [     ROW_W-1:0] overlay_row;
-  wire                  wb_busy;
-  reg  [WB_ENTRIES-1:0] p1_select_reg;
+  wire                            update_enable;
+  wire                            write_buffer_insert;
+  wire                            write_buffer_delete;
+  wire [WRITE_BUFFER_ENTRIES-1:0] query_match;
+  wire [               ROW_W-1:0] overlay_row;
+  wire                            write_buffer_busy;
+  reg  [WRITE_BUFFER_ENTRIES-1:0] compare_select_reg;
 
-  assign update_enable = init_done_reg;
-  assign wb_insert     = commit && s_commit_keep && !head_in_cam;
-  assign wb_delete     = update_enable && s_delete_valid && !s_delete_in_cam;
+  assign update_enable       = init_done_reg;
+  assign write_buffer_insert = commit && s_commit_keep && !head_in_cam;
+  assign write_buffer_delete = update_enable && s_delete_valid && !s_delete_in_cam;
 
   cfx_xlookup_wbuf #(
       .SET_W     (SET_W),
-      .ENTRIES   (WB_ENTRIES),
-      .HIGH_WATER(WB_HIGH_WATER),
-      .AGE_LIMIT (WB_AGE_LIMIT)
-  ) wbuf (
+      .ENTRIES   (WRITE_BUFFER_ENTRIES),
+      .HIGH_WATER(WRITE_BUFFER_HIGH_WATER),
+      .AGE_LIMIT (WRITE_BUFFER_AGE_LIMIT)
+  ) write_buffer (
       .clk           (clk),
       .rst           (rst),
-      .insert_valid  (wb_insert),
+      .insert_valid  (write_buffer_insert),
       .insert_set    (head_set),
       .insert_way    (head_place[1:0]),
       .insert_tag    ({1'b1, head_tag}),
-      .delete_valid  (wb_delete),
+      .delete_valid  (write_buffer_delete),
       .delete_set    (s_delete_set[SET_W-1:0]),
       .delete_way    (s_delete_way[1:0]),
       .delete_esb    (s_delete_esb),
-      .query_set     (p0_set),
+      .query_set     (input_set),
       .query_match   (query_match),
-      .overlay_select(p1_select_reg),
+      .overlay_select(compare_select_reg),
       .row_rdata     (tag_ram_rdata),
       .overlay_row   (overlay_row),
       .drain_valid   (drain_valid),
@@ -368,157 +368,153 @@ module cfx_xlookup #(
       .drain_row     (drain_row),
       .drain_grant   (drain_grant),
       .drain_priority(drain_priority),
-      .alloc_overflow(wb_alloc_overflow),
-      .cond_overflow (wb_cond_overflow),
-      .busy          (wb_busy)
+      .alloc_overflow(write_buffer_alloc_overflow),
+      .cond_overflow (write_buffer_delete_overflow),
+      .busy          (write_buffer_busy)
   );
 
   // ---- Compare stage ---------------------------------------------------------
-  reg [`CFX_RXOP_W-1:0] p1_op_reg;
-  reg [ `CFX_LKL_W-1:0] p1_login_reg;
-  reg                   p1_pass_reg;
-  reg                   p1_live_valid_reg;
-  reg [ `CFX_GEN_W-1:0] p1_live_gen_reg;
-  reg                   p1_esb_available_reg;
+  reg [`CFX_RXOP_W-1:0] compare_op_reg;
+  reg [ `CFX_LKL_W-1:0] compare_login_reg;
+  reg                   compare_pass_reg;
+  reg                   compare_live_valid_reg;
+  reg [ `CFX_GEN_W-1:0] compare_live_gen_reg;
+  reg                   compare_esb_available_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      p1_valid_reg <= 1'b0;
+      compare_valid_reg <= 1'b0;
     end else begin
-      p1_valid_reg <= p0_issue;
+      compare_valid_reg <= issue;
     end
   end
 
   always @(posedge clk) begin
-    if (p0_issue) begin
-      p1_op_reg            <= p0_op_reg;
-      p1_login_reg         <= p0_login_reg;
-      p1_pass_reg          <= p0_pass;
-      p1_key_reg           <= p0_key;
-      p1_alloc_reg         <= p0_alloc;
-      p1_set_reg           <= p0_set;
-      p1_select_reg        <= query_match;
-      p1_live_valid_reg    <= p0_live_valid;
-      p1_live_gen_reg      <= p0_live_gen;
-      p1_esb_available_reg <= esb_ready_valid;
+    if (issue) begin
+      compare_op_reg            <= input_op_reg;
+      compare_login_reg         <= input_login_reg;
+      compare_pass_reg          <= input_pass;
+      compare_key_reg           <= input_key;
+      compare_alloc_reg         <= input_alloc;
+      compare_set_reg           <= input_set;
+      compare_select_reg        <= query_match;
+      compare_live_valid_reg    <= input_live_valid;
+      compare_live_gen_reg      <= input_live_gen;
+      compare_esb_available_reg <= esb_ready_valid;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [ `CFX_HDR_W-1:0] p1_hdr;
+  wire [ `CFX_HDR_W-1:0] compare_header;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [`CFX_SLOT_W-1:0] p1_slot;
-  wire    [           15:0] p1_ox_id;
-  wire    [CAM_ENTRIES-1:0] cam_hit;
-  wire    [ `CFX_GEN_W-1:0] cam_hit_gen;
-  wire    [ `CFX_ESB_W-1:0] cam_hit_esb;
-  wire    [CAM_ENTRIES-1:0] cam_free;
-  reg     [       WAYS-1:0] way_hit;
-  reg     [       WAYS-1:0] way_free;
-  reg     [ `CFX_GEN_W-1:0] hit_gen;
-  reg     [ `CFX_ESB_W-1:0] hit_esb;
-  reg     [            3:0] hit_place;
-  reg     [      WAY_W-1:0] way_tag;
-  integer                   compare_way;
-  integer                   compare_entry;
+  wire [`CFX_SLOT_W-1:0] compare_slot;
+  wire [           15:0] compare_ox_id;
+  wire [CAM_ENTRIES-1:0] cam_hit;
+  wire [ `CFX_GEN_W-1:0] cam_hit_gen;
+  wire [ `CFX_ESB_W-1:0] cam_hit_esb;
+  wire [CAM_ENTRIES-1:0] cam_free;
+  wire [       WAYS-1:0] way_hit;
+  wire [       WAYS-1:0] way_free;
+  wire [ `CFX_GEN_W-1:0] hit_gen;
+  wire [ `CFX_ESB_W-1:0] hit_esb;
+  wire [            3:0] hit_place;
 
-  assign p1_hdr   = p1_op_reg[`CFX_RXOP_HDR];
-  assign p1_slot  = p1_login_reg[`CFX_LKL_SLOT];
-  assign p1_ox_id = p1_hdr[`CFX_HDR_OX_ID];
+  assign compare_header = compare_op_reg[`CFX_RXOP_HDR];
+  assign compare_slot   = compare_login_reg[`CFX_LKL_SLOT];
+  assign compare_ox_id  = compare_header[`CFX_HDR_OX_ID];
 
-  always @(*) begin
-    hit_gen   = cam_hit_gen;
-    hit_esb   = cam_hit_esb;
-    hit_place = 4'd0;
-    for (compare_way = 0; compare_way < WAYS; compare_way = compare_way + 1) begin
-      way_tag = overlay_row[compare_way*WAY_W+:WAY_W];
-      way_hit[compare_way] = way_tag[WAY_VALID] &&
-          way_tag[WAY_SLOT_LSB+:`CFX_SLOT_W] == p1_slot &&
-          way_tag[WAY_OX_ID_LSB+:16] == p1_ox_id;
-      way_free[compare_way] = !way_tag[WAY_VALID];
-      hit_gen = hit_gen | ({`CFX_GEN_W{way_hit[compare_way]}} & way_tag[WAY_GEN_LSB+:`CFX_GEN_W]);
-      hit_esb = hit_esb | ({`CFX_ESB_W{way_hit[compare_way]}} & way_tag[`CFX_ESB_W-1:0]);
-      if (way_hit[compare_way]) begin
-        hit_place = compare_way[3:0];
-      end
-    end
-    for (compare_entry = 0; compare_entry < CAM_ENTRIES; compare_entry = compare_entry + 1) begin
-      if (cam_hit[compare_entry]) begin
-        hit_place = compare_entry[3:0];
-      end
-    end
-  end
+  cfx_xlookup_compare #(
+      .WAYS         (WAYS),
+      .CAM_ENTRIES  (CAM_ENTRIES),
+      .WAY_W        (WAY_W),
+      .WAY_VALID    (WAY_VALID),
+      .WAY_SLOT_LSB (WAY_SLOT_LSB),
+      .WAY_GEN_LSB  (WAY_GEN_LSB),
+      .WAY_OX_ID_LSB(WAY_OX_ID_LSB)
+  ) compare (
+      .row        (overlay_row),
+      .key_slot   (compare_slot),
+      .key_ox_id  (compare_ox_id),
+      .cam_hit    (cam_hit),
+      .cam_hit_gen(cam_hit_gen),
+      .cam_hit_esb(cam_hit_esb),
+      .way_hit    (way_hit),
+      .way_free   (way_free),
+      .hit_gen    (hit_gen),
+      .hit_esb    (hit_esb),
+      .hit_place  (hit_place)
+  );
 
   // ---- Decide stage ----------------------------------------------------------
-  reg [`CFX_RXOP_W-1:0] p2_op_reg;
-  reg [ `CFX_LKL_W-1:0] p2_login_reg;
-  reg                   p2_pass_reg;
-  reg                   p2_hit_reg;
-  reg                   p2_hit_in_cam_reg;
-  reg [            3:0] p2_hit_place_reg;
-  reg [ `CFX_ESB_W-1:0] p2_hit_esb_reg;
-  reg                   p2_stale_reg;
-  reg [       WAYS-1:0] p2_way_free_reg;
-  reg [CAM_ENTRIES-1:0] p2_cam_free_reg;
-  reg                   p2_esb_available_reg;
+  reg [`CFX_RXOP_W-1:0] decide_op_reg;
+  reg [ `CFX_LKL_W-1:0] decide_login_reg;
+  reg                   decide_pass_reg;
+  reg                   decide_hit_reg;
+  reg                   decide_hit_in_cam_reg;
+  reg [            3:0] decide_hit_place_reg;
+  reg [ `CFX_ESB_W-1:0] decide_hit_esb_reg;
+  reg                   decide_stale_reg;
+  reg [       WAYS-1:0] decide_way_free_reg;
+  reg [CAM_ENTRIES-1:0] decide_cam_free_reg;
+  reg                   decide_esb_available_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      p2_valid_reg <= 1'b0;
+      decide_valid_reg <= 1'b0;
     end else begin
-      p2_valid_reg <= p1_valid_reg;
+      decide_valid_reg <= compare_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (p1_valid_reg) begin
-      p2_op_reg            <= p1_op_reg;
-      p2_login_reg         <= p1_login_reg;
-      p2_pass_reg          <= p1_pass_reg;
-      p2_key_reg           <= p1_key_reg;
-      p2_alloc_reg         <= p1_alloc_reg;
-      p2_set_reg           <= p1_set_reg;
-      p2_hit_reg           <= (|way_hit) || (|cam_hit);
-      p2_hit_in_cam_reg    <= |cam_hit;
-      p2_hit_place_reg     <= hit_place;
-      p2_hit_esb_reg       <= hit_esb;
-      p2_stale_reg         <= !p1_live_valid_reg || hit_gen != p1_live_gen_reg;
-      p2_way_free_reg      <= way_free;
-      p2_cam_free_reg      <= cam_free;
-      p2_esb_available_reg <= p1_esb_available_reg;
+    if (compare_valid_reg) begin
+      decide_op_reg            <= compare_op_reg;
+      decide_login_reg         <= compare_login_reg;
+      decide_pass_reg          <= compare_pass_reg;
+      decide_key_reg           <= compare_key_reg;
+      decide_alloc_reg         <= compare_alloc_reg;
+      decide_set_reg           <= compare_set_reg;
+      decide_hit_reg           <= (|way_hit) || (|cam_hit);
+      decide_hit_in_cam_reg    <= |cam_hit;
+      decide_hit_place_reg     <= hit_place;
+      decide_hit_esb_reg       <= hit_esb;
+      decide_stale_reg         <= !compare_live_valid_reg || hit_gen != compare_live_gen_reg;
+      decide_way_free_reg      <= way_free;
+      decide_cam_free_reg      <= cam_free;
+      decide_esb_available_reg <= compare_esb_available_reg;
     end
   end
 
   // Only RX_ID and OX_ID are read from the header.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CFX_HDR_W-1:0] p2_hdr;
+  wire [`CFX_HDR_W-1:0] decide_header;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`CFX_XLU_W-1:0] lookup;
   wire                  allocate;
   wire                  allocate_in_cam;
   wire [           3:0] allocate_place;
 
-  assign p2_hdr = p2_op_reg[`CFX_RXOP_HDR];
+  assign decide_header = decide_op_reg[`CFX_RXOP_HDR];
 
   cfx_xlookup_decide #(
       .EXCH_LOG2  (EXCH_LOG2),
       .WAYS       (WAYS),
       .CAM_ENTRIES(CAM_ENTRIES)
   ) decide (
-      .pass           (p2_pass_reg),
-      .key            (p2_key_reg),
-      .alloc          (p2_alloc_reg),
-      .login_drop     (p2_login_reg[`CFX_LKL_DROP]),
-      .rx_id          (p2_hdr[`CFX_HDR_RX_ID]),
-      .set            (p2_set_reg),
-      .hit            (p2_hit_reg),
-      .hit_in_cam     (p2_hit_in_cam_reg),
-      .hit_place      (p2_hit_place_reg),
-      .hit_esb        (p2_hit_esb_reg),
-      .stale          (p2_stale_reg),
-      .way_free       (p2_way_free_reg),
-      .cam_free       (p2_cam_free_reg),
-      .esb_available  (p2_esb_available_reg),
+      .pass           (decide_pass_reg),
+      .key            (decide_key_reg),
+      .alloc          (decide_alloc_reg),
+      .login_drop     (decide_login_reg[`CFX_LKL_DROP]),
+      .rx_id          (decide_header[`CFX_HDR_RX_ID]),
+      .set            (decide_set_reg),
+      .hit            (decide_hit_reg),
+      .hit_in_cam     (decide_hit_in_cam_reg),
+      .hit_place      (decide_hit_place_reg),
+      .hit_esb        (decide_hit_esb_reg),
+      .stale          (decide_stale_reg),
+      .way_free       (decide_way_free_reg),
+      .cam_free       (decide_cam_free_reg),
+      .esb_available  (decide_esb_available_reg),
       .esb_ready      (esb_ready),
       .lookup         (lookup),
       .allocate       (allocate),
@@ -526,13 +522,16 @@ module cfx_xlookup #(
       .allocate_place (allocate_place)
   );
 
-  assign esb_take = p2_valid_reg && allocate;
+  assign esb_take = decide_valid_reg && allocate;
   assign pending_push = esb_take;
-  assign pending_push_set = p2_set_reg;
+  assign pending_push_set = decide_set_reg;
   assign pending_push_place = allocate_place;
   assign pending_push_in_cam = allocate_in_cam;
   assign pending_push_tag = {
-    p2_login_reg[`CFX_LKL_SLOT], p2_login_reg[`CFX_LKL_GEN], p2_hdr[`CFX_HDR_OX_ID], esb_ready
+    decide_login_reg[`CFX_LKL_SLOT],
+    decide_login_reg[`CFX_LKL_GEN],
+    decide_header[`CFX_HDR_OX_ID],
+    esb_ready
   };
 
   // ---- Output queue ----------------------------------------------------------
@@ -546,9 +545,9 @@ module cfx_xlookup #(
   ) out_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(p2_valid_reg),
+      .s_valid(decide_valid_reg),
       .s_ready(out_ready),
-      .s_data ({p2_op_reg, p2_login_reg, lookup}),
+      .s_data ({decide_op_reg, decide_login_reg, lookup}),
       .m_valid(m_op_valid),
       .m_ready(m_op_ready),
       .m_data (out_data),
@@ -569,8 +568,8 @@ module cfx_xlookup #(
   ) cam (
       .clk          (clk),
       .rst          (rst),
-      .key_slot     (p1_slot),
-      .key_ox_id    (p1_ox_id),
+      .key_slot     (compare_slot),
+      .key_ox_id    (compare_ox_id),
       .hit          (cam_hit),
       .hit_gen      (cam_hit_gen),
       .hit_esb      (cam_hit_esb),
@@ -608,7 +607,7 @@ module cfx_xlookup #(
       .busy          (free_busy)
   );
 
-  assign busy = !init_done_reg || p0_valid_reg || p1_valid_reg || p2_valid_reg ||
-      out_count != 0 || wb_busy || free_busy || watch_busy;
+  assign busy = !init_done_reg || input_valid_reg || compare_valid_reg || decide_valid_reg ||
+      out_count != 0 || write_buffer_busy || free_busy || watch_busy;
 
 endmodule

@@ -439,7 +439,7 @@ endmodule
 bind cfx_xlookup cfx_xlookup_checker #(
     .EXCH_LOG2 (EXCH_LOG2),
     .LOGIN_LOG2(LOGIN_LOG2),
-    .WB_ENTRIES(WB_ENTRIES)
+    .WB_ENTRIES(WRITE_BUFFER_ENTRIES)
 ) xlookup_checker (
     .clk               (clk),
     .rst               (rst),
@@ -460,23 +460,23 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .init_done         (init_done),
     .busy              (busy),
     .wait_resolution   (wait_resolution),
-    .out_push          (p2_valid_reg),
+    .out_push          (decide_valid_reg),
     .out_ready         (out_ready),
-    .wb_alloc_overflow (wb_alloc_overflow),
-    .wb_cond_overflow  (wb_cond_overflow),
+    .wb_alloc_overflow (write_buffer_alloc_overflow),
+    .wb_cond_overflow  (write_buffer_delete_overflow),
     .esb_stage_overflow(esb_stage_overflow),
     .esb_free_count    (esb_free_count),
     .esb_take          (esb_take),
     .esb_ready_valid   (esb_ready_valid),
     .pending_push      (pending_push),
-    .pending_frame     (p2_op_reg[`CFX_RXOP_FRAME]),
+    .pending_frame     (decide_op_reg[`CFX_RXOP_FRAME]),
     .commit            (commit),
     .head_esb          (head_tag[`CFX_ESB_W-1:0]),
-    .compare_valid     (p1_valid_reg && p1_key_reg),
+    .compare_valid     (compare_valid_reg && compare_key_reg),
     .way_hit           (way_hit),
     .cam_hit           (cam_hit),
-    .wb_valid          (wbuf.valid_reg),
+    .wb_valid          (write_buffer.valid_reg),
     .drain_grant       (drain_grant),
     .drain_write       (drain_write),
-    .drain_chosen      (wbuf.chosen)
+    .drain_chosen      (write_buffer.chosen)
 );
