@@ -30,8 +30,12 @@ login/cfx_login_table.v
 // ---- lookup ----------------------------------------------------------------
 lookup/cfx_xlookup.v
 lookup/cfx_xlookup_cam.v
+lookup/cfx_xlookup_compare.v
+lookup/cfx_xlookup_decide.v
 lookup/cfx_xlookup_free.v
+lookup/cfx_xlookup_pending.v
 lookup/cfx_xlookup_wbuf.v
+lookup/cfx_xlookup_watch.v
 
 // ---- tracker ---------------------------------------------------------------
 +incdir+tracker
@@ -63,6 +67,10 @@ host/cfx_uns_alloc.v
 axi/cfx_axi_arbiter.v
 axi/cfx_axi_manager.v
 axi/cfx_axi_slice.v
+
+// ---- reclaim ---------------------------------------------------------------
+reclaim/cfx_reclaim.v
+reclaim/cfx_reclaim_map.v
 
 // ---- clock -----------------------------------------------------------------
 

@@ -401,4 +401,10 @@
 `define CFX_LOGIN_STATUS_DONE       1
 `define CFX_LOGIN_STATUS_ERROR      6:4
 
+// ---- Login reclaim -------------------------------------------------------------
+// Map entries per row, and the cycles a pass waits before its first row read
+`define CFX_MAP_ENTRIES             16
+`define CFX_MAP_ENTRY_LOG2          4
+`define CFX_RECLAIM_HOLDOFF         8
+
 `endif
