@@ -117,7 +117,8 @@ module cfx_top #(
   localparam UNIT_REGS = 7;
   localparam UNIT_TIMER = 8;
   localparam UNIT_TX = 9;
-  localparam UNIT_COUNT = 10;
+  localparam UNIT_RECLAIM = 10;
+  localparam UNIT_COUNT = 11;
 
   wire [         UNIT_COUNT-1:0] unit_clock_enable;
   wire [         UNIT_COUNT-1:0] unit_clock;
@@ -192,6 +193,15 @@ module cfx_top #(
   wire [                    7:0] seq_query_count;
   wire                           stale_valid;
   wire [        `CFX_SLOT_W-1:0] stale_slot;
+  wire                           pass_done;
+  wire                           map_valid;
+  wire                           map_ready;
+  wire [         `CFX_ESB_W-1:0] map_esb;
+  wire [        `CFX_SLOT_W-1:0] map_slot;
+  wire                           map_set;
+  wire                           term_valid;
+  wire                           term_ready;
+  wire [         `CFX_ESB_W-1:0] term_esb;
 
   // ---- Exchange lookup ----------------------------------------------------------
   wire                           lookup_op_valid;
@@ -327,6 +337,8 @@ module cfx_top #(
       tracker_drop_valid | tracker_accept_valid | login_cmd_done | event_completion |
       event_unsolicited | event_axi_error;
 
+  assign unit_clock_enable[UNIT_RECLAIM] = rst | unit_busy[UNIT_RECLAIM] | stale_valid | map_valid;
+
   // Timer wheel and transmit sequencer are not built; their enables stay low.
   assign unit_clock_enable[UNIT_TIMER] = 1'b0;
   assign unit_clock_enable[UNIT_TX] = 1'b0;
@@ -428,6 +440,7 @@ module cfx_top #(
       .m_seq_query_count(seq_query_count),
       .m_stale_valid    (stale_valid),
       .m_stale_slot     (stale_slot),
+      .s_pass_done      (pass_done),
       .init_done        (login_init_done),
       .busy             (unit_busy[UNIT_LOGIN])
   );
@@ -817,8 +830,9 @@ module cfx_top #(
     1'b0,
     m_tx_ready,
     cfg_tick_period,
-    stale_valid,
-    stale_slot,
+    map_ready,
+    term_valid,
+    term_esb,
     tr_ar_ready,
     tr_r_valid,
     tr_r_data,
@@ -826,6 +840,33 @@ module cfx_top #(
     tr_r_last
   };
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---- Login reclaim ---------------------------------------------------------------------
+  assign map_valid  = 1'b0;
+  assign map_esb    = {`CFX_ESB_W{1'b0}};
+  assign map_slot   = {`CFX_SLOT_W{1'b0}};
+  assign map_set    = 1'b0;
+  assign term_ready = 1'b1;
+
+  cfx_reclaim #(
+      .EXCH_LOG2 (EXCH_LOG2),
+      .LOGIN_LOG2(LOGIN_LOG2)
+  ) u_reclaim (
+      .clk          (unit_clock[UNIT_RECLAIM]),
+      .rst          (rst),
+      .s_stale_valid(stale_valid),
+      .s_stale_slot (stale_slot),
+      .m_pass_done  (pass_done),
+      .s_map_valid  (map_valid),
+      .s_map_ready  (map_ready),
+      .s_map_esb    (map_esb),
+      .s_map_slot   (map_slot),
+      .s_map_set    (map_set),
+      .m_term_valid (term_valid),
+      .m_term_ready (term_ready),
+      .m_term_esb   (term_esb),
+      .busy         (unit_busy[UNIT_RECLAIM])
+  );
 
   // ---- Transmit sequencer, not built --------------------------------------------------------------------
   // The MAC transmit stream stays idle until the transmit sequencer lands.

@@ -133,7 +133,7 @@ package cfx_tb_pkg;
   localparam int POLICY_PROCESS = 2;
 
   localparam int TIMER_ENABLE_BIT = 8;
-  localparam int UNIT_ENABLES = 10;
+  localparam int UNIT_ENABLES = 11;
 
   typedef class Frame;
 
