@@ -139,7 +139,7 @@ the unit holds any work or state that needs its clock.
    * - ``m_drop_valid``, ``m_drop_reason``
      - out
      - 1, 4
-     - a frame dropped here (``D_ID``, ``OX_ID``)
+     - a frame dropped here, at its last transfer (``CRC``, ``D_ID``, ``OX_ID``)
    * - ``busy``
      - out
      - 1
@@ -152,6 +152,12 @@ at its last beat. Ingress takes no new payload beat when the row it would fill
 is still in use by the placement engine. A payload longer than ``MAX_PAYLOAD``
 is stored up to ``MAX_PAYLOAD`` bytes and the rest is discarded, and the end
 pass has the oversize flag set.
+
+The ``D_ID`` and ``OX_ID`` filters act at the header transfer, so a frame that
+fails them gives no record and stores no payload. Its drop is reported two
+cycles after its last transfer, because the CRC flag arrives only there. The
+reason is ``CRC`` when that flag is bad and the filter's reason otherwise. A
+frame without payload carries its CRC flag on the header transfer.
 
 3.2 Login table
 ---------------

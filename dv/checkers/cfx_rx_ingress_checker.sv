@@ -11,6 +11,8 @@ module cfx_rx_ingress_checker #(
     input logic                       s_rx_valid,
     input logic                       s_rx_ready,
     input logic [    RX_BUNDLE_W-1:0] s_rx_bundle,
+    input logic                       s_rx_last,
+    input logic                       s_rx_crc_good,
     input logic                       cfg_rx_enable,
     input logic                       init_done,
     input logic                       m_op_valid,
@@ -111,7 +113,25 @@ module cfx_rx_ingress_checker #(
   // ---- Drops ----------------------------------------------------------------
   a_drop_reason :
   assert property (@(posedge clk) disable iff (rst)
-      m_drop_valid |-> (m_drop_reason == `CFX_DROP_D_ID || m_drop_reason == `CFX_DROP_OX_ID));
+      m_drop_valid |-> (m_drop_reason == `CFX_DROP_D_ID || m_drop_reason == `CFX_DROP_OX_ID ||
+                        m_drop_reason == `CFX_DROP_CRC));
+
+  // A drop follows the frame's last transfer, and its CRC flag decides
+  // whether the reason is CRC.
+  a_drop_at_last :
+  assert property (@(posedge clk) disable iff (rst) m_drop_valid |-> $past(
+      s_rx_valid && s_rx_ready && s_rx_last, 2
+  ));
+
+  a_drop_crc_bad :
+  assert property (@(posedge clk) disable iff (rst) m_drop_valid && !$past(
+      s_rx_crc_good, 2
+  ) |-> m_drop_reason == `CFX_DROP_CRC);
+
+  a_drop_crc_good :
+  assert property (@(posedge clk) disable iff (rst) m_drop_valid && $past(
+      s_rx_crc_good, 2
+  ) |-> m_drop_reason != `CFX_DROP_CRC);
 
   // ---- Payload buffer -------------------------------------------------------
   a_rows_bound :

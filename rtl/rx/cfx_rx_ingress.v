@@ -391,8 +391,10 @@ module cfx_rx_ingress #(
       end_crc_good_reg  <= bubble ? a_crc_good_reg : end_crc_good_reg;
       frame_next_reg    <= frame_next_next;
       frame_current_reg <= frame_current_next;
-      drop_valid_reg    <= a_valid_reg && a_header_reg && !a_keep_reg;
-      drop_reason_reg   <= a_drop_reg;
+      // A dropped frame is counted at its last transfer, where its CRC flag
+      // arrives, because a bad CRC outranks the header reason.
+      drop_valid_reg    <= a_valid_reg && a_last_reg && !a_keep_reg;
+      drop_reason_reg   <= a_crc_good_reg ? a_drop_reg : `CFX_DROP_CRC;
       // The final row of a frame is written while its last transfer is in
       // stage A, so the count moves with the row pointer.
       if (a_valid_reg && a_last_reg && a_keep_reg) begin

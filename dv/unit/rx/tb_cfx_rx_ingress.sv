@@ -295,17 +295,22 @@ module tb_cfx_rx_ingress #(
     return `CFX_CLASS_FIRMWARE;
   endfunction
 
+  // A frame that fails the D_ID or OX_ID filter is counted CRC instead when
+  // its CRC is bad. A bad CRC alone is no reason to drop here.
   function automatic logic [3:0] drop_of(rx_frame frame);
+    logic [3:0] reason = `CFX_DROP_NONE;
     if (class_of(frame) == `CFX_CLASS_FIRMWARE) begin
       return `CFX_DROP_NONE;
     end
     if (frame.d_id != cfg_port_id) begin
-      return `CFX_DROP_D_ID;
+      reason = `CFX_DROP_D_ID;
+    end else if (frame.ox_id == 16'hFFFF) begin
+      reason = `CFX_DROP_OX_ID;
     end
-    if (frame.ox_id == 16'hFFFF) begin
-      return `CFX_DROP_OX_ID;
+    if (reason != `CFX_DROP_NONE && !frame.crc_good) begin
+      reason = `CFX_DROP_CRC;
     end
-    return `CFX_DROP_NONE;
+    return reason;
   endfunction
 
   // ---- Scoreboard -----------------------------------------------------------
@@ -316,6 +321,7 @@ module tb_cfx_rx_ingress #(
   int                     model_handle;
   int                     class_seen       [ 3];
   int                     drop_seen        [16];
+  int                     drop_counted     [16];
   int                     oversize_seen;
   int                     header_only_seen;
   int                     records_checked;
@@ -330,8 +336,8 @@ module tb_cfx_rx_ingress #(
     int rows = (stored + 1) / 2;
     bit oversize = (frame.payload_bytes > MAX_PAYLOAD);
 
+    // A dropped frame is expected once its last transfer has been taken.
     if (drop != `CFX_DROP_NONE) begin
-      expected_drops.push_back(drop);
       drop_seen[drop]++;
       return;
     end
@@ -386,19 +392,20 @@ module tb_cfx_rx_ingress #(
   endtask
 
   // ---- MAC driver -----------------------------------------------------------
-  rx_frame frame_queue          [$];
-  rx_frame current;
-  int      beat_index;
-  bit      sending;
-  int      gap_percent;
-  int      transfers;
-  int      first_transfer_cycle;
-  int      last_transfer_cycle;
-  int      stall_cycles;
-  int      stall_not_full;
-  int      rows_allocated;
-  int      max_rows_in_use;
-  bit      check_full_stalls;
+  rx_frame       frame_queue          [$];
+  rx_frame       current;
+  logic    [3:0] current_drop;
+  int            beat_index;
+  bit            sending;
+  int            gap_percent;
+  int            transfers;
+  int            first_transfer_cycle;
+  int            last_transfer_cycle;
+  int            stall_cycles;
+  int            stall_not_full;
+  int            rows_allocated;
+  int            max_rows_in_use;
+  bit            check_full_stalls;
 
   task automatic drive_idle();
     s_rx_valid    <= 1'b0;
@@ -457,7 +464,7 @@ module tb_cfx_rx_ingress #(
     if (!sending || beat_index < 0 || current.orphan) begin
       return 1'b0;
     end
-    return drop_of(current) == `CFX_DROP_NONE && beat_index < MAX_BEATS && beat_index % 2 == 0;
+    return current_drop == `CFX_DROP_NONE && beat_index < MAX_BEATS && beat_index % 2 == 0;
   endfunction
 
   // During reset the driver offers reset_frame, so its header is waiting in
@@ -496,8 +503,13 @@ module tb_cfx_rx_ingress #(
           first_transfer_cycle = cycle;
         end
         last_transfer_cycle = cycle;
+        // The filters see the configuration at the header transfer.
         if (beat_index < 0 && !current.orphan) begin
           expect_frame(current);
+          current_drop = drop_of(current);
+        end
+        if (s_rx_last && !current.orphan && current_drop != `CFX_DROP_NONE) begin
+          expected_drops.push_back(current_drop);
         end
         if (next_beat_takes_row()) begin
           rows_allocated = (rows_allocated + 1) % POINTERS;
@@ -575,6 +587,7 @@ module tb_cfx_rx_ingress #(
       end
       if (m_drop_valid) begin
         checks++;
+        drop_counted[m_drop_reason]++;
         if (expected_drops.size() == 0 || m_drop_reason != expected_drops[0]) begin
           $display("FAIL tb_cfx_rx_ingress: cycle %0d unexpected drop %0d", cycle, m_drop_reason);
           errors++;
@@ -872,6 +885,113 @@ module tb_cfx_rx_ingress #(
     wait_drained();
   endtask
 
+  function automatic rx_frame make_crc_frame(frame_kind_e kind, int payload_bytes, bit crc_good);
+    rx_frame frame = make_frame(kind, payload_bytes);
+    frame.crc_good = crc_good;
+    return frame;
+  endfunction
+
+  task automatic clear_drop_counts();
+    for (int reason = 0; reason < 16; reason++) begin
+      drop_counted[reason] = 0;
+    end
+  endtask
+
+  task automatic check_drop_counts(string name, int crc, int d_id, int ox_id);
+    int others = 0;
+    for (int reason = 0; reason < 16; reason++) begin
+      if (4'(reason) != `CFX_DROP_CRC && 4'(reason) != `CFX_DROP_D_ID &&
+          4'(reason) != `CFX_DROP_OX_ID) begin
+        others += drop_counted[reason];
+      end
+    end
+    checks++;
+    if (drop_counted[`CFX_DROP_CRC] != crc || drop_counted[`CFX_DROP_D_ID] != d_id ||
+        drop_counted[`CFX_DROP_OX_ID] != ox_id || others != 0) begin
+      $display(
+          "FAIL tb_cfx_rx_ingress: %s drops CRC %0d D_ID %0d OX_ID %0d other %0d, expected %0d %0d %0d 0",
+          name, drop_counted[`CFX_DROP_CRC], drop_counted[`CFX_DROP_D_ID],
+          drop_counted[`CFX_DROP_OX_ID], others, crc, d_id, ox_id);
+      errors++;
+    end
+  endtask
+
+  // A bad CRC outranks the D_ID and OX_ID filters, and the frame is counted
+  // once, at its last transfer. Counts follow the drop precedence rule.
+  task automatic phase_crc_precedence();
+    logic [`CFX_HANDLE_W-1:0] write_row;
+    logic [`CFX_HANDLE_W-1:0] alloc_row;
+    int span;
+
+    phase = "CRC precedence";
+    set_traffic(30, 80, 80);
+    wait_drained();
+    clear_drop_counts();
+    write_row = pbuf_write_row;
+    alloc_row = dut.alloc_row_reg;
+
+    // Dropped frames only, so no payload row may move
+    frame_queue.push_back(make_crc_frame(K_DROP_D_ID, 200, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_D_ID, 0, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_D_ID_ABTS, 64, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_D_ID_ABTS, 0, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_OX_ID, 100, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_OX_ID, 0, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_OX_ID_ABTS, 0, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_BOTH, MAX_PAYLOAD, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_DROP_D_ID, 200, 1'b1));
+    frame_queue.push_back(make_crc_frame(K_DROP_D_ID, 0, 1'b1));
+    frame_queue.push_back(make_crc_frame(K_DROP_D_ID_ABTS, 33, 1'b1));
+    frame_queue.push_back(make_crc_frame(K_DROP_OX_ID, 96, 1'b1));
+    frame_queue.push_back(make_crc_frame(K_DROP_BOTH, 0, 1'b1));
+    wait_drained();
+    check_drop_counts("dropped frames", 8, 4, 1);
+    checks++;
+    if (pbuf_write_row != write_row || dut.alloc_row_reg != alloc_row) begin
+      $display("FAIL tb_cfx_rx_ingress: dropped payload took rows %0d to %0d", write_row,
+               pbuf_write_row);
+      errors++;
+    end
+
+    // A bad CRC on a frame that passes the filters is not counted here.
+    clear_drop_counts();
+    frame_queue.push_back(make_crc_frame(K_CONTEXT, 150, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_ABTS, 0, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_ELS, 40, 1'b0));
+    frame_queue.push_back(make_crc_frame(K_FIRMWARE_D_ID, 0, 1'b0));
+    wait_drained();
+    check_drop_counts("filtered frames", 0, 0, 0);
+
+    // Back to back at full rate, dropped frames between good ones
+    set_traffic(0, 100, 100);
+    clear_drop_counts();
+    stall_cycles = 0;
+    transfers = 0;
+    first_transfer_cycle = -1;
+    for (int round = 0; round < 50; round++) begin
+      frame_queue.push_back(make_crc_frame(K_CONTEXT, 128, 1'b1));
+      frame_queue.push_back(make_crc_frame(K_DROP_D_ID, 128, 1'b0));
+      frame_queue.push_back(make_crc_frame(K_CONTEXT, 160, 1'b1));
+      frame_queue.push_back(make_crc_frame(K_DROP_D_ID, 0, 1'b0));
+      frame_queue.push_back(make_crc_frame(K_DROP_D_ID, 128, 1'b1));
+      frame_queue.push_back(make_crc_frame(K_ABTS, 128, 1'b1));
+      frame_queue.push_back(make_crc_frame(K_DROP_OX_ID, 128, 1'b0));
+      frame_queue.push_back(make_crc_frame(K_DROP_OX_ID, 0, 1'b1));
+      frame_queue.push_back(make_crc_frame(K_CONTEXT, 128, 1'b0));
+    end
+    wait_drained();
+    check_drop_counts("back to back", 150, 50, 50);
+    span = last_transfer_cycle - first_transfer_cycle + 1;
+    checks++;
+    if (stall_cycles != 0 || transfers != span) begin
+      $display("FAIL tb_cfx_rx_ingress: back to back, %0d transfers in %0d cycles, %0d stalls",
+               transfers, span, stall_cycles);
+      errors++;
+    end
+    $display("RATE tb_cfx_rx_ingress: drops between frames, %0d transfers in %0d cycles",
+             transfers, span);
+  endtask
+
   task automatic phase_random(int frames);
     phase = "random";
     for (int i = 0; i < frames; i++) begin
@@ -935,6 +1055,7 @@ module tb_cfx_rx_ingress #(
     phase_classes();
     phase_header_only();
     phase_oversize();
+    phase_crc_precedence();
     phase_rate(128, 2000, 0.999);
     phase_rate(MAX_PAYLOAD, 100, 0.999);
     phase_buffer_full();
@@ -950,17 +1071,19 @@ module tb_cfx_rx_ingress #(
         errors++;
       end
     end
-    if (drop_seen[`CFX_DROP_D_ID] == 0 || drop_seen[`CFX_DROP_OX_ID] == 0 || oversize_seen == 0 ||
-        header_only_seen == 0) begin
+    if (drop_seen[`CFX_DROP_D_ID] == 0 || drop_seen[`CFX_DROP_OX_ID] == 0 ||
+        drop_seen[`CFX_DROP_CRC] == 0 || oversize_seen == 0 || header_only_seen == 0) begin
       $display(
-          "FAIL tb_cfx_rx_ingress: coverage hole: D_ID %0d OX_ID %0d oversize %0d header-only %0d",
-          drop_seen[`CFX_DROP_D_ID], drop_seen[`CFX_DROP_OX_ID], oversize_seen, header_only_seen);
+          "FAIL tb_cfx_rx_ingress: coverage hole: D_ID %0d OX_ID %0d CRC %0d oversize %0d header-only %0d",
+          drop_seen[`CFX_DROP_D_ID], drop_seen[`CFX_DROP_OX_ID], drop_seen[`CFX_DROP_CRC],
+          oversize_seen, header_only_seen);
       errors++;
     end
     $display(
-        "INFO tb_cfx_rx_ingress: records %0d rows %0d context %0d ABTS %0d firmware %0d drops D_ID %0d OX_ID %0d oversize %0d header-only %0d",
+        "INFO tb_cfx_rx_ingress: records %0d rows %0d context %0d ABTS %0d firmware %0d drops D_ID %0d OX_ID %0d CRC %0d oversize %0d header-only %0d",
         records_checked, rows_checked, class_seen[0], class_seen[1], class_seen[2],
-        drop_seen[`CFX_DROP_D_ID], drop_seen[`CFX_DROP_OX_ID], oversize_seen, header_only_seen);
+        drop_seen[`CFX_DROP_D_ID], drop_seen[`CFX_DROP_OX_ID], drop_seen[`CFX_DROP_CRC],
+        oversize_seen, header_only_seen);
     if (errors == 0) begin
       $display(
           "PASS tb_cfx_rx_ingress: EXCH_LOG2 %0d LOGIN_LOG2 %0d MAX_PAYLOAD %0d, %0d checks, %0d cycles",
@@ -1001,6 +1124,8 @@ bind cfx_rx_ingress cfx_rx_ingress_checker #(
       s_rx_last,
       s_rx_crc_good
     }),
+    .s_rx_last(s_rx_last),
+    .s_rx_crc_good(s_rx_crc_good),
     .cfg_rx_enable(cfg_rx_enable),
     .init_done(init_done),
     .m_op_valid(m_op_valid),
