@@ -71,6 +71,12 @@ class AxiMemory;
     error_on_write.push_back(on_write);
   endfunction
 
+  function void clear_errors();
+    error_lo.delete();
+    error_hi.delete();
+    error_on_write.delete();
+  endfunction
+
   function bit hits_error(longint addr, int len, bit on_write);
     longint last = (addr & ~64'd31) + 32 * (len + 1) - 1;
     foreach (error_lo[i])

@@ -4,6 +4,21 @@
 
 typedef class Env;
 
+// One command entry as the model takes it
+class HostCommand;
+  int     opcode;
+  int     rx_id;
+  int     tag;
+  int     length;
+  int     shift;
+  int     first;
+  int     base;
+  longint pages      [$];
+  longint list;
+  bit     entry_error;
+  bit     list_error;
+endclass
+
 class HostDriver;
   Env             env;
 
@@ -28,6 +43,9 @@ class HostDriver;
   bit     [255:0] completions   [$];
   int             slots_taken;
 
+  // ---- Commands the model takes later ----------------------------------------
+  HostCommand     deferred      [$];
+
   // ---- Allocators -----------------------------------------------------------
   longint         list_next;
   longint         data_next;
@@ -47,6 +65,7 @@ class HostDriver;
     uns_phase = 1'b1;
     completions.delete();
     slots_taken = 0;
+    deferred.delete();
     list_next = LIST_BASE;
     data_next = DATA_BASE;
     scatter_next = 0;
@@ -89,9 +108,11 @@ class HostDriver;
 
   // ---- Command ring ---------------------------------------------------------
   // Writes one entry and its page list, tells the model, moves the producer.
+  // A deferred command reaches the model only at model_deferred, for entries
+  // that wait in the ring while CONTROL.CMD_ENABLE is clear.
   task submit(int opcode, int rx_id, int tag, int length, int shift, int first, int base,
               longint pages[$], bit entry_error = 0, bit list_error = 0,
-              longint list_override = -1);
+              longint list_override = -1, bit defer_model = 0);
     int size = 1 << cmd_log2;
     longint entry = CMD_BASE + 64 * cmd_producer;
     longint list = list_override >= 0 ? list_override : alloc_list(pages.size());
@@ -120,6 +141,31 @@ class HostDriver;
     write_bytes(entry + 16, base, 2);
     write_bytes(entry + 18, pages.size(), 2);
     write_bytes(entry + 20, list, 8);
+    if (defer_model) begin
+      HostCommand c = new();
+      c.opcode = opcode;
+      c.rx_id = rx_id;
+      c.tag = tag;
+      c.length = length;
+      c.shift = shift;
+      c.first = first;
+      c.base = base;
+      c.pages = pages;
+      c.list = list;
+      c.entry_error = entry_error;
+      c.list_error = list_error;
+      deferred.push_back(c);
+    end else begin
+      model_command(opcode, rx_id, tag, length, shift, first, base, pages, list, entry_error,
+                    list_error);
+    end
+    cmd_producer = (cmd_producer + 1) % size;
+    env.reg_write(`CFX_REG_CMD_PRODUCER, 32'(cmd_producer));
+  endtask
+
+  function void model_command(int opcode, int rx_id, int tag, int length, int shift, int first,
+                              int base, longint pages[$], longint list, bit entry_error,
+                              bit list_error);
     foreach (pages[i]) ref_dpi_stage_page(i, pages[i]);
     void'(ref_dpi_command(
         opcode,
@@ -134,9 +180,16 @@ class HostDriver;
         int'(entry_error),
         int'(list_error)
     ));
-    cmd_producer = (cmd_producer + 1) % size;
-    env.reg_write(`CFX_REG_CMD_PRODUCER, 32'(cmd_producer));
-  endtask
+  endfunction
+
+  // Deferred commands, in ring order
+  function void model_deferred();
+    while (deferred.size() != 0) begin
+      HostCommand c = deferred.pop_front();
+      model_command(c.opcode, c.rx_id, c.tag, c.length, c.shift, c.first, c.base, c.pages, c.list,
+                    c.entry_error, c.list_error);
+    end
+  endfunction
 
   // ---- Completion and unsolicited polling -----------------------------------
   task poll_once();

@@ -172,5 +172,7 @@ package cfx_tb_pkg;
   `include "cfx_tb_host.svh"
   `include "cfx_tb_env.svh"
   `include "cfx_tb_tests.svh"
+  `include "cfx_tb_tests_wide.svh"
+  `include "cfx_tb_tests_reclaim.svh"
 
 endpackage

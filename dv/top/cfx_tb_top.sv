@@ -243,6 +243,7 @@ module cfx_tb_top #(
 
   // ---- Test ---------------------------------------------------------------------
   Env env;
+  bit extra;
 
   initial begin
     ctrl.rst = 1'b1;
@@ -267,7 +268,8 @@ module cfx_tb_top #(
     $display("TEST top %s: EXCH_LOG2 %0d LOGIN_LOG2 %0d MAX_PAYLOAD %0d", test_name, EXCH_LOG2,
              LOGIN_LOG2, MAX_PAYLOAD);
     env.start_components();
-    TestLib::run(env, test_name);
+    ExtraTests::run(env, test_name, extra);
+    if (!extra) TestLib::run(env, test_name);
     env.finish();
   end
 

@@ -92,3 +92,61 @@ top-status:
 	  fi; \
 	done; \
 	exit $$status
+
+# ---- Middle build -------------------------------------------------------------
+# 1,024 exchanges, 64 logins, 1,024-byte payloads, with the test set of the
+# smallest build
+MODELS += top_mid
+
+top_mid_TOP     := cfx_tb_top
+top_mid_SOURCES := $(TOP_TB_RTL) $(TOP_TB_SOURCES)
+top_mid_FLAGS   := $(TOP_TB_FLAGS) -GEXCH_LOG2=10 -GLOGIN_LOG2=6 -GMAX_PAYLOAD=1024
+
+TOP_MID_TESTS := $(TOP_MIN_TESTS)
+
+TESTS += $(addprefix top_mid_,$(TOP_MID_TESTS))
+
+$(foreach t,$(TOP_MID_TESTS),$(eval top_mid_$(t)_MODEL := top_mid)$(eval top_mid_$(t)_ARGS := +test=$(t)))
+
+# ---- Wide random traffic and login reclaim ------------------------------------
+# top_wide runs hundreds of logins and thousands of exchanges with faults,
+# commands, login changes and a reset in traffic, on the CI seeds below. A
+# longer run outside CI is `make wide-long` (WIDE_LONG_SEED, WIDE_LONG_ARGS);
+# the plusargs +wide_logins, +wide_exchanges, +wide_rounds, +wide_window,
+# +wide_sequences, +wide_event_gap and +wide_reset_round size any run.
+# top_wide_reclaim removes and re-logs logins with their exchanges open and
+# expects the reclaim pass of the specification.
+WIDE_TESTS := top_wide top_wide_seed2 top_wide_seed3 top_wide_reclaim \
+              top_reclaim_remove top_reclaim_relogin top_mid_wide
+
+TESTS += $(WIDE_TESTS)
+
+top_wide_MODEL         := top
+top_wide_ARGS          := +test=wide
+top_wide_seed2_MODEL   := top
+top_wide_seed2_ARGS    := +test=wide
+top_wide_seed2_SEED    := 2
+top_wide_seed3_MODEL   := top
+top_wide_seed3_ARGS    := +test=wide
+top_wide_seed3_SEED    := 3
+top_wide_reclaim_MODEL := top
+top_wide_reclaim_ARGS  := +test=wide_reclaim
+top_reclaim_remove_MODEL  := top
+top_reclaim_remove_ARGS   := +test=reclaim_remove
+top_reclaim_relogin_MODEL := top
+top_reclaim_relogin_ARGS  := +test=reclaim_relogin
+top_mid_wide_MODEL     := top_mid
+top_mid_wide_ARGS      := +test=wide
+
+WIDE_LONG_SEED ?= 11
+WIDE_LONG_ARGS ?= +wide_logins=512 +wide_exchanges=3900 +wide_rounds=6 +wide_sequences=6
+ifdef WIDE_LONG
+TESTS += top_wide_long
+endif
+top_wide_long_MODEL := top
+top_wide_long_ARGS  := +test=wide $(WIDE_LONG_ARGS)
+top_wide_long_SEED  := $(WIDE_LONG_SEED)
+
+.PHONY: wide-long
+wide-long:
+	@$(MAKE) --no-print-directory test-top_wide_long WIDE_LONG=1 TEST_TIMEOUT=7200
