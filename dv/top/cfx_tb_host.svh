@@ -13,43 +13,43 @@ class HostCommand;
   int     shift;
   int     first;
   int     base;
-  longint pages      [$];
+  longint pages       [$];
   longint list;
   bit     entry_error;
   bit     list_error;
 endclass
 
 class HostDriver;
-  Env             env;
+  Env                 env;
 
   // ---- Rings ----------------------------------------------------------------
-  int             cmd_log2;
-  int             cmd_producer;
-  int             cmd_consumer;
-  int             cpl_log2;
-  int             cpl_consumer;
-  bit             cpl_phase;
-  int             uns_log2;
-  int             uns_consumer;
-  bit             uns_phase;
+  int                 cmd_log2;
+  int                 cmd_producer;
+  int                 cmd_consumer;
+  int                 cpl_log2;
+  int                 cpl_consumer;
+  bit                 cpl_phase;
+  int                 uns_log2;
+  int                 uns_consumer;
+  bit                 uns_phase;
 
   // ---- Behaviour ------------------------------------------------------------
-  bit             cpl_pause;
-  bit             uns_pause;
-  int             poll_interval;
-  bit             polling;
+  bit                 cpl_pause;
+  bit                 uns_pause;
+  int                 poll_interval;
+  bit                 polling;
 
   // ---- Record ---------------------------------------------------------------
-  bit     [255:0] completions   [$];
-  int             slots_taken;
+  bit         [255:0] completions   [$];
+  int                 slots_taken;
 
-  // ---- Commands the model takes later ----------------------------------------
-  HostCommand     deferred      [$];
+  // ---- Commands the model takes later ---------------------------------------
+  HostCommand         deferred      [$];
 
   // ---- Allocators -----------------------------------------------------------
-  longint         list_next;
-  longint         data_next;
-  int             scatter_next;
+  longint             list_next;
+  longint             data_next;
+  int                 scatter_next;
 
   function new(Env env);
     this.env = env;
@@ -111,8 +111,8 @@ class HostDriver;
   // A deferred command reaches the model only at model_deferred, for entries
   // that wait in the ring while CONTROL.CMD_ENABLE is clear.
   task submit(int opcode, int rx_id, int tag, int length, int shift, int first, int base,
-              longint pages[$], bit entry_error = 0, bit list_error = 0,
-              longint list_override = -1, bit defer_model = 0);
+              longint pages[$], bit entry_error = 0, bit list_error = 0, longint list_override = -1,
+              bit defer_model = 0);
     int size = 1 << cmd_log2;
     longint entry = CMD_BASE + 64 * cmd_producer;
     longint list = list_override >= 0 ? list_override : alloc_list(pages.size());

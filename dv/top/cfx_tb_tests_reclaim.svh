@@ -12,13 +12,13 @@ class ReclaimTests;
     bit [31:0] status;
     int expected;
     go_written = 1'b0;
-    expected = ref_dpi_login_command(op, slot, 0, p);
+    expected   = ref_dpi_login_command(op, slot, 0, p);
     env.reg_write(`CFX_REG_LOGIN_S_ID, 32'h0);
     env.reg_write(`CFX_REG_LOGIN_PARAM_LO, p[31:0]);
     env.reg_write(`CFX_REG_LOGIN_PARAM_HI, p[63:32]);
     env.reg_write(`CFX_REG_LOGIN_CMD, (32'h1 << `CFX_LOGIN_CMD_GO) | (32'(slot) << 16) | 32'(op));
     go_written = 1'b1;
-    go_cycle = TbStats::cycle;
+    go_cycle   = TbStats::cycle;
     forever begin
       env.reg_read(`CFX_REG_LOGIN_STATUS, status);
       if (!status[`CFX_LOGIN_STATUS_BUSY] && status[`CFX_LOGIN_STATUS_DONE]) break;
@@ -134,8 +134,7 @@ class ReclaimTests;
     foreach (ax[i]) rx_ids.push_back(ax[i].rx_id);
     mark = helper.completion_mark();
     fork
-      login_op(env, relogin ? `CFX_LOGIN_OP_RELOGIN : `CFX_LOGIN_OP_REMOVE, 5, 0, code,
-               done_cycle);
+      login_op(env, relogin ? `CFX_LOGIN_OP_RELOGIN : `CFX_LOGIN_OP_REMOVE, 5, 0, code, done_cycle);
       begin
         while (!go_written) @(negedge env.ctrl.clk);
         repeat (4) @(negedge env.ctrl.clk);
@@ -147,7 +146,7 @@ class ReclaimTests;
         if (relogin) begin
           for (int i = 0; i < 4; i++) begin
             one = new(a, i == 0 ? 16'h0704 : 16'h0740 + 16'(i), POLICY_PROCESS);
-            f = env.command_frame(a, one.ox_id, POLICY_PROCESS);
+            f   = env.command_frame(a, one.ox_id, POLICY_PROCESS);
             env.send(f);
             nx.push_back(one);
             probes.push_back(f);

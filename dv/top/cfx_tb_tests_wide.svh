@@ -12,14 +12,14 @@ class WideLogin;
   int        holds;
   Frame      last_sent;
   bit        gone;
-  WideStream streams  [$];
+  WideStream streams   [$];
 endclass
 
 class WideStream;
   Xchg      x;
   WideLogin owner;
   Frame     opener;
-  Frame     items         [$];
+  Frame     items          [$];
   int       sequences_left;
   int       probes;
   int       set;
@@ -55,8 +55,8 @@ class WideTest;
   WideStream        active           [$];
   WideStream        pool             [$];
   Frame             sent             [$];
-  int               set_keys         [int];
-  int               ox_next          [int];
+  int               set_keys[int];
+  int               ox_next[int];
   int               live_exchanges;
   int               exchange_budget;
   int               ssb_budget;
@@ -67,8 +67,8 @@ class WideTest;
   bit        [23:0] s_id_next;
 
   // ---- Record -----------------------------------------------------------------
-  int               events           [string];
-  int               drops            [int];
+  int               events[string];
+  int               drops[int];
   int               frames_total;
   int               four_access;
   int               peak_exchanges;
@@ -131,10 +131,15 @@ class WideTest;
   function bit [63:0] random_param(bit limited);
     int sizes[5] = '{256, 512, 1024, 2048, 2112};
     int mask = $urandom_range(9) != 0 ? 7 : $urandom_range(7, 1);
-    return env.param(.rx_size(sizes[$urandom_range(4)]),
-                     .concurrent(limited ? $urandom_range(6, 2) : 255),
-                     .per_exch($urandom_range(2, 1)), .mask(mask), .random($urandom_range(1)),
-                     .ci($urandom_range(1)), .edtov(2000));
+    return env.param(
+        .rx_size(sizes[$urandom_range(4)]),
+        .concurrent(limited ? $urandom_range(6, 2) : 255),
+        .per_exch($urandom_range(2, 1)),
+        .mask(mask),
+        .random($urandom_range(1)),
+        .ci($urandom_range(1)),
+        .edtov(2000)
+    );
   endfunction
 
   // Installs a login in slot; returns null when the block refuses it
@@ -225,7 +230,7 @@ class WideTest;
       end
       return 0;
     end
-    s.x.exch = s.opener.exch;
+    s.x.exch  = s.opener.exch;
     s.x.rx_id = ref_dpi_exchange_rx_id(s.x.exch);
     return 1;
   endfunction
@@ -253,14 +258,34 @@ class WideTest;
     s.post_tag = tag;
     env.host.submit(`CFX_CMD_POST_BUFFER, x.rx_id, tag, length, shift, first, base, pages, 0,
                     list_error, list);
+    if (trace)
+      $display(
+          "POST [%0d] S_ID %06h OX_ID %04h RX_ID %04h tag %0d length %0d shift %0d first %0d pages %016h..%016h list error %0d",
+          TbStats::cycle,
+          x.login.s_id,
+          x.ox_id,
+          x.rx_id,
+          tag,
+          length,
+          shift,
+          first,
+          pages[0],
+          pages[pages.size()-1] + page,
+          list_error
+      );
     if ($urandom_range(29) == 0) begin
       int byte_at = $urandom_range(length - 1);
-      longint addr = pages[(first + byte_at) >> shift] + ((first + byte_at) & (page - 1));
+      longint addr = pages[(first+byte_at)>>shift] + ((first + byte_at) & (page - 1));
       env.mem.add_error(addr, addr, 1'b1);
       count("data write error");
       if (trace)
-        $display("EVENT ... at offset %0d of S_ID %06h OX_ID %04h, address %016h", byte_at,
-                 x.login.s_id, x.ox_id, addr);
+        $display(
+            "EVENT ... at offset %0d of S_ID %06h OX_ID %04h, address %016h",
+            byte_at,
+            x.login.s_id,
+            x.ox_id,
+            addr
+        );
     end
     x.buffer_length = length;
     x.pages = pages;
@@ -296,8 +321,9 @@ class WideTest;
     steps[2] = 16'hE000 + 16'($urandom_range(255));
     steps[3] = 16'hFFF0 - 16'($urandom_range(12));
     for (int i = 0; i < 4; i++)
-      s.items.push_back(env.data(x, x.next_seq_id, steps[i], x.next_offset + 64 * i, 64, i == 3,
-                                 i == 0, use_rx, 1));
+    s.items.push_back(
+        env.data(x, x.next_seq_id, steps[i], x.next_offset + 64 * i, 64, i == 3, i == 0, use_rx, 1
+        ));
     x.next_seq_id++;
     x.next_cnt = steps[3] + 16'd1;
     x.next_offset += 256;
@@ -333,7 +359,9 @@ class WideTest;
         total = frame_bytes * frame_count;
       end
       if (x.login.seqcnt_ci() && !s.wrap_done && x.policy != POLICY_DISCARD_EXCH &&
-          x.next_cnt < 16'h1000 && room > total + 256 && $urandom_range(3) == 0) begin
+          x.next_cnt < 16'h1000 && room > total + 256 && $urandom_range(
+              3
+          ) == 0) begin
         wrap_prelude(s);
         return;
       end
@@ -361,9 +389,9 @@ class WideTest;
       count("offset mismatch");
     end
     if ($urandom_range(49) == 0) begin
-      Frame f = frames[$urandom_range(frames.size() - 1)];
-      int length = cap + 4 * $urandom_range(16, 1);
-      int old = f.payload.size();
+      Frame f = frames[$urandom_range(frames.size()-1)];
+      int   length = cap + 4 * $urandom_range(16, 1);
+      int   old = f.payload.size();
       f.payload = new[length] (f.payload);
       for (int i = old; i < length; i++) f.payload[i] = 8'($urandom());
       count("oversize frame");
@@ -465,7 +493,7 @@ class WideTest;
     for (int tries = 0; tries < 32; tries++) begin
       WideStream s;
       if (active.size() == 0) return null;
-      s = active[$urandom_range(active.size() - 1)];
+      s = active[$urandom_range(active.size()-1)];
       if (s.owner.holds != 0 || s.owner.gone || s.closed || s.dead) continue;
       if (need_rx_id && (s.x.exch < 0 || s.x.rx_id < 0)) continue;
       if (open_only && s.ended) continue;
@@ -478,7 +506,7 @@ class WideTest;
     for (int tries = 0; tries < 32; tries++) begin
       WideLogin w;
       if (logins.size() == 0) return null;
-      w = logins[$urandom_range(logins.size() - 1)];
+      w = logins[$urandom_range(logins.size()-1)];
       if (w.holds == 0 && !w.gone) return w;
     end
     return null;
@@ -510,11 +538,18 @@ class WideTest;
       env.host.submit(close ? `CFX_CMD_CLOSE_EXCHANGE : `CFX_CMD_ABORT_EXCHANGE, s.x.rx_id, tag, 0,
                       0, 0, 0, none);
       wait_result(tag, result);
-      s.ended = 1;
+      s.ended  = 1;
       s.probes = $urandom_range(2);
       if (close) closed(s);
       count(close ? "CLOSE_EXCHANGE in traffic" : "ABORT_EXCHANGE in traffic");
-      if (trace) $display("EVENT ... on S_ID %06h OX_ID %04h RX_ID %04h result %0d", s.x.login.s_id, s.x.ox_id, s.x.rx_id, result);
+      if (trace)
+        $display(
+            "EVENT ... on S_ID %06h OX_ID %04h RX_ID %04h result %0d",
+            s.x.login.s_id,
+            s.x.ox_id,
+            s.x.rx_id,
+            result
+        );
     end
     release_login(s.owner);
   endtask
@@ -534,10 +569,18 @@ class WideTest;
     if (s == null || s.x.exch < 0) return;
     at = $urandom_range(s.items.size());
     s.items.insert(at, TestLib::abts(env, s.x, s.x.rx_id >= 0 && $urandom_range(1)));
-    s.ended = 1;
+    s.ended  = 1;
     s.probes = $urandom_range(1);
     count("ABTS in traffic");
-    if (trace) $display("EVENT ... on S_ID %06h OX_ID %04h RX_ID %04h at %0d of %0d", s.x.login.s_id, s.x.ox_id, s.x.rx_id, at, s.items.size());
+    if (trace)
+      $display(
+          "EVENT ... on S_ID %06h OX_ID %04h RX_ID %04h at %0d of %0d",
+          s.x.login.s_id,
+          s.x.ox_id,
+          s.x.rx_id,
+          at,
+          s.items.size()
+      );
   endfunction
 
   function void event_open();
@@ -572,7 +615,7 @@ class WideTest;
       env.host.submit(`CFX_CMD_CLOSE_EXCHANGE, s.x.rx_id, env.tag_next++, 0, 0, 0, 0, none);
       s.items.delete();
       s.ended = 1;
-      s.dead = 1;
+      s.dead  = 1;
       closed(s);
     end
     foreach (tags[i]) wait_result(tags[i], result);
@@ -822,8 +865,11 @@ class WideTest;
       if (s.x.exch < 0) continue;
       s.x.rx_id = ref_dpi_exchange_rx_id(s.x.exch);
       if (s.x.rx_id < 0) begin
-        env.error($sformatf("exchange OX_ID %04h S_ID %06h has no RX_ID at the end of the round",
-                            s.x.ox_id, s.x.login.s_id));
+        env.error($sformatf(
+                  "exchange OX_ID %04h S_ID %06h has no RX_ID at the end of the round",
+                  s.x.ox_id,
+                  s.x.login.s_id
+                  ));
         continue;
       end
       tags.push_back(env.tag_next);
@@ -843,8 +889,13 @@ class WideTest;
     foreach (sent[i]) begin
       if (!sent[i].modeled) continue;
       if (trace)
-        $display("FRAME [%0d] drop %0d exch %0d %s", sent[i].header_cycle, sent[i].drop,
-                 sent[i].exch, sent[i].describe());
+        $display(
+            "FRAME [%0d] drop %0d exch %0d %s",
+            sent[i].header_cycle,
+            sent[i].drop,
+            sent[i].exch,
+            sent[i].describe()
+        );
       drops[sent[i].drop] = drops.exists(sent[i].drop) ? drops[sent[i].drop] + 1 : 1;
       frames_total++;
     end
@@ -854,7 +905,9 @@ class WideTest;
       int fclass = TbStats::frame_class_of.exists(frame) ? TbStats::frame_class_of[frame] : -1;
       if (fclass <= REF_FC_NONE || total <= 3) continue;
       if (total == 4 && (fclass == REF_FC_OPEN_SEQ || fclass == REF_FC_SINGLE)) four_access++;
-      else env.error($sformatf("frame %0d (class %0d) made %0d context accesses", frame, fclass, total));
+      else
+        env.error($sformatf("frame %0d (class %0d) made %0d context accesses", frame, fclass, total
+                  ));
     end
     TbStats::clear_context();
   endfunction
@@ -903,8 +956,10 @@ class WideTest;
     $display("RESULT wide: %0d frames modeled, peak %0d exchanges and %0d sequences open",
              frames_total, peak_exchanges, peak_sequences);
     foreach (events[what]) $display("RESULT wide event %s: %0d", what, events[what]);
-    foreach (drops[reason]) $display("RESULT wide frames with drop reason %0d: %0d", reason, drops[reason]);
-    $display("RESULT wide: %0d frames made 4 context accesses (opening a sequence while another is open)",
-             four_access);
+    foreach (drops[reason])
+    $display("RESULT wide frames with drop reason %0d: %0d", reason, drops[reason]);
+    $display(
+        "RESULT wide: %0d frames made 4 context accesses (opening a sequence while another is open)",
+        four_access);
   endfunction
 endclass

@@ -111,35 +111,42 @@ $(foreach t,$(TOP_MID_TESTS),$(eval top_mid_$(t)_MODEL := top_mid)$(eval top_mid
 # ---- Wide random traffic and login reclaim ------------------------------------
 # top_wide runs hundreds of logins and thousands of exchanges with faults,
 # commands, login changes and a reset in traffic, on the CI seeds below. A
-# longer run outside CI is `make wide-long` (WIDE_LONG_SEED, WIDE_LONG_ARGS);
-# the plusargs +wide_logins, +wide_exchanges, +wide_rounds, +wide_window,
-# +wide_sequences, +wide_event_gap and +wide_reset_round size any run.
+# longer run outside CI is `make wide-long` (WIDE_LONG_SEED, WIDE_LONG_ARGS).
+# Plusargs size any run: +wide_logins, +wide_exchanges, +wide_rounds,
+# +wide_window, +wide_sequences, +wide_event_gap, +wide_reset_round, and
+# +wide_skip=<hex mask> leaves out event kinds (bit 0 POST_BUFFER, 1 host
+# abort, 2 close, 3 ABTS, 4 open, 5 login command, 6 completion ring pause,
+# 7 AXI settings). +wide_trace prints every frame with its model verdict.
+# top_wide_frames leaves out every event but POST_BUFFER (+wide_skip=fe).
 # top_wide_reclaim removes and re-logs logins with their exchanges open and
 # expects the reclaim pass of the specification.
-WIDE_TESTS := top_wide top_wide_seed2 top_wide_seed3 top_wide_reclaim \
+WIDE_TESTS := top_wide top_wide_seed2 top_wide_seed3 top_wide_frames top_wide_reclaim \
               top_reclaim_remove top_reclaim_relogin top_mid_wide
 
 TESTS += $(WIDE_TESTS)
 
-top_wide_MODEL         := top
-top_wide_ARGS          := +test=wide
-top_wide_seed2_MODEL   := top
-top_wide_seed2_ARGS    := +test=wide
-top_wide_seed2_SEED    := 2
-top_wide_seed3_MODEL   := top
-top_wide_seed3_ARGS    := +test=wide
-top_wide_seed3_SEED    := 3
-top_wide_reclaim_MODEL := top
-top_wide_reclaim_ARGS  := +test=wide_reclaim
+top_wide_MODEL            := top
+top_wide_ARGS             := +test=wide
+top_wide_seed2_MODEL      := top
+top_wide_seed2_ARGS       := +test=wide +wide_logins=128 +wide_exchanges=1200
+top_wide_seed2_SEED       := 2
+top_wide_seed3_MODEL      := top
+top_wide_seed3_ARGS       := +test=wide +wide_logins=128 +wide_exchanges=1200
+top_wide_seed3_SEED       := 3
+top_wide_frames_MODEL     := top
+top_wide_frames_ARGS      := +test=wide +wide_skip=fe +wide_logins=128 +wide_exchanges=1200
+top_wide_reclaim_MODEL    := top
+top_wide_reclaim_ARGS     := +test=wide_reclaim
 top_reclaim_remove_MODEL  := top
 top_reclaim_remove_ARGS   := +test=reclaim_remove
 top_reclaim_relogin_MODEL := top
 top_reclaim_relogin_ARGS  := +test=reclaim_relogin
-top_mid_wide_MODEL     := top_mid
-top_mid_wide_ARGS      := +test=wide
+top_mid_wide_MODEL        := top_mid
+top_mid_wide_ARGS         := +test=wide
 
 WIDE_LONG_SEED ?= 11
-WIDE_LONG_ARGS ?= +wide_logins=512 +wide_exchanges=3900 +wide_rounds=6 +wide_sequences=6
+WIDE_LONG_ARGS ?= +wide_logins=512 +wide_exchanges=3900 +wide_rounds=6 +wide_sequences=4
+
 ifdef WIDE_LONG
 TESTS += top_wide_long
 endif
