@@ -240,6 +240,11 @@ class ExtraTests;
       end
       "reclaim_remove": ReclaimTests::reclaim_remove(env);
       "reclaim_relogin": ReclaimTests::reclaim_relogin(env);
+      "wide_c1_abts_discarding": WideCases::c1_abts_discarding(env);
+      "wide_c2_aborted_highest": WideCases::c2_aborted_highest(env);
+      "wide_c3_gap_before_limit": WideCases::c3_gap_before_limit(env);
+      "wide_c4_gap_after_discard": WideCases::c4_gap_after_discard(env);
+      "wide_c5_write_error_held": WideCases::c5_write_error_held(env);
       default: found = 1'b0;
     endcase
   endtask

@@ -157,6 +157,8 @@ class WideTest;
     w.l.param = p;
     w.slot = slot;
     w.limited = limited;
+    if (trace)
+      $display("LOGIN [%0d] slot %0d S_ID %06h param %016h", TbStats::cycle, slot, s_id, p);
     if (!ox_next.exists(int'(s_id))) ox_next[int'(s_id)] = 16'h0010;
   endtask
 
@@ -962,4 +964,109 @@ class WideTest;
         "RESULT wide: %0d frames made 4 context accesses (opening a sequence while another is open)",
         four_access);
   endfunction
+endclass
+
+// ---- Directed cases of the wide test's findings ---------------------------------
+class WideCases;
+  static function Frame frame(Env env, Xchg x, int seq_id, int cnt, longint offset, int length,
+                              bit end_seq, bit sof);
+    return env.data(x, 8'(seq_id), 16'(cnt), offset, length, end_seq, sof);
+  endfunction
+
+  // ABTS for an exchange that discards after a loss under Discard Exchange
+  static task c1_abts_discarding(Env env);
+    Login l;
+    Xchg  x;
+    env.start();
+    env.install(1, 24'h7C0001, env.param(), l);
+    TestLib::open_posted(env, l, 16'h0100, POLICY_DISCARD_EXCH, 65536, x);
+    TestLib::expect_frame(env, frame(env, x, 1, 0, 0, 512, 0, 1), 0, "first frame");
+    TestLib::expect_frame(env, frame(env, x, 1, 2, 1024, 512, 0, 0), 12, "frame after the gap");
+    TestLib::expect_frame(env, TestLib::abts(env, x), 0, "ABTS of the discarding exchange");
+    TestLib::expect_frame(env, frame(env, x, 1, 3, 1536, 512, 1, 0), 13, "frame after the ABTS");
+    env.wait_quiet();
+    env.check_counters();
+    env.close_exchange(x);
+  endtask
+
+  // ABORTED after discarded frames: their SEQ_CNT is the highest received
+  static task c2_aborted_highest(Env env);
+    Login l;
+    Xchg  x;
+    env.start();
+    env.install(1, 24'h7C0002, env.param(.random(1), .ci(1)), l);
+    TestLib::open_posted(env, l, 16'h0100, POLICY_DISCARD_SEQ, 65536, x);
+    TestLib::expect_frame(env, frame(env, x, 1, 1, 0, 256, 0, 1), 0, "sequence 1 first frame");
+    TestLib::expect_frame(env, frame(env, x, 1, 2, 256, 256, 0, 0), 0, "sequence 1 middle frame");
+    TestLib::expect_frame(env, frame(env, x, 1, 3, 512, 256, 1, 0), 0, "sequence 1 end frame");
+    TestLib::expect_frame(env, frame(env, x, 2, 4, 768, 256, 0, 1), 0, "sequence 2 first frame");
+    TestLib::expect_frame(env, frame(env, x, 2, 16'h706E, 1024, 256, 0, 0), 12, "gap");
+    TestLib::expect_frame(env, frame(env, x, 2, 16'hE0EC, 1280, 256, 0, 0), 12, "discarded");
+    TestLib::expect_frame(env, frame(env, x, 2, 16'hFFE5, 1536, 256, 0, 0), 12, "discarded");
+    TestLib::expect_frame(env, TestLib::abts(env, x, 0), 0, "ABTS by key");
+    env.wait_quiet();
+    env.check_counters();
+    env.close_exchange(x);
+  endtask
+
+  // A flagged frame whose gap ends an open sequence of a login at its limit
+  static task c3_gap_before_limit(Env env);
+    Login l;
+    Xchg  x;
+    Xchg  y;
+    env.start();
+    env.install(1, 24'h7C0003, env.param(.concurrent(2), .ci(1)), l);
+    TestLib::open_posted(env, l, 16'h0100, POLICY_PROCESS, 65536, x);
+    TestLib::open_posted(env, l, 16'h0101, POLICY_PROCESS, 65536, y);
+    TestLib::expect_frame(env, frame(env, y, 1, 1, 0, 256, 0, 1), 0,
+                          "other exchange, open sequence");
+    TestLib::expect_frame(env, frame(env, x, 1, 1, 0, 256, 0, 1), 0, "sequence 1 first frame");
+    TestLib::expect_frame(env, frame(env, x, 2, 3, 512, 256, 0, 1), 0,
+                          "sequence 2 first frame after the lost end of sequence 1");
+    TestLib::expect_frame(env, frame(env, x, 2, 4, 768, 256, 1, 0), 0, "sequence 2 end frame");
+    env.wait_quiet();
+    env.check_counters();
+    env.close_exchange(x);
+    env.close_exchange(y);
+  endtask
+
+  // A flagged frame after a sequence that opened without its first frame and
+  // was discarded: the frames between were received or already reported
+  static task c4_gap_after_discard(Env env);
+    Login l;
+    Xchg  x;
+    env.start();
+    env.install(1, 24'h7C0004, env.param(.ci(1)), l);
+    TestLib::open_posted(env, l, 16'h0100, POLICY_DISCARD_SEQ, 65536, x);
+    TestLib::expect_frame(env, frame(env, x, 1, 1, 0, 256, 0, 1), 0, "sequence 1 first frame");
+    TestLib::expect_frame(env, frame(env, x, 1, 2, 256, 256, 0, 0), 0, "sequence 1 middle frame");
+    TestLib::expect_frame(env, frame(env, x, 2, 5, 1024, 256, 0, 0), 12,
+                          "sequence 2 without its first frame");
+    TestLib::expect_frame(env, frame(env, x, 2, 6, 1280, 256, 1, 0), 12, "sequence 2 end frame");
+    TestLib::expect_frame(env, frame(env, x, 3, 7, 1536, 256, 1, 1), 0,
+                          "single-frame sequence 3 at the next SEQ_CNT");
+    env.wait_quiet();
+    env.check_counters();
+    env.close_exchange(x);
+  endtask
+
+  // A write error on the first frame of a sequence whose start ends an older one
+  static task c5_write_error_held(Env env);
+    Login   l;
+    Xchg    x;
+    longint addr;
+    env.start();
+    env.install(1, 24'h7C0005, env.param(.random(1), .ci(1)), l);
+    TestLib::open_posted(env, l, 16'h0100, POLICY_DISCARD_SEQ, 65536, x);
+    addr = x.pages[0] + 1024 + 34;
+    env.mem.add_error(addr, addr, 1'b1);
+    TestLib::expect_frame(env, frame(env, x, 1, 1, 512, 256, 0, 1), 0, "sequence 1 first frame");
+    TestLib::expect_frame(env, frame(env, x, 1, 2, 256, 256, 0, 0), 0, "sequence 1 middle frame");
+    TestLib::expect_frame(env, frame(env, x, 2, 4, 1024, 256, 0, 1), 0,
+                          "sequence 2 first frame, with a write error");
+    TestLib::expect_frame(env, frame(env, x, 2, 5, 768, 256, 1, 0), 0, "sequence 2 end frame");
+    env.wait_quiet();
+    env.check_counters();
+    env.close_exchange(x);
+  endtask
 endclass

@@ -144,6 +144,14 @@ top_reclaim_relogin_ARGS  := +test=reclaim_relogin
 top_mid_wide_MODEL        := top_mid
 top_mid_wide_ARGS         := +test=wide
 
+# One directed case per finding of the wide test
+WIDE_CASES := wide_c1_abts_discarding wide_c2_aborted_highest wide_c3_gap_before_limit \
+              wide_c4_gap_after_discard wide_c5_write_error_held
+
+TESTS += $(addprefix top_,$(WIDE_CASES))
+
+$(foreach t,$(WIDE_CASES),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+
 WIDE_LONG_SEED ?= 11
 WIDE_LONG_ARGS ?= +wide_logins=512 +wide_exchanges=3900 +wide_rounds=6 +wide_sequences=4
 
