@@ -989,7 +989,8 @@ class WideCases;
     env.close_exchange(x);
   endtask
 
-  // ABORTED after discarded frames: their SEQ_CNT is the highest received
+  // ABORTED after a sequence that ended discarded: the SEQ_CNT of its
+  // discarded frames is the highest received
   static task c2_aborted_highest(Env env);
     Login l;
     Xchg  x;
@@ -1002,7 +1003,8 @@ class WideCases;
     TestLib::expect_frame(env, frame(env, x, 2, 4, 768, 256, 0, 1), 0, "sequence 2 first frame");
     TestLib::expect_frame(env, frame(env, x, 2, 16'h706E, 1024, 256, 0, 0), 12, "gap");
     TestLib::expect_frame(env, frame(env, x, 2, 16'hE0EC, 1280, 256, 0, 0), 12, "discarded");
-    TestLib::expect_frame(env, frame(env, x, 2, 16'hFFE5, 1536, 256, 0, 0), 12, "discarded");
+    TestLib::expect_frame(env, frame(env, x, 2, 16'hFFE5, 1536, 256, 1, 0), 12,
+                          "discarded end frame");
     TestLib::expect_frame(env, TestLib::abts(env, x, 0), 0, "ABTS by key");
     env.wait_quiet();
     env.check_counters();
