@@ -415,7 +415,9 @@ class WideTest;
         if (roll < 35) continue;
       end
       s.items.push_back(frames[k]);
-      if (roll >= 975) begin
+      // copies only in continuously increasing mode, as the specification
+      // assumes no duplicates in normal mode
+      if (roll >= 975 && x.login.seqcnt_ci()) begin
         s.items.push_back(frames[k].copy());
         count("duplicate frame");
       end
@@ -726,13 +728,15 @@ class WideTest;
     count("reset under traffic");
   endtask
 
+  // The reset comes after one to three frames per exchange, well before the
+  // round's traffic ends at any build size
   task events_loop(bit do_reset);
-    longint reset_at = do_reset ? TbStats::cycle + $urandom_range(60000, 5000) : -1;
+    int reset_at = do_reset ? $urandom_range(3 * streams.size(), streams.size()) : -1;
     while (!traffic_done && !stop) begin
       int roll;
       cycles($urandom_range(event_gap * 2, 1));
       if (stop || traffic_done) break;
-      if (reset_at >= 0 && TbStats::cycle >= reset_at) begin
+      if (reset_at >= 0 && sent.size() >= reset_at) begin
         event_reset();
         break;
       end
@@ -892,10 +896,12 @@ class WideTest;
       if (!sent[i].modeled) continue;
       if (trace)
         $display(
-            "FRAME [%0d] drop %0d exch %0d %s",
+            "FRAME [%0d] drop %0d exch %0d flags %03h sof %0d %s",
             sent[i].header_cycle,
             sent[i].drop,
             sent[i].exch,
+            sent[i].flags,
+            sent[i].sof,
             sent[i].describe()
         );
       drops[sent[i].drop] = drops.exists(sent[i].drop) ? drops[sent[i].drop] + 1 : 1;
@@ -924,6 +930,7 @@ class WideTest;
       events_loop(round == reset_round);
     join
     if (reset_done) begin
+      tally();
       env.wait_init();
       env.setup(.cmd_log2(12), .cpl_log2(9), .uns_log2(12));
       env.check_counters();
