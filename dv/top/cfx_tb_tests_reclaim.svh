@@ -245,6 +245,7 @@ class ExtraTests;
       "wide_c3_gap_before_limit": WideCases::c3_gap_before_limit(env);
       "wide_c4_gap_after_discard": WideCases::c4_gap_after_discard(env);
       "wide_c5_write_error_held": WideCases::c5_write_error_held(env);
+      "wide_c6_refused_copy": WideCases::c6_refused_copy(env);
       default: found = 1'b0;
     endcase
   endtask

@@ -1059,6 +1059,30 @@ class WideCases;
     env.close_exchange(x);
   endtask
 
+  // A copy of a frame refused at the limit, in continuously increasing mode:
+  // it is behind the next SEQ_CNT and matches no open sequence, so it is stale
+  static task c6_refused_copy(Env env);
+    Login l;
+    Xchg  x;
+    Xchg  y;
+    Frame f;
+    env.start();
+    env.install(1, 24'h7C0006, env.param(.concurrent(1), .ci(1)), l);
+    TestLib::open_posted(env, l, 16'h0100, POLICY_DISCARD_SEQ, 65536, x);
+    TestLib::open_posted(env, l, 16'h0101, POLICY_DISCARD_SEQ, 65536, y);
+    TestLib::expect_frame(env, frame(env, y, 1, 1, 0, 256, 0, 1), 0, "open sequence of the login");
+    TestLib::expect_frame(env, frame(env, x, 1, 1, 0, 256, 0, 1), 11, "first frame refused");
+    f = frame(env, x, 1, 2, 256, 256, 0, 0);
+    TestLib::expect_frame(env, f, 11, "second frame refused");
+    TestLib::expect_frame(env, f.copy(), 10, "copy of the second frame");
+    TestLib::expect_frame(env, frame(env, y, 1, 2, 256, 256, 1, 0), 0, "end of the open sequence");
+    TestLib::expect_frame(env, frame(env, x, 2, 3, 512, 256, 1, 1), 0, "single-frame sequence");
+    env.wait_quiet();
+    env.check_counters();
+    env.close_exchange(x);
+    env.close_exchange(y);
+  endtask
+
   // A write error on the first frame of a sequence whose start ends an older one
   static task c5_write_error_held(Env env);
     Login   l;

@@ -146,7 +146,7 @@ top_mid_wide_ARGS         := +test=wide
 
 # One directed case per finding of the wide test
 WIDE_CASES := wide_c1_abts_discarding wide_c2_aborted_highest wide_c3_gap_before_limit \
-              wide_c4_gap_after_discard wide_c5_write_error_held
+              wide_c4_gap_after_discard wide_c5_write_error_held wide_c6_refused_copy
 
 TESTS += $(addprefix top_,$(WIDE_CASES))
 
