@@ -1,5 +1,5 @@
 // ============================================================================
-// cfx_tb_tests_wide.svh : wide random traffic and login reclaim tests
+// cfx_tb_tests_wide.svh : wide random traffic test and its directed cases
 // ============================================================================
 
 typedef class WideStream;
