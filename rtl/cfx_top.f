@@ -66,5 +66,9 @@ axi/cfx_axi_slice.v
 
 // ---- clock -----------------------------------------------------------------
 
+// ---- timer -----------------------------------------------------------------
+timer/cfx_timer_tick.v
+timer/cfx_timer_wheel.v
+
 // ---- top -------------------------------------------------------------------
 cfx_top.v

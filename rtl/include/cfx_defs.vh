@@ -379,6 +379,8 @@
 `define CFX_REG_LOGIN_PARAM_LO      12'h098
 `define CFX_REG_LOGIN_PARAM_HI      12'h09C
 `define CFX_REG_LOGIN_STATUS        12'h0A0
+`define CFX_REG_TIMER_NOW           12'h0B0
+`define CFX_REG_TIMER_CHECKS        12'h0B4
 `define CFX_REG_DROP_BASE           12'h100
 `define CFX_REG_RX_FRAMES           12'h140
 `define CFX_REG_ID_VALUE            32'h43465832
@@ -400,5 +402,14 @@
 `define CFX_LOGIN_STATUS_BUSY       0
 `define CFX_LOGIN_STATUS_DONE       1
 `define CFX_LOGIN_STATUS_ERROR      6:4
+
+// ---- Timer wheel --------------------------------------------------------------
+`define CFX_TICK_PERIOD_W           24
+`define CFX_TIMER_NOW_W             16
+`define CFX_WHEEL_SLOTS             64
+`define CFX_WHEEL_SLOT_W            6
+`define CFX_WHEEL_SEGMENT_W         64
+`define CFX_WHEEL_ARM_DEPTH         4
+`define CFX_WHEEL_CHECK_DEPTH       2
 
 `endif
