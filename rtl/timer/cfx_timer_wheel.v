@@ -53,8 +53,6 @@ module cfx_timer_wheel #(
   reg  [            SLOTS-1:0] nonempty_next;
   reg                          arm_read_reg;
   reg                          arm_read_next;
-  reg                          arm_first_reg;
-  reg                          arm_first_next;
   reg                          capture_reg;
   reg                          capture_next;
   reg  [           SLOT_W-1:0] capture_slot_reg;
@@ -133,23 +131,35 @@ module cfx_timer_wheel #(
   // ---- Due slots ---------------------------------------------------------------
   // The lag counts ticks whose slot has not been taken yet, oldest first. A
   // slot that comes due again while it waits is taken once, so the lag stops
-  // at one revolution.
+  // at one revolution. Two empty slots are skipped per cycle, so the wheel
+  // catches up at a tick every cycle.
   wire              due_pending;
+  wire              due_pending_second;
   wire [SLOT_W-1:0] due_slot;
+  wire [SLOT_W-1:0] due_slot_second;
   wire              due_nonempty;
+  wire              due_skip_second;
+  wire [       1:0] due_taken;
   wire              drain_free;
   wire              drain_empty;
 
-  assign due_pending  = tick || (lag_reg != {LAG_W{1'b0}});
-  assign due_slot     = timer_now_reg[SLOT_W-1:0] + 1'b1 - lag_reg[SLOT_W-1:0];
+  assign due_pending = tick || (lag_reg != {LAG_W{1'b0}});
+  assign due_pending_second = (lag_reg > {{(LAG_W - 1) {1'b0}}, 1'b1}) ||
+      (tick && (lag_reg != {LAG_W{1'b0}}));
+  assign due_slot = timer_now_reg[SLOT_W-1:0] + 1'b1 - lag_reg[SLOT_W-1:0];
+  assign due_slot_second = due_slot + 1'b1;
   assign due_nonempty = nonempty_reg[due_slot];
-  assign drain_empty  = ~|drain_row_reg;
-  assign drain_free   = drain_empty && !capture_reg;
+  assign due_skip_second = due_skip && due_pending_second && !nonempty_reg[due_slot_second];
+  assign due_taken = {1'b0, due_skip || due_read} + {1'b0, due_skip_second};
+  assign drain_empty = ~|drain_row_reg;
+  assign drain_free = drain_empty && !capture_reg;
 
   // ---- RAM port schedule -------------------------------------------------------
   // An arm on a nonempty row is a read and a write in consecutive cycles, and
   // no drain read falls between them. An arm on an empty row is one write, and
-  // a disarm on an empty row needs no access.
+  // a disarm on an empty row needs no access. A drain read goes first, and
+  // the next one waits at least two cycles for the capture and the scan, so
+  // arms are never held back for long.
   reg due_skip;
   reg due_read;
   reg arm_port_request;
@@ -170,7 +180,7 @@ module cfx_timer_wheel #(
       arm_write = 1'b1;
       arm_pop   = 1'b1;
     end else begin
-      if (drain_port_request && (!arm_port_request || !arm_first_reg)) begin
+      if (drain_port_request) begin
         due_read = 1'b1;
       end else if (arm_port_request) begin
         arm_grant = 1'b1;
@@ -288,21 +298,15 @@ module cfx_timer_wheel #(
   // ---- Next state --------------------------------------------------------------
   always @(*) begin
     timer_now_next = timer_now_reg + {{(NOW_W - 1) {1'b0}}, tick};
-    lag_next          = lag_reg + {{(LAG_W - 1) {1'b0}}, tick} -
-        {{(LAG_W - 1) {1'b0}}, due_skip || due_read};
+    lag_next = lag_reg + {{(LAG_W - 1) {1'b0}}, tick} - {{(LAG_W - 2) {1'b0}}, due_taken};
     nonempty_next = nonempty_reg;
     arm_read_next = arm_grant && arm_slot_nonempty;
-    arm_first_next = arm_first_reg;
     capture_next = due_read;
     capture_slot_next = due_slot;
     drain_slot_next = capture_reg ? capture_slot_reg : drain_slot_reg;
 
     if (lag_next > LAG_FULL) begin
       lag_next = LAG_FULL;
-    end
-
-    if (arm_port_request && drain_port_request && !arm_read_reg) begin
-      arm_first_next = !arm_grant;
     end
 
     if (due_read) begin
@@ -320,7 +324,6 @@ module cfx_timer_wheel #(
       lag_reg          <= {LAG_W{1'b0}};
       nonempty_reg     <= {SLOTS{1'b0}};
       arm_read_reg     <= 1'b0;
-      arm_first_reg    <= 1'b0;
       capture_reg      <= 1'b0;
       capture_slot_reg <= {SLOT_W{1'b0}};
       drain_row_reg    <= {SSBS{1'b0}};
@@ -330,7 +333,6 @@ module cfx_timer_wheel #(
       lag_reg          <= lag_next;
       nonempty_reg     <= nonempty_next;
       arm_read_reg     <= arm_read_next;
-      arm_first_reg    <= arm_first_next;
       capture_reg      <= capture_next;
       capture_slot_reg <= capture_slot_next;
       drain_row_reg    <= drain_row_next;
