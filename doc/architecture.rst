@@ -58,6 +58,10 @@ through valid/ready interfaces that carry the records of ``cfx_defs.vh``.
      - ``rtl/host``
      - ``cfx_regs``
      - APB, register file, drop counters, interrupt
+   * - Timer wheel
+     - ``rtl/timer``
+     - ``cfx_timer_wheel``, ``cfx_timer_tick``
+     - tick prescaler, tick counter, wheel RAM, nonempty flags, drain row
    * - Common
      - ``rtl/common``
      - ``cfx_ram_sp``, ``cfx_clock_gate``, ``cfx_fifo``
@@ -409,15 +413,88 @@ unsolicited ring's reserved, filled and consumer indices. Commands it rejects
 itself (unknown opcode, range, read error) get their ``COMMAND_ERROR`` entry
 directly.
 
+3.9 Timer wheel
+---------------
+
+The tick prescaler ``cfx_timer_tick`` runs on the ungated clock and drives a
+one-cycle ``tick`` every ``TICK_PERIOD`` cycles. It is the only logic that
+runs in every cycle. The wheel ``cfx_timer_wheel`` runs on its own gated
+clock. Its ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tick``
+     - in
+     - 1
+     - from the prescaler
+   * - ``timer_now``
+     - out
+     - 16
+     - tick count, to the sequence tracker and the registers
+   * - ``s_arm_valid``, ``s_arm_ready``, ``s_arm_set``, ``s_arm_ssb``, ``s_arm_slot``
+     - in/out/in/in/in
+     - 1, 1, 1, 10, 6
+     - set (1) or clear (0) the bit of an SSB in a slot
+   * - ``m_check_valid``, ``m_check_ready``, ``m_check_ssb``, ``m_check_slot``
+     - out/in/out/out
+     - 1, 1, 10, 6
+     - a set bit of a due slot, with the slot it was found in
+   * - ``busy``
+     - out
+     - 1
+     - 
+
+The wheel RAM holds one row per slot, with one bit per SSB (64 x 1,024 at the
+default build, four fakeram7_64x256 macros on ASAP7). A 64-bit vector of
+nonempty flags in flops tells which rows hold a set bit. A row whose flag is
+clear is taken as zero whatever the RAM holds, so the RAM is never cleared,
+neither after reset nor after a drain. Arms and disarms wait in a four-entry
+FIFO and are applied one at a time in arrival order. An arm on a nonempty row
+reads the row and writes it back in the next cycle, and nothing else uses the
+RAM port between the two. An arm on an empty row is one write, and a disarm on
+an empty row needs no access. The flag of a written row is the OR of its new
+value, so a row emptied by disarms is skipped again.
+
+Ticks whose slot has not yet been taken are counted in a lag register, and
+slots are taken oldest first. An empty slot is skipped without a RAM read, two
+in a cycle, so the wheel keeps up with a tick in every cycle. A nonempty slot
+is read once, its flag is cleared, and the row is captured in a 1,024-bit
+drain register in the next cycle. A slot that comes due again while it waits
+is taken once, so the lag never exceeds 64. Drain reads have priority on the
+RAM port. The next one waits at least two cycles for the capture and the
+scan, so an arm is applied within three cycles of reaching the head of the
+FIFO.
+
+The drain register is scanned at one set bit per cycle, lowest index first:
+the lowest nonempty 64-bit segment is chosen, then the lowest bit in it, and
+that bit is cleared. The checks pass through a two-entry FIFO, so the scan runs
+at full rate against a registered ready. A full row of 1,024 bits leaves in
+1,024 cycles when the tracker is always ready. The next nonempty slot is read
+once the drain register is empty, and arms go on during the scan, so the
+tracker can re-arm the checks it receives. An arm to the slot being drained
+lands in the RAM row and is found one revolution later. An arm that is still
+in the FIFO when its slot is taken is also found one revolution later.
+
+``busy`` is high while an arm is queued or being written, a slot is due and
+not yet taken, a row is being captured or scanned, or a check is queued. An
+empty wheel takes a tick in the tick cycle itself, so its ``busy`` stays low
+and its clock runs for that one cycle.
+
 4 Clock Gating
 ==============
 
 Every unit runs on its own gated clock from a ``cfx_clock_gate`` in
 ``cfx_top``. Its enable is the unit's ``busy`` output, or a valid on any of its
 inputs, or ``rst``, so a unit never needs its own clock to wake up and resets
-with the block. The enables are collected in the ``cfx_top`` wire
-``unit_clock_enable`` in the order below, which the testbench reads to check
-the idle target.
+with the block. The timer wheel's enable is ``rst``, its ``busy``, the
+prescaler's ``tick`` or ``s_arm_valid``. The enables are collected in the
+``cfx_top`` wire ``unit_clock_enable`` in the order below, which the testbench
+reads to check the idle target.
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +518,7 @@ the idle target.
    * - 7
      - registers
    * - 8
-     - timer wheel (not built)
+     - timer wheel
    * - 9
      - transmit sequencer (not built)
 

@@ -378,7 +378,7 @@ staged parameter record. The parameter record is listed below.
      - 1 = continuously increasing SEQ_CNT, 0 = normal
    * - 47:32
      - ``E_D_TOV``
-     - error detect timeout in ticks, 1 to 65,535
+     - error detect timeout in ticks, 1 to 32,767 (bit 47 is ignored, section 9.3)
    * - 31:29, 63:48
      - reserved
      - written as zero
@@ -690,17 +690,71 @@ exchange is discarded at the loss and no ``LIMIT`` is written.
 9.3 Timeout
 -----------
 
-Every open sequence has a deadline of ``E_D_TOV`` ticks after its last accepted
-frame. A tick is ``TICK_PERIOD`` cycles. When the deadline passes, the
-sequence has a loss (``TIMEOUT``) and the policy applies. A frame of the
-sequence that is between its header and its end pass counts as activity, so a
-sequence never times out under a frame that is arriving. A timer check is
-made in two passes through the context pipeline, so that a frame arriving
-between them is seen. Under Process a timed-out sequence is delivered with the
-``LOSS`` flag. An exchange with no open sequence has no timer, so an exchange
-whose last sequence is lost whole ends only by an abort or a close. The timer
-wheel is not built in this release (section 17), so sequences do not time out
-yet.
+Every open sequence has a deadline of ``E_D_TOV`` ticks after its last
+accepted frame. When the deadline passes, the sequence has a loss
+(``TIMEOUT``) and the policy applies. Under Process a timed-out sequence is
+delivered with the ``LOSS`` flag. An exchange with no open sequence has no
+timer, so an exchange whose last sequence is lost whole ends only by an abort
+or a close.
+
+A tick is ``TICK_PERIOD`` cycles of the block clock. The tick counter
+(``TIMER_NOW``) starts at zero after reset, advances by one at every tick and
+wraps from FFFFh to 0. A tick comes when the count of cycles since the
+previous tick, or since reset, reaches ``TICK_PERIOD``. A value of 1 gives a
+tick every cycle. A value of 0 stops the tick and holds the count at its
+start, so that after a write of N the first tick comes N cycles after the
+register changes. A value written below the count of the period in progress
+ends that period at once.
+
+The time of a sequence (``TIME``) is ``TIMER_NOW`` at the end pass of its last
+accepted frame. A sequence is expired when a check finds
+(``TIMER_NOW`` - ``TIME``) mod 65,536 greater than ``E_D_TOV``. Its deadline
+is D = (``TIME`` + ``E_D_TOV`` + 1) mod 65,536. ``E_D_TOV`` must be 1 to
+32,767, so that a deadline is never more than half the counter range ahead,
+and bit 15 of the field (bit 47 of the parameter record) is ignored.
+
+The timer wheel has 64 slots. A sequence is armed in one slot when it opens,
+and it is checked when that slot comes due. Slot s comes due at every tick
+where ``TIMER_NOW`` becomes a value whose low six bits equal s. The slot of an
+arm is chosen from d = (D - ``TIMER_NOW``) mod 65,536, read as a signed 16-bit
+number, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Distance d
+     - Slot
+   * - d <= 1
+     - (``TIMER_NOW`` + 2) mod 64
+   * - 2 <= d <= 63
+     - D mod 64
+   * - d >= 64
+     - (``TIMER_NOW`` + 63) mod 64, and the sequence is armed again when this slot comes due
+
+A check is made in two passes through the context pipeline. The first reads
+the SSB to find its exchange, and the second reads the ESB and SSB and
+decides. A check of a sequence that has ended, or that was armed again in
+another slot since, does nothing. A check that finds the sequence not expired
+arms it again in the slot for its deadline. A frame of the sequence that is
+between its header and its end pass counts as activity, so a check never
+times out a sequence under a frame that is arriving. A sequence that ends in
+any other way (completed, discarded, aborted, closed or terminated) is
+disarmed, so an idle engine has an empty wheel.
+
+The ``TIMEOUT`` loss of a sequence is reported within the bounds below,
+counted from the end pass of its last accepted frame. The lower bound holds
+for every ``TICK_PERIOD``.
+
+* Never before ``E_D_TOV`` full ticks have passed.
+* For ``TICK_PERIOD`` of 64 or more, no later than
+  (``E_D_TOV`` + 2) x ``TICK_PERIOD`` + 64 + 8n cycles, where n is the number
+  of checks ahead of it in the same slot.
+* For ``TICK_PERIOD`` below 64, the upper bound grows by up to 64 ticks,
+  because an arm can miss its slot by one revolution.
+
+Checks share the context pipeline with received frames, which have priority,
+and they get at least one issue slot in four. The count of checks sent by the
+wheel is read in ``TIMER_CHECKS``.
 
 9.4 Abort
 ---------
@@ -1088,6 +1142,14 @@ The registers are listed below. Reset values are zero unless given.
      - ``LOGIN_STATUS``
      - RO
      - bit 0 ``BUSY``, bit 1 ``DONE``, [6:4] error (0 none, 1 slot, 2 duplicate, 3 full, 4 not valid)
+   * - 0B0h
+     - ``TIMER_NOW``
+     - RO
+     - [15:0] tick count, section 9.3
+   * - 0B4h
+     - ``TIMER_CHECKS``
+     - RW
+     - sequence checks sent by the timer wheel; saturating; a write clears
    * - 100h to 13Ch
      - ``DROP_COUNT[0..15]``
      - RW

@@ -42,6 +42,8 @@
 #define CFX_REG_LOGIN_PARAM_LO      0x098u
 #define CFX_REG_LOGIN_PARAM_HI      0x09Cu
 #define CFX_REG_LOGIN_STATUS        0x0A0u
+#define CFX_REG_TIMER_NOW           0x0B0u
+#define CFX_REG_TIMER_CHECKS        0x0B4u
 #define CFX_REG_DROP_BASE           0x100u
 #define CFX_REG_DROP_COUNT(reason)  (CFX_REG_DROP_BASE + 4u * (unsigned)(reason))
 #define CFX_REG_RX_FRAMES           0x140u
@@ -74,6 +76,7 @@
 #define CFX_FCP_TYPE_MASK           0x000000FFu
 #define CFX_TICK_PERIOD_MASK        0x00FFFFFFu
 #define CFX_TICK_PERIOD_RESET       320u
+#define CFX_TIMER_NOW_MASK          0x0000FFFFu
 
 #define CFX_IRQ_W                   4
 #define CFX_IRQ_COMPLETION_SHIFT    0

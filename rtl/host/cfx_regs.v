@@ -54,6 +54,10 @@ module cfx_regs #(
     input wire [`CFX_DROP_W-1:0] s_tracker_drop_reason,
     input wire                   s_tracker_accept_valid,
 
+    // ---- Timer wheel -------------------------------------------------------
+    input wire [`CFX_TIMER_NOW_W-1:0] timer_now,
+    input wire                        s_timer_check_valid,
+
     // ---- Login commands ----------------------------------------------------
     output wire                          m_cmd_valid,
     input  wire                          m_cmd_ready,
@@ -130,7 +134,7 @@ module cfx_regs #(
       `CFX_REG_CPL_PRODUCER, `CFX_REG_CPL_CONSUMER, `CFX_REG_UNS_BASE_LO, `CFX_REG_UNS_BASE_HI,
       `CFX_REG_UNS_SIZE, `CFX_REG_UNS_PRODUCER, `CFX_REG_UNS_CONSUMER, `CFX_REG_LOGIN_CMD,
       `CFX_REG_LOGIN_S_ID, `CFX_REG_LOGIN_PARAM_LO, `CFX_REG_LOGIN_PARAM_HI,
-      `CFX_REG_LOGIN_STATUS, `CFX_REG_RX_FRAMES:
+      `CFX_REG_LOGIN_STATUS, `CFX_REG_TIMER_NOW, `CFX_REG_TIMER_CHECKS, `CFX_REG_RX_FRAMES:
       mapped = 1'b1;
       default: mapped = drop_window;
     endcase
@@ -307,10 +311,13 @@ module cfx_regs #(
   reg                   tracker_drop_valid_reg;
   reg [`CFX_DROP_W-1:0] tracker_drop_reason_reg;
   reg                   accept_valid_reg;
+  reg                   timer_check_valid_reg;
 
   reg [  COUNTER_W-1:0] drop_count_reg          [0:DROPS-1];
   reg [  COUNTER_W-1:0] rx_frames_reg;
   reg [  COUNTER_W-1:0] rx_frames_next;
+  reg [  COUNTER_W-1:0] timer_checks_reg;
+  reg [  COUNTER_W-1:0] timer_checks_next;
 
   genvar g;
 
@@ -356,6 +363,16 @@ module cfx_regs #(
       rx_frames_next = rx_frames_reg + 1'b1;
     end else begin
       rx_frames_next = rx_frames_reg;
+    end
+  end
+
+  always @(*) begin
+    if (apb_write && (address == `CFX_REG_TIMER_CHECKS)) begin
+      timer_checks_next = {{(COUNTER_W - 1) {1'b0}}, timer_check_valid_reg};
+    end else if (timer_check_valid_reg && !(&timer_checks_reg)) begin
+      timer_checks_next = timer_checks_reg + 1'b1;
+    end else begin
+      timer_checks_next = timer_checks_reg;
     end
   end
 
@@ -425,6 +442,8 @@ module cfx_regs #(
             prdata_next[`CFX_LOGIN_STATUS_DONE]  = login_done_reg;
             prdata_next[`CFX_LOGIN_STATUS_ERROR] = login_error_reg;
           end
+          `CFX_REG_TIMER_NOW:      prdata_next[`CFX_TIMER_NOW_W-1:0] = timer_now;
+          `CFX_REG_TIMER_CHECKS:   prdata_next = timer_checks_reg;
           `CFX_REG_RX_FRAMES:      prdata_next = rx_frames_reg;
           default: begin
             if (drop_window) begin
@@ -473,7 +492,9 @@ module cfx_regs #(
       tracker_drop_valid_reg  <= 1'b0;
       tracker_drop_reason_reg <= `CFX_DROP_NONE;
       accept_valid_reg        <= 1'b0;
+      timer_check_valid_reg   <= 1'b0;
       rx_frames_reg           <= {COUNTER_W{1'b0}};
+      timer_checks_reg        <= {COUNTER_W{1'b0}};
     end else begin
       pready_reg              <= pready_next;
       prdata_reg              <= prdata_next;
@@ -509,7 +530,9 @@ module cfx_regs #(
       tracker_drop_valid_reg  <= s_tracker_drop_valid;
       tracker_drop_reason_reg <= s_tracker_drop_reason;
       accept_valid_reg        <= s_tracker_accept_valid;
+      timer_check_valid_reg   <= s_timer_check_valid;
       rx_frames_reg           <= rx_frames_next;
+      timer_checks_reg        <= timer_checks_next;
     end
   end
 
@@ -531,6 +554,6 @@ module cfx_regs #(
 
   assign irq = irq_reg;
   assign busy = pready_reg || cmd_valid_reg || rx_drop_valid_reg || tracker_drop_valid_reg ||
-      accept_valid_reg;
+      accept_valid_reg || timer_check_valid_reg;
 
 endmodule

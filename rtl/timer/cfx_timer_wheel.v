@@ -133,6 +133,8 @@ module cfx_timer_wheel #(
   // slot that comes due again while it waits is taken once, so the lag stops
   // at one revolution. Two empty slots are skipped per cycle, so the wheel
   // catches up at a tick every cycle.
+  reg               due_skip;
+  reg               due_read;
   wire              due_pending;
   wire              due_pending_second;
   wire [SLOT_W-1:0] due_slot;
@@ -160,8 +162,6 @@ module cfx_timer_wheel #(
   // a disarm on an empty row needs no access. A drain read goes first, and
   // the next one waits at least two cycles for the capture and the scan, so
   // arms are never held back for long.
-  reg due_skip;
-  reg due_read;
   reg arm_port_request;
   reg drain_port_request;
   reg arm_grant;

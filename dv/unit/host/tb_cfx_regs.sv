@@ -17,6 +17,7 @@ module tb_cfx_regs #(
   localparam int RANDOM_CYCLES = 30000;
   localparam int WATCHDOG = 200000;
   localparam int HISTORY = 4;
+  localparam int COUNTERS = 18;
 
   logic        clk;
   logic        rst;
@@ -59,6 +60,8 @@ module tb_cfx_regs #(
   logic        tracker_drop_valid;
   logic [ 3:0] tracker_drop_reason;
   logic        tracker_accept_valid;
+  logic [15:0] timer_now;
+  logic        timer_check_valid;
   logic        m_cmd_valid;
   logic        m_cmd_ready;
   logic [ 1:0] m_cmd_op;
@@ -112,6 +115,8 @@ module tb_cfx_regs #(
       .s_tracker_drop_valid  (tracker_drop_valid),
       .s_tracker_drop_reason (tracker_drop_reason),
       .s_tracker_accept_valid(tracker_accept_valid),
+      .timer_now             (timer_now),
+      .s_timer_check_valid   (timer_check_valid),
       .m_cmd_valid           (m_cmd_valid),
       .m_cmd_ready           (m_cmd_ready),
       .m_cmd_op              (m_cmd_op),
@@ -199,6 +204,8 @@ module tb_cfx_regs #(
     add(12'h098, READ_WRITE, 32'hFFFF_FFFF, 0);
     add(12'h09C, READ_WRITE, 32'hFFFF_FFFF, 0);
     add(12'h0A0, READ_ONLY, 32'h0000_0073, 0);
+    add(12'h0B0, READ_ONLY, 32'h0000_FFFF, 0);
+    add(12'h0B4, COUNTER, '1, 0);
     for (int i = 0; i < 16; i++) begin
       add(12'(12'h100 + 4 * i), COUNTER, '1, 0);
     end
@@ -207,21 +214,33 @@ module tb_cfx_regs #(
 
   // ---- Model -----------------------------------------------------------------------
   // The model watches the APB bus and the event inputs at every clock edge.
-  logic   [31:0] model_rw          [logic     [11:0]];
+  logic   [31:0] model_rw          [logic      [11:0]];
   logic   [ 3:0] model_irq_status;
   bit            model_login_busy;
   bit            model_login_done;
   logic   [ 2:0] model_login_error;
-  longint        model_count       [     17];
-  longint        history           [HISTORY]          [17];
-  int            increment         [     17];
-  int            previous_increment[     17];
-  logic   [98:0] expected_command  [      $];
+  longint        model_count       [COUNTERS];
+  longint        history           [ HISTORY]          [COUNTERS];
+  int            increment         [COUNTERS];
+  int            previous_increment[COUNTERS];
+  logic   [98:0] expected_command  [       $];
   int            commands_started;
   int            commands_done;
 
   function automatic int counter_index(logic [11:0] addr);
-    return (addr == 12'h140) ? 16 : (int'(addr) - 'h100) / 4;
+    case (addr)
+      12'h140: return 16;
+      12'h0B4: return 17;
+      default: return (int'(addr) - 'h100) / 4;
+    endcase
+  endfunction
+
+  function automatic logic [11:0] counter_addr(int index);
+    case (index)
+      16: return 12'h140;
+      17: return 12'h0B4;
+      default: return 12'(12'h100 + 4 * index);
+    endcase
   endfunction
 
   function automatic void model_reset();
@@ -234,7 +253,7 @@ module tb_cfx_regs #(
     model_login_busy  = 1'b0;
     model_login_done  = 1'b0;
     model_login_error = '0;
-    for (int i = 0; i < 17; i++) begin
+    for (int i = 0; i < COUNTERS; i++) begin
       model_count[i] = 0;
       increment[i] = 0;
       previous_increment[i] = 0;
@@ -266,7 +285,7 @@ module tb_cfx_regs #(
 
       // counters
       previous_increment = increment;
-      for (int i = 0; i < 17; i++) begin
+      for (int i = 0; i < COUNTERS; i++) begin
         increment[i] = 0;
       end
       if (rx_drop_valid) begin
@@ -278,7 +297,10 @@ module tb_cfx_regs #(
       if (tracker_accept_valid) begin
         increment[16]++;
       end
-      for (int i = 0; i < 17; i++) begin
+      if (timer_check_valid) begin
+        increment[17]++;
+      end
+      for (int i = 0; i < COUNTERS; i++) begin
         model_count[i] = saturate(model_count[i] + longint'(increment[i]));
       end
 
@@ -373,6 +395,7 @@ module tb_cfx_regs #(
           12'h040: return 32'(cmd_consumer) & ring_mask(model_rw[12'h038], 12);
           12'h05C: return 32'(cpl_producer) & ring_mask(model_rw[12'h058], 15);
           12'h07C: return 32'(uns_producer) & ring_mask(model_rw[12'h078], 12);
+          12'h0B0: return 32'(timer_now);
           default: return {25'd0, model_login_error, 2'd0, model_login_done, model_login_busy};
         endcase
       end
@@ -445,6 +468,7 @@ module tb_cfx_regs #(
     rx_drop_valid <= ($urandom_range(99) < drop_percent);
     tracker_drop_valid <= ($urandom_range(99) < drop_percent);
     tracker_accept_valid <= ($urandom_range(99) < drop_percent);
+    timer_check_valid <= ($urandom_range(99) < drop_percent);
     rx_drop_reason <= (fixed_reason >= 0) ? 4'(fixed_reason) : 4'($urandom_range(15));
     tracker_drop_reason  <= (fixed_reason >= 0) ? 4'(fixed_reason) :
         (same_reason ? rx_drop_reason : 4'($urandom_range(
@@ -632,6 +656,7 @@ module tb_cfx_regs #(
     init_done = 1'b0;
     idle = 1'b1;
     cmd_consumer = 12'h123;
+    timer_now = 16'hBEEF;
     cpl_producer = 15'h4567;
     uns_producer = 12'h89A;
     psel = 1'b0;
@@ -653,6 +678,7 @@ module tb_cfx_regs #(
     read_check(12'h040, 32'h1);
     read_check(12'h05C, 32'h1);
     read_check(12'h07C, 32'h0);
+    read_check(12'h0B0, 32'hBEEF);
     write_reg(12'h038, 32'd12);
     write_reg(12'h058, 32'd15);
     write_reg(12'h078, 32'd12);
@@ -687,6 +713,7 @@ module tb_cfx_regs #(
         end
       end
       cmd_consumer = 12'($urandom());
+      timer_now = 16'($urandom());
       cpl_producer = 15'($urandom());
       uns_producer = 12'($urandom());
       idle = 1'($urandom());
@@ -719,20 +746,22 @@ module tb_cfx_regs #(
     quiet(2);
 
     // drop counters: clear, simultaneous increments of one reason, saturation
-    for (int i = 0; i < 17; i++) begin
-      write_reg(i == 16 ? 12'h140 : 12'(12'h100 + 4 * i), $urandom());
+    for (int i = 0; i < COUNTERS; i++) begin
+      write_reg(counter_addr(i), $urandom());
     end
     same_reason  = 1'b1;
     drop_percent = 70;
     repeat (2000) @(negedge clk);
     quiet(4);
     same_reason = 1'b0;
-    for (int i = 0; i < 17; i++) begin
-      read_reg(i == 16 ? 12'h140 : 12'(12'h100 + 4 * i), data);
+    for (int i = 0; i < COUNTERS; i++) begin
+      read_reg(counter_addr(i), data);
     end
-    for (int i = 0; i < 17; i++) begin
+    for (int i = 0; i < COUNTERS; i++) begin
       if (i == 16) begin
         dut.rx_frames_reg = 32'hFFFF_FFFA;
+      end else if (i == 17) begin
+        dut.timer_checks_reg = 32'hFFFF_FFFA;
       end else begin
         dut.drop_count_reg[i] = 32'hFFFF_FFFA;
       end
@@ -743,8 +772,8 @@ module tb_cfx_regs #(
     drop_percent = 90;
     repeat (200) @(negedge clk);
     quiet(4);
-    for (int i = 0; i < 17; i++) begin
-      read_check(i == 16 ? 12'h140 : 12'(12'h100 + 4 * i), 32'hFFFF_FFFF);
+    for (int i = 0; i < COUNTERS; i++) begin
+      read_check(counter_addr(i), 32'hFFFF_FFFF);
     end
 
     // a clearing write with events in its own cycles, which count after it

@@ -2,7 +2,7 @@
 # unit.mk : timer wheel and tick prescaler tests
 # ============================================================================
 
-MODELS += timer timer_small timer_asap7
+MODELS += timer timer_small timer_mid timer_asap7
 
 timer_TOP     := tb_cfx_timer_wheel
 timer_SOURCES := dv/checkers/cfx_timer_wheel_checker.sv dv/unit/timer/tb_cfx_timer_wheel.sv
@@ -12,6 +12,11 @@ timer_small_TOP     := tb_cfx_timer_wheel
 timer_small_SOURCES := $(timer_SOURCES)
 timer_small_FLAGS   := -GSSB_LOG2=6
 
+# 256 SSBs, four segments per row
+timer_mid_TOP     := tb_cfx_timer_wheel
+timer_mid_SOURCES := $(timer_SOURCES)
+timer_mid_FLAGS   := -GSSB_LOG2=8
+
 # Synthesis view: the wheel RAM on fakeram macro models
 timer_asap7_TOP     := tb_cfx_timer_wheel
 timer_asap7_SOURCES := $(timer_SOURCES)
@@ -20,7 +25,7 @@ timer_asap7_FLAGS   := +define+CFX_ASAP7
 
 TESTS += timer_order timer_order_seed2 timer_full timer_race timer_wrap timer_period \
          timer_reset timer_idle timer_random timer_random_seed2 timer_small_order \
-         timer_small_full timer_small_reset timer_asap7_full timer_asap7_random
+         timer_small_full timer_small_reset timer_mid_random timer_asap7_full timer_asap7_random
 
 timer_order_MODEL := timer
 timer_order_ARGS  := +test=order
@@ -62,6 +67,9 @@ timer_small_full_ARGS  := +test=full
 
 timer_small_reset_MODEL := timer_small
 timer_small_reset_ARGS  := +test=reset
+
+timer_mid_random_MODEL := timer_mid
+timer_mid_random_ARGS  := +test=random
 
 timer_asap7_full_MODEL := timer_asap7
 timer_asap7_full_ARGS  := +test=full
