@@ -568,6 +568,8 @@ module tb_cfx_timer_wheel #(
 
   // reset in mid-drain and mid-arm, with an arm offered through the reset
   task automatic test_reset();
+    int mid_drain;
+    mid_drain = 0;
     start(8);
     for (int round = 0; round < 12; round++) begin
       int slot;
@@ -576,8 +578,19 @@ module tb_cfx_timer_wheel #(
       random_arms(20, SSBS, 8, 60);
       ready_percent = 60;
       repeat ($urandom_range(30, 900)) @(negedge clk);
+      // every other round resets while a row is being sent
+      if (round % 2 == 0) begin
+        for (int i = 0; i < SSBS; i++) queue_arm(1'b1, i, near_slot(3));
+        for (
+            int wait_cycles = 0; wait_cycles < 2000 && dut.drain_row_reg == '0; wait_cycles++
+        ) begin
+          @(negedge clk);
+        end
+        repeat ($urandom_range(0, 8)) @(negedge clk);
+      end
       // a request is held on the port through reset and taken in the first
       // cycle after it
+      if (dut.drain_row_reg != '0 || dut.capture_reg) mid_drain++;
       rst = 1'b1;
       arm_queue.push_front('{set: 1'b1, ssb: $urandom_range(SSBS - 1), slot: near_slot(2),
                            accepted: 0});
@@ -590,6 +603,7 @@ module tb_cfx_timer_wheel #(
       arm_queue.delete();
     end
     drain_all();
+    if (mid_drain < 5) fail($sformatf("only %0d resets fell in a drain", mid_drain));
   endtask
 
   // an empty wheel is busy in no cycle, and one armed bit costs a few cycles
