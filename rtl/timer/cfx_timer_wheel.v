@@ -226,13 +226,14 @@ module cfx_timer_wheel #(
 
   generate
     if (SEGMENTS > 1) begin : g_segments
-      reg [SSB_LOG2-SEGMENT_LOG2-1:0] scan_segment;
+      reg     [SSB_LOG2-SEGMENT_LOG2-1:0] scan_segment;
+      integer                             candidate;
 
       always @(*) begin
         scan_segment = {(SSB_LOG2 - SEGMENT_LOG2) {1'b0}};
-        for (segment = SEGMENTS - 1; segment >= 0; segment = segment - 1) begin
-          if (segment_any[segment]) begin
-            scan_segment = segment[SSB_LOG2-SEGMENT_LOG2-1:0];
+        for (candidate = SEGMENTS - 1; candidate >= 0; candidate = candidate - 1) begin
+          if (segment_any[candidate]) begin
+            scan_segment = candidate[SSB_LOG2-SEGMENT_LOG2-1:0];
           end
         end
         scan_word = drain_row_reg[scan_segment*SEGMENT_W+:SEGMENT_W];
