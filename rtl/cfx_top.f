@@ -74,5 +74,9 @@ reclaim/cfx_reclaim_map.v
 
 // ---- clock -----------------------------------------------------------------
 
+// ---- timer -----------------------------------------------------------------
+timer/cfx_timer_tick.v
+timer/cfx_timer_wheel.v
+
 // ---- top -------------------------------------------------------------------
 cfx_top.v
