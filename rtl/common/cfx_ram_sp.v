@@ -15,10 +15,10 @@ module cfx_ram_sp #(
 );
 
   // ---- Implementation --------------------------------------------------------
-  // Arrays of FLOP_BITS or fewer stay in flops in every build.
+  // Arrays smaller than FLOP_BITS stay in flops in every build.
 `ifdef CFX_ASAP7
   localparam FLOP_BITS = 4096;
-  localparam USE_MACROS = (DEPTH * WIDTH > FLOP_BITS);
+  localparam USE_MACROS = (DEPTH * WIDTH >= FLOP_BITS);
 `else
   localparam USE_MACROS = 0;
 `endif

@@ -103,17 +103,20 @@ module cfx_place_event #(
   // ---- Events ----------------------------------------------------------------
   // An event carries the number of verdicts before it. It leaves once every
   // frame with a lower index is planned and all their data bursts and ring
-  // slots are acknowledged.
-  reg  [    INDEX_W-1:0] event_tag_reg [0:EVENTS-1];
-  reg  [            1:0] event_mark_reg[0:EVENTS-1];
-  reg  [  EXCH_LOG2-1:0] event_esb_reg [0:EVENTS-1];
+  // slots are acknowledged. The event RAM keeps the tag beside the entry, and
+  // the head entry is read ahead and held on the RAM output until it leaves.
+  localparam ENTRY_W = `CFX_CPL_W + INDEX_W;
+
   reg  [EVENT_PTR_W-1:0] tail_ptr_reg;
   reg  [EVENT_PTR_W-1:0] head_ptr_reg;
+  reg                    head_loaded_reg;
 
   wire [EVENT_PTR_W-2:0] tail_index;
   wire [EVENT_PTR_W-2:0] head_index;
   wire                   events_full;
   wire                   head_valid;
+  wire [    ENTRY_W-1:0] event_rdata;
+  wire [ `CFX_CPL_W-1:0] head_data;
   wire [    INDEX_W-1:0] head_tag;
   wire                   apply_pending;
   wire                   apply_early;
@@ -125,12 +128,32 @@ module cfx_place_event #(
   assign head_index    = head_ptr_reg[EVENT_PTR_W-2:0];
   assign events_full   = (tail_ptr_reg == {~head_ptr_reg[EVENT_PTR_W-1], head_index});
   assign head_valid    = (head_ptr_reg != tail_ptr_reg);
-  assign head_tag      = event_tag_reg[head_index];
+  assign head_data     = event_rdata[`CFX_CPL_W-1:0];
+  assign head_tag      = event_rdata[ENTRY_W-1:`CFX_CPL_W];
   assign apply_pending = (apply_ptr_reg != plan_ptr_reg);
   assign apply_early   = precedes(owner_frame_reg[apply_index], head_tag);
   assign frames_done   = !precedes(frames_completed, head_tag);
   assign bursts_done   = !apply_pending || !apply_early;
   assign slots_done    = !slot_pending || !precedes(slot_frame, head_tag);
+
+  // ---- Event classes ---------------------------------------------------------
+  wire [`CFX_CPL_TYPE_W-1:0] head_type;
+  wire                       head_report;
+  wire                       head_close;
+  wire [                1:0] head_mark;
+  wire [               15:0] head_rx_id;
+  wire [      EXCH_LOG2-1:0] head_esb;
+
+  assign head_type = head_data[`CFX_CPL_TYPE];
+  assign head_report = (head_type == `CFX_CPL_SEQ_DELIVERED) ||
+                       (head_type == `CFX_CPL_SEQ_DISCARDED) ||
+                       (head_type == `CFX_CPL_ABORTED) ||
+                       (head_type == `CFX_CPL_TERMINATED);
+  assign head_close = (head_type == `CFX_CPL_COMMAND_DONE) &&
+                      (head_data[`CFX_CPL_CMD_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE);
+  assign head_mark = head_report ? MARK_REPORT : head_close ? MARK_CLEAR : MARK_NONE;
+  assign head_rx_id = head_data[`CFX_CPL_RX_ID];
+  assign head_esb = head_rx_id[EXCH_LOG2-1:0];
 
   // ---- Write error marks -----------------------------------------------------
   reg  [            1:0] state_reg;
@@ -144,14 +167,12 @@ module cfx_place_event #(
   reg  [MARK_WORD_W-1:0] mark_wdata;
 
   wire [  EXCH_LOG2-1:0] apply_esb;
-  wire [  EXCH_LOG2-1:0] head_esb;
   wire [ MARK_ROW_W-1:0] apply_row;
   wire [ MARK_ROW_W-1:0] head_row;
   wire [ MARK_BIT_W-1:0] apply_bit;
   wire [ MARK_BIT_W-1:0] head_bit;
 
   assign apply_esb = owner_esb_reg[apply_index];
-  assign head_esb  = event_esb_reg[head_index];
   assign apply_row = apply_esb[EXCH_LOG2-1:MARK_BIT_W];
   assign head_row  = head_esb[EXCH_LOG2-1:MARK_BIT_W];
   assign apply_bit = apply_esb[MARK_BIT_W-1:0];
@@ -169,20 +190,24 @@ module cfx_place_event #(
       .rdata(mark_rdata)
   );
 
-  // ---- Event data ------------------------------------------------------------
-  wire [`CFX_CPL_W-1:0] event_rdata;
-  reg                   event_read;
-  wire                  event_write;
+  // ---- Event RAM -------------------------------------------------------------
+  // Arriving events take the port first, and the read ahead waits a cycle.
+  wire event_read;
+  wire event_write;
+
+  assign s_event_ready = run && !events_full;
+  assign event_write   = s_event_valid && s_event_ready;
+  assign event_read    = head_valid && !head_loaded_reg && !event_write;
 
   cfx_ram_sp #(
       .DEPTH(EVENTS),
-      .WIDTH(`CFX_CPL_W)
+      .WIDTH(ENTRY_W)
   ) event_store (
       .clk  (clk),
       .en   (event_read || event_write),
-      .we   (!event_read),
-      .addr (event_read ? head_index : tail_index),
-      .wdata(s_event_data),
+      .we   (event_write),
+      .addr (event_write ? tail_index : head_index),
+      .wdata({s_event_tag, s_event_data}),
       .rdata(event_rdata)
   );
 
@@ -194,12 +219,13 @@ module cfx_place_event #(
   wire out_accept;
   wire clear_mark;
 
-  assign apply_ready   = (apply_ptr_reg != response_ptr_reg) && (!head_valid || apply_early);
-  assign release_ready = head_valid && frames_done && bursts_done && slots_done;
-  assign marked        = mark_rdata[head_bit];
-  assign report        = (event_mark_reg[head_index] == MARK_REPORT) && marked;
-  assign out_accept    = (state_reg == ST_OUT) && m_event_ready;
-  assign clear_mark    = out_accept && (event_mark_reg[head_index] != MARK_NONE) && marked;
+  assign apply_ready   = (apply_ptr_reg != response_ptr_reg) &&
+                         (!head_valid || (head_loaded_reg && apply_early));
+  assign release_ready = head_loaded_reg && frames_done && bursts_done && slots_done;
+  assign marked = mark_rdata[head_bit];
+  assign report = (head_mark == MARK_REPORT) && marked;
+  assign out_accept = (state_reg == ST_OUT) && m_event_ready;
+  assign clear_mark = out_accept && (head_mark != MARK_NONE) && marked;
 
   reg apply_step;
 
@@ -209,7 +235,6 @@ module cfx_place_event #(
     mark_write  = 1'b0;
     mark_row    = apply_row;
     mark_wdata  = mark_rdata | ({{(MARK_WORD_W - 1) {1'b0}}, 1'b1} << apply_bit);
-    event_read  = 1'b0;
     apply_step  = 1'b0;
 
     case (state_reg)
@@ -230,9 +255,8 @@ module cfx_place_event #(
           end else begin
             apply_step = 1'b1;
           end
-        end else if (release_ready && !event_write) begin
-          event_read  = 1'b1;
-          mark_enable = (event_mark_reg[head_index] != MARK_NONE);
+        end else if (release_ready) begin
+          mark_enable = (head_mark != MARK_NONE);
           mark_row    = head_row;
           state_next  = ST_OUT;
         end
@@ -257,45 +281,20 @@ module cfx_place_event #(
     endcase
   end
 
-  // Arriving events take the RAM port first, and a release read waits a cycle.
-  assign s_event_ready = run && !events_full;
-  assign event_write = s_event_valid && s_event_ready;
-
   assign m_event_valid = (state_reg == ST_OUT);
   assign m_event_data = {
-    event_rdata[`CFX_CPL_W-1:`CFX_CPL_FLAG_WRITE_ERROR+1],
-    event_rdata[`CFX_CPL_FLAG_WRITE_ERROR] | report,
-    event_rdata[`CFX_CPL_FLAG_WRITE_ERROR-1:0]
+    head_data[`CFX_CPL_W-1:`CFX_CPL_FLAG_WRITE_ERROR+1],
+    head_data[`CFX_CPL_FLAG_WRITE_ERROR] | report,
+    head_data[`CFX_CPL_FLAG_WRITE_ERROR-1:0]
   };
 
   assign busy = (state_reg != ST_IDLE) || apply_pending || head_valid;
 
-  // ---- Event classes at arrival ----------------------------------------------
-  wire [`CFX_CPL_TYPE_W-1:0] arriving_type;
-  wire                       arriving_report;
-  wire                       arriving_close;
-  wire [                1:0] arriving_mark;
-  wire [               15:0] arriving_rx_id;
-
-  assign arriving_type = s_event_data[`CFX_CPL_TYPE];
-  assign arriving_report = (arriving_type == `CFX_CPL_SEQ_DELIVERED) ||
-                           (arriving_type == `CFX_CPL_SEQ_DISCARDED) ||
-                           (arriving_type == `CFX_CPL_ABORTED) ||
-                           (arriving_type == `CFX_CPL_TERMINATED);
-  assign arriving_close  = (arriving_type == `CFX_CPL_COMMAND_DONE) &&
-                           (s_event_data[`CFX_CPL_CMD_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE);
-  assign arriving_mark = arriving_report ? MARK_REPORT : arriving_close ? MARK_CLEAR : MARK_NONE;
-  assign arriving_rx_id = s_event_data[`CFX_CPL_RX_ID];
-
-  wire [16:0] arriving_rx_id_wide;
+  wire [16:0] head_rx_id_wide;
   wire        unused_rx_id;
 
-  assign arriving_rx_id_wide = {1'b0, arriving_rx_id};
-  assign unused_rx_id = &{
-    1'b0,
-    arriving_rx_id_wide[16:EXCH_LOG2],
-    arriving_rx_id_wide[EXCH_LOG2-1:0]
-  };
+  assign head_rx_id_wide = {1'b0, head_rx_id};
+  assign unused_rx_id = &{1'b0, head_rx_id_wide[16:EXCH_LOG2]};
 
   // ---- Registers -------------------------------------------------------------
   always @(posedge clk) begin
@@ -305,6 +304,7 @@ module cfx_place_event #(
       apply_ptr_reg    <= {BURST_PTR_W{1'b0}};
       tail_ptr_reg     <= {EVENT_PTR_W{1'b0}};
       head_ptr_reg     <= {EVENT_PTR_W{1'b0}};
+      head_loaded_reg  <= 1'b0;
       state_reg        <= ST_INIT;
       init_row_reg     <= {MARK_ROW_W{1'b0}};
     end else begin
@@ -321,7 +321,10 @@ module cfx_place_event #(
         tail_ptr_reg <= tail_ptr_reg + 1'b1;
       end
       if (out_accept) begin
-        head_ptr_reg <= head_ptr_reg + 1'b1;
+        head_ptr_reg    <= head_ptr_reg + 1'b1;
+        head_loaded_reg <= 1'b0;
+      end else if (event_read) begin
+        head_loaded_reg <= 1'b1;
       end
       state_reg <= state_next;
       if (state_reg == ST_INIT) begin
@@ -337,11 +340,6 @@ module cfx_place_event #(
     end
     if (dw_b_done) begin
       owner_error_reg[response_index] <= (dw_b_resp != `CFX_AXI_RESP_OKAY);
-    end
-    if (event_write) begin
-      event_tag_reg[tail_index]  <= s_event_tag;
-      event_mark_reg[tail_index] <= arriving_mark;
-      event_esb_reg[tail_index]  <= arriving_rx_id[EXCH_LOG2-1:0];
     end
   end
 
