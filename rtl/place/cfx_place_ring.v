@@ -73,29 +73,25 @@ module cfx_place_ring #(
   localparam [3:0] DESCRIPTOR_LEN = DESCRIPTOR_BEATS[3:0] - 4'd1;
 
   // ---- Slot table ------------------------------------------------------------
-  reg  [`CFX_UNS_SLOT_W-1:0] reference_reg [0:SLOTS-1];
-  reg  [     `CFX_HDR_W-1:0] header_reg    [0:SLOTS-1];
-  reg  [     `CFX_LEN_W-1:0] length_reg    [0:SLOTS-1];
-  reg  [               15:0] rx_id_reg     [0:SLOTS-1];
-  reg  [   `CFX_FLAGS_W-1:0] flags_reg     [0:SLOTS-1];
-  reg  [   `CFX_CLASS_W-1:0] class_reg     [0:SLOTS-1];
-  reg  [                2:0] bursts_reg    [0:SLOTS-1];
-  reg  [        INDEX_W-1:0] frame_reg     [0:SLOTS-1];
-  reg  [                2:0] drained_reg   [0:SLOTS-1];
-  reg  [          SLOTS-1:0] error_reg;
+  // The descriptor beat of each slot is kept in a RAM and the rest in flops.
+  reg  [SLOT_INDEX_W-1:0] slot_index_reg[0:SLOTS-1];
+  reg  [             2:0] bursts_reg    [0:SLOTS-1];
+  reg  [     INDEX_W-1:0] frame_reg     [0:SLOTS-1];
+  reg  [             2:0] drained_reg   [0:SLOTS-1];
+  reg  [       SLOTS-1:0] error_reg;
 
   // slot pointers
-  reg  [      POINTER_W-1:0] push_ptr_reg;
-  reg  [      POINTER_W-1:0] drain_ptr_reg;
-  reg  [      POINTER_W-1:0] aw_ptr_reg;
-  reg  [      POINTER_W-1:0] w_ptr_reg;
-  reg  [      POINTER_W-1:0] fill_ptr_reg;
+  reg  [   POINTER_W-1:0] push_ptr_reg;
+  reg  [   POINTER_W-1:0] drain_ptr_reg;
+  reg  [   POINTER_W-1:0] aw_ptr_reg;
+  reg  [   POINTER_W-1:0] w_ptr_reg;
+  reg  [   POINTER_W-1:0] fill_ptr_reg;
 
-  wire [      POINTER_W-2:0] push_index;
-  wire [      POINTER_W-2:0] drain_index;
-  wire [      POINTER_W-2:0] aw_index;
-  wire [      POINTER_W-2:0] w_index;
-  wire [      POINTER_W-2:0] fill_index;
+  wire [   POINTER_W-2:0] push_index;
+  wire [   POINTER_W-2:0] drain_index;
+  wire [   POINTER_W-2:0] aw_index;
+  wire [   POINTER_W-2:0] w_index;
+  wire [   POINTER_W-2:0] fill_index;
 
   assign push_index  = push_ptr_reg[POINTER_W-2:0];
   assign drain_index = drain_ptr_reg[POINTER_W-2:0];
@@ -105,11 +101,13 @@ module cfx_place_ring #(
 
   wire table_full;
   wire slot_push;
+  wire descriptor_read;
 
   assign table_full   = (push_ptr_reg == {~fill_ptr_reg[POINTER_W-1], fill_ptr_reg[POINTER_W-2:0]});
-  assign slot_push    = s_slot_valid && !table_full;
+  assign slot_push    = s_slot_valid && s_slot_ready;
 
-  assign s_slot_ready = !table_full;
+  // a read of the next descriptor takes the RAM port from a new slot
+  assign s_slot_ready = !table_full && !descriptor_read;
 
   // ---- Payload responses -----------------------------------------------------
   // Payload response errors queue in order and are folded into their slot
@@ -140,8 +138,6 @@ module cfx_place_ring #(
   wire                         descriptor_ready;
   wire                         aw_load_descriptor;
   wire                         aw_load_payload;
-  wire [  `CFX_UNS_SLOT_W-1:0] aw_reference;
-  wire [  `CFX_UNS_SLOT_W-1:0] w_reference;
   wire [     SLOT_INDEX_W-1:0] aw_slot;
   wire [           PAGE_W-1:0] descriptor_page;
 
@@ -150,9 +146,7 @@ module cfx_place_ring #(
   assign descriptor_ready = (aw_ptr_reg != drain_ptr_reg);
   assign aw_load_descriptor = !aw_valid_reg && order_room && descriptor_ready;
   assign aw_load_payload = !aw_valid_reg && order_room && !descriptor_ready && s_aw_valid;
-  assign aw_reference = reference_reg[aw_index];
-  assign w_reference = reference_reg[w_index];
-  assign aw_slot = aw_reference[`CFX_UNS_SLOT_INDEX];
+  assign aw_slot = slot_index_reg[aw_index];
   assign descriptor_page = cfg_uns_base[`CFX_ADDR_W-1:PAGE_OFFSET_W] +
     {{(PAGE_W - SLOT_INDEX_W) {1'b0}}, aw_slot};
 
@@ -185,24 +179,50 @@ module cfx_place_ring #(
       .count  (w_order_count)
   );
 
+  // ---- Descriptor beats ------------------------------------------------------
+  // The descriptor of the oldest slot still to be written is read ahead and
+  // held on the RAM output until its first beat is sent. Its status is set
+  // from the payload responses as it leaves.
+  reg                    descriptor_loaded_reg;
   reg                    descriptor_beat_reg;
 
-  wire [`CFX_BEAT_W-1:0] descriptor_data;
+  wire [`CFX_BEAT_W-1:0] descriptor_in;
+  wire [`CFX_BEAT_W-1:0] descriptor_stored;
+  reg  [`CFX_BEAT_W-1:0] descriptor_data;
 
-  assign descriptor_data[`CFX_UNS_DESC_HEADER] = header_reg[w_index];
-  assign descriptor_data[`CFX_UNS_DESC_LENGTH] = {{(16 - `CFX_LEN_W) {1'b0}}, length_reg[w_index]};
-  assign descriptor_data[`CFX_UNS_DESC_RX_ID] = rx_id_reg[w_index];
-  assign descriptor_data[`CFX_UNS_DESC_FLAGS] = flags_reg[w_index];
-  assign descriptor_data[`CFX_UNS_DESC_STATUS] = error_reg[w_index] ? `CFX_UNS_STATUS_WRITE_ERROR :
-                                                                     `CFX_UNS_STATUS_GOOD;
-  assign descriptor_data[`CFX_UNS_DESC_CLASS] = class_reg[w_index];
-  assign descriptor_data[254:242] = 13'd0;
-  assign descriptor_data[`CFX_UNS_DESC_PHASE] = w_reference[`CFX_UNS_SLOT_PHASE];
+  assign descriptor_in[`CFX_UNS_DESC_HEADER] = s_slot_header;
+  assign descriptor_in[`CFX_UNS_DESC_LENGTH] = {{(16 - `CFX_LEN_W) {1'b0}}, s_slot_length};
+  assign descriptor_in[`CFX_UNS_DESC_RX_ID] = s_slot_rx_id;
+  assign descriptor_in[`CFX_UNS_DESC_FLAGS] = s_slot_flags;
+  assign descriptor_in[`CFX_UNS_DESC_STATUS] = `CFX_UNS_STATUS_GOOD;
+  assign descriptor_in[`CFX_UNS_DESC_CLASS] = s_slot_class;
+  assign descriptor_in[254:242] = 13'd0;
+  assign descriptor_in[`CFX_UNS_DESC_PHASE] = s_slot_reference[`CFX_UNS_SLOT_PHASE];
+
+  assign descriptor_read = !descriptor_loaded_reg && (w_ptr_reg != push_ptr_reg);
+
+  cfx_ram_sp #(
+      .DEPTH(SLOTS),
+      .WIDTH(`CFX_BEAT_W)
+  ) descriptors (
+      .clk  (clk),
+      .en   (descriptor_read || slot_push),
+      .we   (slot_push),
+      .addr (slot_push ? push_index : w_index),
+      .wdata(descriptor_in),
+      .rdata(descriptor_stored)
+  );
+
+  always @(*) begin
+    descriptor_data = descriptor_stored;
+    descriptor_data[`CFX_UNS_DESC_STATUS] = error_reg[w_index] ? `CFX_UNS_STATUS_WRITE_ERROR :
+                                                                `CFX_UNS_STATUS_GOOD;
+  end
 
   wire w_descriptor;
   wire w_payload;
 
-  assign w_descriptor = w_order_valid && w_order_descriptor;
+  assign w_descriptor = w_order_valid && w_order_descriptor && descriptor_loaded_reg;
   assign w_payload    = w_order_valid && !w_order_descriptor;
 
   assign m_rw_w_valid = w_descriptor || (w_payload && s_w_valid);
@@ -284,8 +304,6 @@ module cfx_place_ring #(
   assign unused_order = &{
     1'b0,
     cfg_uns_base[PAGE_OFFSET_W-1:0],
-    aw_reference[`CFX_UNS_SLOT_PHASE],
-    w_reference[`CFX_UNS_SLOT_INDEX],
     w_order_ready,
     w_order_count,
     response_ready,
@@ -297,13 +315,14 @@ module cfx_place_ring #(
   // ---- Registers -------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      push_ptr_reg        <= {POINTER_W{1'b0}};
-      drain_ptr_reg       <= {POINTER_W{1'b0}};
-      aw_ptr_reg          <= {POINTER_W{1'b0}};
-      w_ptr_reg           <= {POINTER_W{1'b0}};
-      fill_ptr_reg        <= {POINTER_W{1'b0}};
-      aw_valid_reg        <= 1'b0;
-      descriptor_beat_reg <= 1'b0;
+      push_ptr_reg          <= {POINTER_W{1'b0}};
+      drain_ptr_reg         <= {POINTER_W{1'b0}};
+      aw_ptr_reg            <= {POINTER_W{1'b0}};
+      w_ptr_reg             <= {POINTER_W{1'b0}};
+      fill_ptr_reg          <= {POINTER_W{1'b0}};
+      aw_valid_reg          <= 1'b0;
+      descriptor_loaded_reg <= 1'b0;
+      descriptor_beat_reg   <= 1'b0;
     end else begin
       if (slot_push) begin
         push_ptr_reg <= push_ptr_reg + 1'b1;
@@ -315,7 +334,10 @@ module cfx_place_ring #(
         aw_ptr_reg <= aw_ptr_reg + 1'b1;
       end
       if (descriptor_done) begin
-        w_ptr_reg <= w_ptr_reg + 1'b1;
+        w_ptr_reg             <= w_ptr_reg + 1'b1;
+        descriptor_loaded_reg <= 1'b0;
+      end else if (descriptor_read) begin
+        descriptor_loaded_reg <= 1'b1;
       end
       if (slot_filled) begin
         fill_ptr_reg <= fill_ptr_reg + 1'b1;
@@ -333,16 +355,11 @@ module cfx_place_ring #(
 
   always @(posedge clk) begin
     if (slot_push) begin
-      reference_reg[push_index] <= s_slot_reference;
-      header_reg[push_index]    <= s_slot_header;
-      length_reg[push_index]    <= s_slot_length;
-      rx_id_reg[push_index]     <= s_slot_rx_id;
-      flags_reg[push_index]     <= s_slot_flags;
-      class_reg[push_index]     <= s_slot_class;
-      bursts_reg[push_index]    <= s_slot_bursts;
-      frame_reg[push_index]     <= s_slot_frame;
-      drained_reg[push_index]   <= 3'd0;
-      error_reg[push_index]     <= 1'b0;
+      slot_index_reg[push_index] <= s_slot_reference[`CFX_UNS_SLOT_INDEX];
+      bursts_reg[push_index]     <= s_slot_bursts;
+      frame_reg[push_index]      <= s_slot_frame;
+      drained_reg[push_index]    <= 3'd0;
+      error_reg[push_index]      <= 1'b0;
     end
     if (drain_take) begin
       drained_reg[drain_index] <= drained_reg[drain_index] + 1'b1;
