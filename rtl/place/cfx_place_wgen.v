@@ -250,27 +250,14 @@ module cfx_place_wgen (
   assign low_data   = window[select_index_reg*`CFX_BEAT_W+:`CFX_BEAT_W];
   assign high_data  = window[high_index*`CFX_BEAT_W+:`CFX_BEAT_W];
 
-  // ---- Shift stage -----------------------------------------------------------
-  reg                            shift_valid_reg;
-  reg                            shift_ring_reg;
-  reg  [        `CFX_BEAT_W-1:0] shift_low_reg;
-  reg  [        `CFX_BEAT_W-1:0] shift_high_reg;
-  reg  [             LANE_W-1:0] shift_rotate_reg;
-  reg  [              LANES-1:0] shift_strobe_reg;
-  reg                            shift_last_reg;
-  reg  [`CFX_FRAME_NUMBER_W-1:0] shift_frame_reg;
+  // ---- Beat issue ------------------------------------------------------------
+  wire out_in_ready;
+  wire produce;
+  wire burst_end;
+  wire credit_ok;
+  wire start;
 
-  wire                           out_in_ready;
-  wire                           shift_push;
-  wire                           shift_free;
-  wire                           produce;
-  wire                           burst_end;
-  wire                           credit_ok;
-  wire                           start;
-
-  assign shift_push   = shift_valid_reg && out_in_ready;
-  assign shift_free   = !shift_valid_reg || shift_push;
-  assign select_push  = select_valid_reg && shift_free;
+  assign select_push  = select_valid_reg && out_in_ready;
   assign select_free  = !select_valid_reg || select_push;
   assign produce      = active_reg && have_rows && select_free;
   assign burst_end    = produce && (beat_reg == last_reg);
@@ -326,7 +313,8 @@ module cfx_place_wgen (
   end
 
   // ---- Output queue ----------------------------------------------------------
-  wire [2*`CFX_BEAT_W-1:0] shift_pair;
+  // The selected beat pair is shifted into place on its way into the queue.
+  wire [2*`CFX_BEAT_W-1:0] select_pair;
   wire [2*`CFX_BEAT_W-1:0] shifted;
   wire [        OUT_W-1:0] out_in;
   wire                     unused_shifted;
@@ -335,10 +323,10 @@ module cfx_place_wgen (
   wire                     out_pop;
   wire [              1:0] out_count;
 
-  assign shift_pair = {shift_high_reg, shift_low_reg};
-  assign shifted = shift_pair >> {shift_rotate_reg, 3'b000};
+  assign select_pair = {high_data, low_data};
+  assign shifted = select_pair >> {select_rotate_reg, 3'b000};
   assign out_in = {
-    shift_ring_reg, shifted[`CFX_BEAT_W-1:0], shift_strobe_reg, shift_last_reg, shift_frame_reg
+    select_ring_reg, shifted[`CFX_BEAT_W-1:0], select_strobe_reg, select_last_reg, select_frame_reg
   };
   assign unused_shifted = &{1'b0, shifted[2*`CFX_BEAT_W-1:`CFX_BEAT_W]};
 
@@ -348,7 +336,7 @@ module cfx_place_wgen (
   ) out_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(shift_push),
+      .s_valid(select_push),
       .s_ready(out_in_ready),
       .s_data (out_in),
       .m_valid(out_valid),
@@ -407,7 +395,7 @@ module cfx_place_wgen (
   assign ring_w_done = out_pop && out_ring && out_last;
 
   assign busy = s_fetch_valid || row_valid || inflight_reg || active_reg || select_valid_reg ||
-                shift_valid_reg || out_valid || (credit_reg != {CREDIT_W{1'b0}});
+                out_valid || (credit_reg != {CREDIT_W{1'b0}});
 
   wire unused_queue;
 
@@ -424,7 +412,6 @@ module cfx_place_wgen (
       active_reg       <= 1'b0;
       credit_reg       <= {CREDIT_W{1'b0}};
       popped_reg       <= {COUNT_W{1'b0}};
-      shift_valid_reg  <= 1'b0;
       select_valid_reg <= 1'b0;
       kill_used_reg    <= {KILL_ENTRIES{1'b0}};
       out_held_reg     <= 1'b0;
@@ -439,11 +426,6 @@ module cfx_place_wgen (
         select_valid_reg <= 1'b1;
       end else if (select_push) begin
         select_valid_reg <= 1'b0;
-      end
-      if (select_push) begin
-        shift_valid_reg <= 1'b1;
-      end else if (shift_push) begin
-        shift_valid_reg <= 1'b0;
       end
       if (kill_valid) begin
         kill_used_reg <= {kill_used_reg[KILL_ENTRIES-2:0], 1'b1};
@@ -476,16 +458,6 @@ module cfx_place_wgen (
       select_strobe_reg <= strobe;
       select_last_reg   <= (beat_reg == last_reg);
       select_frame_reg  <= frame_reg;
-    end
-
-    if (select_push) begin
-      shift_ring_reg   <= select_ring_reg;
-      shift_low_reg    <= low_data;
-      shift_high_reg   <= high_data;
-      shift_rotate_reg <= select_rotate_reg;
-      shift_strobe_reg <= select_strobe_reg;
-      shift_last_reg   <= select_last_reg;
-      shift_frame_reg  <= select_frame_reg;
     end
 
     out_held_killed_reg <= out_killed;
