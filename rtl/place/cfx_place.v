@@ -179,10 +179,10 @@ module cfx_place #(
   wire                 verdict_valid;
   wire                 verdict_ready;
   wire [VERDICT_W-1:0] verdict;
-  wire [          2:0] verdict_count;
+  wire [          1:0] verdict_count;
 
   cfx_fifo #(
-      .DEPTH(4),
+      .DEPTH(2),
       .WIDTH(VERDICT_W)
   ) verdict_fifo (
       .clk(clk),
