@@ -34,7 +34,6 @@ module cfx_place_addr #(
     output wire [`CFX_FRAME_NUMBER_W-1:0] m_ctx_number,
     output wire [      `CFX_HANDLE_W-1:0] m_ctx_handle,
     output wire [        `CFX_ADDR_W-1:0] m_ctx_addr,
-    output wire [ `CFX_PAGE_NUMBER_W-1:0] m_ctx_addr_next_page,
     output wire [ `CFX_PAGE_NUMBER_W-1:0] m_ctx_page1,
     output wire                           m_ctx_cross,
     output wire [           `CFX_LEN_W:0] m_ctx_first_bytes,
@@ -74,8 +73,7 @@ module cfx_place_addr #(
   localparam CTX_NUMBER_LO = CTX_FILL_LO + 2;
   localparam CTX_HANDLE_LO = CTX_NUMBER_LO + `CFX_FRAME_NUMBER_W;
   localparam CTX_ADDR_LO = CTX_HANDLE_LO + `CFX_HANDLE_W;
-  localparam CTX_NEXT_LO = CTX_ADDR_LO + `CFX_ADDR_W;
-  localparam CTX_PAGE1_LO = CTX_NEXT_LO + PAGE_W;
+  localparam CTX_PAGE1_LO = CTX_ADDR_LO + `CFX_ADDR_W;
   localparam CTX_CROSS = CTX_PAGE1_LO + PAGE_W;
   localparam CTX_FIRST_LO = CTX_CROSS + 1;
   localparam CTX_W = CTX_FIRST_LO + BYTE_W;
@@ -246,11 +244,9 @@ module cfx_place_addr #(
   // ---- Stage 6: start address ------------------------------------------------
   wire [PAGE_W-1:0] start_pages;
   wire [PAGE_W-1:0] start_page;
-  wire [PAGE_W-1:0] start_next_page;
 
-  assign start_pages     = {{(PAGE_W - 5) {1'b0}}, s5_in_page_reg[16:12]};
-  assign start_page      = s5_page0_reg + start_pages;
-  assign start_next_page = s5_page0_reg + start_pages + 1'b1;
+  assign start_pages = {{(PAGE_W - 5) {1'b0}}, s5_in_page_reg[16:12]};
+  assign start_page  = s5_page0_reg + start_pages;
 
   // ---- Registers -------------------------------------------------------------
   always @(posedge clk) begin
@@ -345,7 +341,6 @@ module cfx_place_addr #(
   assign ctx_in[CTX_NUMBER_LO+:`CFX_FRAME_NUMBER_W] = s5_number_reg;
   assign ctx_in[CTX_HANDLE_LO+:`CFX_HANDLE_W]       = s5_handle_reg;
   assign ctx_in[CTX_ADDR_LO+:`CFX_ADDR_W]           = {start_page, s5_in_page_reg[11:0]};
-  assign ctx_in[CTX_NEXT_LO+:PAGE_W]                = start_next_page;
   assign ctx_in[CTX_PAGE1_LO+:PAGE_W]               = s5_page1_reg;
   assign ctx_in[CTX_CROSS]                          = s5_cross_reg;
   assign ctx_in[CTX_FIRST_LO+:BYTE_W]               = s5_first_bytes_reg;
@@ -365,22 +360,21 @@ module cfx_place_addr #(
       .count  (ctx_count)
   );
 
-  assign ctx_pop              = m_ctx_valid && m_ctx_ready;
+  assign ctx_pop           = m_ctx_valid && m_ctx_ready;
 
-  assign m_ctx_dest           = ctx_out[CTX_DEST_LO+:`CFX_DEST_W];
-  assign m_ctx_mode           = ctx_out[CTX_MODE];
-  assign m_ctx_esb            = ctx_out[CTX_ESB_LO+:EXCH_LOG2];
-  assign m_ctx_limit          = ctx_out[CTX_LIMIT_LO+:BYTE_W];
-  assign m_ctx_fill           = ctx_out[CTX_FILL_LO+:2];
-  assign m_ctx_number         = ctx_out[CTX_NUMBER_LO+:`CFX_FRAME_NUMBER_W];
-  assign m_ctx_handle         = ctx_out[CTX_HANDLE_LO+:`CFX_HANDLE_W];
-  assign m_ctx_addr           = ctx_out[CTX_ADDR_LO+:`CFX_ADDR_W];
-  assign m_ctx_addr_next_page = ctx_out[CTX_NEXT_LO+:PAGE_W];
-  assign m_ctx_page1          = ctx_out[CTX_PAGE1_LO+:PAGE_W];
-  assign m_ctx_cross          = ctx_out[CTX_CROSS];
-  assign m_ctx_first_bytes    = ctx_out[CTX_FIRST_LO+:BYTE_W];
+  assign m_ctx_dest        = ctx_out[CTX_DEST_LO+:`CFX_DEST_W];
+  assign m_ctx_mode        = ctx_out[CTX_MODE];
+  assign m_ctx_esb         = ctx_out[CTX_ESB_LO+:EXCH_LOG2];
+  assign m_ctx_limit       = ctx_out[CTX_LIMIT_LO+:BYTE_W];
+  assign m_ctx_fill        = ctx_out[CTX_FILL_LO+:2];
+  assign m_ctx_number      = ctx_out[CTX_NUMBER_LO+:`CFX_FRAME_NUMBER_W];
+  assign m_ctx_handle      = ctx_out[CTX_HANDLE_LO+:`CFX_HANDLE_W];
+  assign m_ctx_addr        = ctx_out[CTX_ADDR_LO+:`CFX_ADDR_W];
+  assign m_ctx_page1       = ctx_out[CTX_PAGE1_LO+:PAGE_W];
+  assign m_ctx_cross       = ctx_out[CTX_CROSS];
+  assign m_ctx_first_bytes = ctx_out[CTX_FIRST_LO+:BYTE_W];
 
-  assign busy                 = (occupancy_reg != {OCCUPANCY_W{1'b0}});
+  assign busy              = (occupancy_reg != {OCCUPANCY_W{1'b0}});
 
   wire unused_fifo;
 

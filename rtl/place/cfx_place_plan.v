@@ -22,7 +22,6 @@ module cfx_place_plan #(
     input  wire [`CFX_FRAME_NUMBER_W-1:0] s_ctx_number,
     input  wire [      `CFX_HANDLE_W-1:0] s_ctx_handle,
     input  wire [        `CFX_ADDR_W-1:0] s_ctx_addr,
-    input  wire [ `CFX_PAGE_NUMBER_W-1:0] s_ctx_addr_next_page,
     input  wire [ `CFX_PAGE_NUMBER_W-1:0] s_ctx_page1,
     input  wire                           s_ctx_cross,
     input  wire [           `CFX_LEN_W:0] s_ctx_first_bytes,
@@ -466,7 +465,7 @@ module cfx_place_plan #(
       position_next       = {BYTE_W{1'b0}};
       addr_low_next       = s_ctx_addr[PAGE_OFFSET_W-1:0];
       addr_high_next      = s_ctx_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W];
-      addr_next_page_next = s_ctx_addr_next_page;
+      addr_next_page_next = s_ctx_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W] + 1'b1;
       verdict_next        = 1'b0;
       discard_next        = 1'b0;
       end_next            = {BYTE_W{1'b0}};
