@@ -45,7 +45,9 @@ tracker/cfx_tracker_header.v
 place/cfx_place.v
 place/cfx_place_addr.v
 place/cfx_place_aw.v
+place/cfx_place_command.v
 place/cfx_place_event.v
+place/cfx_place_intake.v
 place/cfx_place_load.v
 place/cfx_place_plan.v
 place/cfx_place_ring.v

@@ -89,131 +89,58 @@ module cfx_place #(
   localparam SLOT_W = `CFX_UNS_SLOT_W;
   localparam INDEX_W = 10;
   localparam BYTE_W = `CFX_LEN_W + 1;
-  localparam VERDICT_W = 1 + `CFX_LEN_W + SLOT_W + `CFX_HDR_W + `CFX_FLAGS_W + 16 + `CFX_CLASS_W;
-  localparam [1:0] KIND_FRAME = `CFX_PL_FRAME;
-  localparam [1:0] KIND_VERDICT = `CFX_PL_VERDICT;
-  localparam [1:0] KIND_EVENT = `CFX_PL_EVENT;
 
-  // ---- Reset state of the ports ----------------------------------------------
-  // Ports take no transfer while the unit is in reset.
-  reg run_reg;
+  // ---- Record intake ---------------------------------------------------------
+  wire                           run;
+  wire [        `CFX_PLOP_W-1:0] record;
+  wire                           frame_valid;
+  wire                           frame_ready;
+  wire                           event_valid;
+  wire                           event_ready;
+  wire [            INDEX_W-1:0] event_tag;
+  wire                           verdict_valid;
+  wire                           verdict_ready;
+  wire                           verdict_write;
+  wire [         `CFX_LEN_W-1:0] verdict_length;
+  wire [             SLOT_W-1:0] verdict_slot;
+  wire [         `CFX_HDR_W-1:0] verdict_header;
+  wire [       `CFX_FLAGS_W-1:0] verdict_flags;
+  wire [                   15:0] verdict_rx_id;
+  wire [       `CFX_CLASS_W-1:0] verdict_class;
+  wire [      `CFX_HANDLE_W-1:0] write_row;
+  wire [`CFX_FRAME_NUMBER_W-1:0] write_frame;
+  wire                           intake_busy;
 
-  always @(posedge clk) begin
-    run_reg <= !rst;
-  end
-
-  // ---- Buffer progress -------------------------------------------------------
-  reg [      `CFX_HANDLE_W-1:0] write_row_reg;
-  reg [`CFX_FRAME_NUMBER_W-1:0] write_frame_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      write_row_reg   <= {`CFX_HANDLE_W{1'b0}};
-      write_frame_reg <= {`CFX_FRAME_NUMBER_W{1'b0}};
-    end else begin
-      write_row_reg   <= pbuf_write_row;
-      write_frame_reg <= pbuf_write_frame;
-    end
-  end
-
-  // ---- Record input ----------------------------------------------------------
-  wire                   record_in_ready;
-  wire                   record_valid;
-  wire [`CFX_PLOP_W-1:0] record;
-  wire                   record_pop;
-  wire [            1:0] record_count;
-
-  cfx_fifo #(
-      .DEPTH(2),
-      .WIDTH(`CFX_PLOP_W)
-  ) record_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_plop_valid && run_reg),
-      .s_ready(record_in_ready),
-      .s_data (s_plop_data),
-      .m_valid(record_valid),
-      .m_ready(record_pop),
-      .m_data (record),
-      .count  (record_count)
-  );
-
-  assign s_plop_ready = record_in_ready && run_reg;
-
-  wire [`CFX_PL_KIND_W-1:0] record_kind;
-  wire                      is_frame;
-  wire                      is_verdict;
-  wire                      is_event;
-
-  assign record_kind = record[`CFX_PLOP_KIND];
-  assign is_frame    = (record_kind == KIND_FRAME);
-  assign is_verdict  = (record_kind == KIND_VERDICT);
-  assign is_event    = (record_kind == KIND_EVENT);
-
-  wire frame_ready;
-  wire verdict_in_ready;
-  wire event_ready;
-
-  wire record_known;
-  wire record_taken;
-
-  assign record_known = is_frame || is_verdict || is_event;
-  assign record_taken = (is_frame && frame_ready) || (is_verdict && verdict_in_ready) ||
-    (is_event && event_ready);
-
-  // a record of an unknown kind is dropped
-  assign record_pop = record_valid && (record_taken || !record_known);
-
-  // events are tagged with the number of verdicts received before them
-  reg [INDEX_W-1:0] verdict_count_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      verdict_count_reg <= {INDEX_W{1'b0}};
-    end else if (record_pop && is_verdict) begin
-      verdict_count_reg <= verdict_count_reg + 1'b1;
-    end
-  end
-
-  // ---- Verdict queue ---------------------------------------------------------
-  wire                 verdict_valid;
-  wire                 verdict_ready;
-  wire [VERDICT_W-1:0] verdict;
-  wire [          1:0] verdict_count;
-
-  cfx_fifo #(
-      .DEPTH(2),
-      .WIDTH(VERDICT_W)
-  ) verdict_fifo (
+  cfx_place_intake #(
+      .INDEX_W(INDEX_W)
+  ) intake (
       .clk(clk),
       .rst(rst),
-      .s_valid(record_valid && is_verdict),
-      .s_ready(verdict_in_ready),
-      .s_data({
-        record[`CFX_PLOP_WRITE],
-        record[`CFX_PLOP_LENGTH],
-        record[`CFX_PLOP_RING_SLOT],
-        record[`CFX_PLOP_RING_HDR],
-        record[`CFX_PLOP_RING_FLAGS],
-        record[`CFX_PLOP_RING_RX_ID],
-        record[`CFX_PLOP_RING_CLASS]
-      }),
-      .m_valid(verdict_valid),
-      .m_ready(verdict_ready),
-      .m_data(verdict),
-      .count(verdict_count)
+      .s_plop_valid(s_plop_valid),
+      .s_plop_ready(s_plop_ready),
+      .s_plop_data(s_plop_data),
+      .record(record),
+      .m_frame_valid(frame_valid),
+      .m_frame_ready(frame_ready),
+      .m_event_valid(event_valid),
+      .m_event_ready(event_ready),
+      .m_event_tag(event_tag),
+      .m_verdict_valid(verdict_valid),
+      .m_verdict_ready(verdict_ready),
+      .m_verdict_write(verdict_write),
+      .m_verdict_length(verdict_length),
+      .m_verdict_slot(verdict_slot),
+      .m_verdict_header(verdict_header),
+      .m_verdict_flags(verdict_flags),
+      .m_verdict_rx_id(verdict_rx_id),
+      .m_verdict_class(verdict_class),
+      .pbuf_write_row(pbuf_write_row),
+      .pbuf_write_frame(pbuf_write_frame),
+      .write_row(write_row),
+      .write_frame(write_frame),
+      .run(run),
+      .busy(intake_busy)
   );
-
-  wire                    verdict_write;
-  wire [  `CFX_LEN_W-1:0] verdict_length;
-  wire [      SLOT_W-1:0] verdict_slot;
-  wire [  `CFX_HDR_W-1:0] verdict_header;
-  wire [`CFX_FLAGS_W-1:0] verdict_flags;
-  wire [            15:0] verdict_rx_id;
-  wire [`CFX_CLASS_W-1:0] verdict_class;
-
-  assign {verdict_write, verdict_length, verdict_slot, verdict_header, verdict_flags, verdict_rx_id,
-          verdict_class} = verdict;
 
   // ---- Address pipeline ------------------------------------------------------
   wire                           ctx_valid;
@@ -250,7 +177,7 @@ module cfx_place #(
   ) addr (
       .clk              (clk),
       .rst              (rst),
-      .s_frame_valid    (record_valid && is_frame),
+      .s_frame_valid    (frame_valid),
       .s_frame_ready    (frame_ready),
       .s_frame_dest     (record[`CFX_PLOP_DEST]),
       .s_frame_mode     (record[`CFX_PLOP_MODE]),
@@ -291,7 +218,7 @@ module cfx_place #(
   cfx_place_load load (
       .clk                (clk),
       .rst                (rst),
-      .run                (run_reg),
+      .run                (run),
       .s_load_valid       (s_load_valid),
       .s_load_ready       (s_load_ready),
       .s_load_list_addr   (s_load_list_addr),
@@ -320,6 +247,21 @@ module cfx_place #(
   );
 
   // ---- Burst planning --------------------------------------------------------
+  wire                           burst_valid;
+  wire                           burst_ready;
+  wire                           burst_write;
+  wire                           burst_ring;
+  wire [             BYTE_W-1:0] burst_start;
+  wire [             BYTE_W-1:0] burst_bytes;
+  wire [`CFX_UNS_SLOT_SHIFT-1:0] burst_addr_low;
+  wire [ `CFX_PAGE_NUMBER_W-1:0] burst_addr_high;
+  wire [`CFX_FRAME_NUMBER_W-1:0] burst_number;
+  wire                           burst_frame_start;
+  wire                           burst_complete;
+  wire [      `CFX_HANDLE_W-1:0] burst_release_row;
+  wire [          EXCH_LOG2-1:0] burst_esb;
+  wire [            INDEX_W-1:0] burst_index;
+  wire [      `CFX_HANDLE_W-1:0] burst_handle;
   wire                           plan_aw_valid;
   wire                           plan_aw_ready;
   wire                           plan_aw_ring;
@@ -391,36 +333,24 @@ module cfx_place #(
       .s_verdict_flags    (verdict_flags),
       .s_verdict_rx_id    (verdict_rx_id),
       .s_verdict_class    (verdict_class),
-      .write_row          (write_row_reg),
-      .write_frame        (write_frame_reg),
+      .write_row          (write_row),
+      .write_frame        (write_frame),
       .cfg_uns_base       (cfg_uns_base),
-      .m_aw_valid         (plan_aw_valid),
-      .m_aw_ready         (plan_aw_ready),
-      .m_aw_ring          (plan_aw_ring),
-      .m_aw_addr          (plan_aw_addr),
-      .m_aw_len           (plan_aw_len),
-      .m_fetch_valid      (fetch_valid),
-      .m_fetch_ready      (fetch_ready),
-      .m_fetch_row        (fetch_row),
-      .m_fetch_count      (fetch_count),
-      .m_fetch_release    (fetch_release),
-      .m_fetch_release_row(fetch_release_row),
-      .m_beat_valid       (beat_valid),
-      .m_beat_ready       (beat_ready),
-      .m_beat_ring        (beat_ring),
-      .m_beat_last        (beat_last),
-      .m_beat_first_beat  (beat_first_beat),
-      .m_beat_rotate      (beat_rotate),
-      .m_beat_first_lane  (beat_first_lane),
-      .m_beat_last_lane   (beat_last_lane),
-      .m_beat_need_low    (beat_need_low),
-      .m_beat_need_high   (beat_need_high),
-      .m_beat_frame       (beat_frame),
-      .m_beat_frame_start (beat_frame_start),
-      .m_owner_valid      (owner_valid),
-      .m_owner_ready      (owner_ready),
-      .m_owner_esb        (owner_esb),
-      .m_owner_frame      (owner_frame),
+      .m_burst_valid      (burst_valid),
+      .m_burst_ready      (burst_ready),
+      .m_burst_write      (burst_write),
+      .m_burst_ring       (burst_ring),
+      .m_burst_start      (burst_start),
+      .m_burst_bytes      (burst_bytes),
+      .m_burst_addr_low   (burst_addr_low),
+      .m_burst_addr_high  (burst_addr_high),
+      .m_burst_number     (burst_number),
+      .m_burst_frame_start(burst_frame_start),
+      .m_burst_complete   (burst_complete),
+      .m_burst_release_row(burst_release_row),
+      .m_burst_esb        (burst_esb),
+      .m_burst_index      (burst_index),
+      .m_burst_handle     (burst_handle),
       .m_ring_valid       (slot_valid),
       .m_ring_ready       (slot_ready),
       .m_ring_slot        (slot_reference),
@@ -433,8 +363,62 @@ module cfx_place #(
       .m_ring_frame       (slot_frame_in),
       .kill_valid         (kill_valid),
       .kill_frame         (kill_frame),
-      .frames_completed   (frames_completed),
       .busy               (plan_busy)
+  );
+
+  // ---- Burst commands --------------------------------------------------------
+  wire command_busy;
+
+  cfx_place_command #(
+      .EXCH_LOG2(EXCH_LOG2),
+      .INDEX_W  (INDEX_W)
+  ) command (
+      .clk(clk),
+      .rst(rst),
+      .s_burst_valid(burst_valid),
+      .s_burst_ready(burst_ready),
+      .s_burst_write(burst_write),
+      .s_burst_ring(burst_ring),
+      .s_burst_start(burst_start),
+      .s_burst_bytes(burst_bytes),
+      .s_burst_addr_low(burst_addr_low),
+      .s_burst_addr_high(burst_addr_high),
+      .s_burst_number(burst_number),
+      .s_burst_frame_start(burst_frame_start),
+      .s_burst_complete(burst_complete),
+      .s_burst_release_row(burst_release_row),
+      .s_burst_esb(burst_esb),
+      .s_burst_index(burst_index),
+      .s_burst_handle(burst_handle),
+      .m_aw_valid(plan_aw_valid),
+      .m_aw_ready(plan_aw_ready),
+      .m_aw_ring(plan_aw_ring),
+      .m_aw_addr(plan_aw_addr),
+      .m_aw_len(plan_aw_len),
+      .m_fetch_valid(fetch_valid),
+      .m_fetch_ready(fetch_ready),
+      .m_fetch_row(fetch_row),
+      .m_fetch_count(fetch_count),
+      .m_fetch_release(fetch_release),
+      .m_fetch_release_row(fetch_release_row),
+      .m_beat_valid(beat_valid),
+      .m_beat_ready(beat_ready),
+      .m_beat_ring(beat_ring),
+      .m_beat_last(beat_last),
+      .m_beat_first_beat(beat_first_beat),
+      .m_beat_rotate(beat_rotate),
+      .m_beat_first_lane(beat_first_lane),
+      .m_beat_last_lane(beat_last_lane),
+      .m_beat_need_low(beat_need_low),
+      .m_beat_need_high(beat_need_high),
+      .m_beat_frame(beat_frame),
+      .m_beat_frame_start(beat_frame_start),
+      .m_owner_valid(owner_valid),
+      .m_owner_ready(owner_ready),
+      .m_owner_esb(owner_esb),
+      .m_owner_frame(owner_frame),
+      .frames_completed(frames_completed),
+      .busy(command_busy)
   );
 
   // ---- Address issue ---------------------------------------------------------
@@ -477,7 +461,7 @@ module cfx_place #(
       .busy            (aw_busy)
   );
 
-  assign m_dw_b_ready = run_reg;
+  assign m_dw_b_ready = run;
 
   // ---- Write beats -----------------------------------------------------------
   wire                       ring_w_valid;
@@ -516,7 +500,7 @@ module cfx_place #(
       .m_pbuf_rd_row      (m_pbuf_rd_row),
       .s_pbuf_rd_valid    (s_pbuf_rd_valid),
       .s_pbuf_rd_data     (s_pbuf_rd_data),
-      .write_row          (write_row_reg),
+      .write_row          (write_row),
       .release_row        (m_pbuf_release_row),
       .m_dw_w_valid       (m_dw_w_valid),
       .m_dw_w_ready       (m_dw_w_ready),
@@ -543,7 +527,7 @@ module cfx_place #(
   ) ring (
       .clk                (clk),
       .rst                (rst),
-      .run                (run_reg),
+      .run                (run),
       .s_slot_valid       (slot_valid),
       .s_slot_ready       (slot_ready),
       .s_slot_reference   (slot_reference),
@@ -593,11 +577,11 @@ module cfx_place #(
   ) events (
       .clk             (clk),
       .rst             (rst),
-      .run             (run_reg),
-      .s_event_valid   (record_valid && is_event),
+      .run             (run),
+      .s_event_valid   (event_valid),
       .s_event_ready   (event_ready),
       .s_event_data    (record[`CFX_PLOP_EVENT]),
-      .s_event_tag     (verdict_count_reg),
+      .s_event_tag     (event_tag),
       .s_owner_valid   (owner_valid),
       .s_owner_ready   (owner_ready),
       .s_owner_esb     (owner_esb),
@@ -613,11 +597,11 @@ module cfx_place #(
       .busy            (event_busy)
   );
 
-  assign busy = record_valid || verdict_valid || addr_busy || ctx_valid || load_busy || plan_busy ||
+  assign busy = intake_busy || addr_busy || ctx_valid || load_busy || plan_busy || command_busy ||
                 aw_busy || wgen_busy || ring_busy || event_busy;
 
-  wire unused_counts;
+  wire unused_esb;
 
-  assign unused_counts = &{1'b0, record_count, verdict_count, record_esb[`CFX_ESB_W:EXCH_LOG2]};
+  assign unused_esb = &{1'b0, record_esb[`CFX_ESB_W:EXCH_LOG2]};
 
 endmodule

@@ -42,40 +42,22 @@ module cfx_place_plan #(
     input wire [`CFX_FRAME_NUMBER_W-1:0] write_frame,
     input wire [        `CFX_ADDR_W-1:0] cfg_uns_base,
 
-    // ---- Write addresses ---------------------------------------------------
-    output wire                   m_aw_valid,
-    input  wire                   m_aw_ready,
-    output wire                   m_aw_ring,
-    output wire [`CFX_ADDR_W-1:0] m_aw_addr,
-    output wire [            3:0] m_aw_len,
-
-    // ---- Row fetch commands ------------------------------------------------
-    output wire                       m_fetch_valid,
-    input  wire                       m_fetch_ready,
-    output wire [  `CFX_HANDLE_W-1:0] m_fetch_row,
-    output wire [`CFX_PBUF_ROW_W-1:0] m_fetch_count,
-    output wire                       m_fetch_release,
-    output wire [  `CFX_HANDLE_W-1:0] m_fetch_release_row,
-
-    // ---- Beat commands -----------------------------------------------------
-    output wire                           m_beat_valid,
-    input  wire                           m_beat_ready,
-    output wire                           m_beat_ring,
-    output wire [                    3:0] m_beat_last,
-    output wire [    `CFX_PBUF_ROW_W-1:0] m_beat_first_beat,
-    output wire [  `CFX_BEAT_BYTES_W-2:0] m_beat_rotate,
-    output wire [  `CFX_BEAT_BYTES_W-2:0] m_beat_first_lane,
-    output wire [  `CFX_BEAT_BYTES_W-2:0] m_beat_last_lane,
-    output wire [    `CFX_PBUF_ROW_W-1:0] m_beat_need_low,
-    output wire [    `CFX_PBUF_ROW_W-1:0] m_beat_need_high,
-    output wire [`CFX_FRAME_NUMBER_W-1:0] m_beat_frame,
-    output wire                           m_beat_frame_start,
-
-    // ---- Data burst owners -------------------------------------------------
-    output wire                 m_owner_valid,
-    input  wire                 m_owner_ready,
-    output wire [EXCH_LOG2-1:0] m_owner_esb,
-    output wire [  INDEX_W-1:0] m_owner_frame,
+    // ---- Bursts and frame ends ---------------------------------------------
+    output wire                           m_burst_valid,
+    input  wire                           m_burst_ready,
+    output wire                           m_burst_write,
+    output wire                           m_burst_ring,
+    output wire [           `CFX_LEN_W:0] m_burst_start,
+    output wire [           `CFX_LEN_W:0] m_burst_bytes,
+    output wire [`CFX_UNS_SLOT_SHIFT-1:0] m_burst_addr_low,
+    output wire [ `CFX_PAGE_NUMBER_W-1:0] m_burst_addr_high,
+    output wire [`CFX_FRAME_NUMBER_W-1:0] m_burst_number,
+    output wire                           m_burst_frame_start,
+    output wire                           m_burst_complete,
+    output wire [      `CFX_HANDLE_W-1:0] m_burst_release_row,
+    output wire [          EXCH_LOG2-1:0] m_burst_esb,
+    output wire [            INDEX_W-1:0] m_burst_index,
+    output wire [      `CFX_HANDLE_W-1:0] m_burst_handle,
 
     // ---- Ring slots --------------------------------------------------------
     output wire                       m_ring_valid,
@@ -93,9 +75,6 @@ module cfx_place_plan #(
     output wire                           kill_valid,
     output wire [`CFX_FRAME_NUMBER_W-1:0] kill_frame,
 
-    // ---- Progress for events -----------------------------------------------
-    output wire [INDEX_W-1:0] frames_completed,
-
     output wire busy
 );
 
@@ -105,7 +84,6 @@ module cfx_place_plan #(
   localparam ROW_BYTES_LOG2 = 6;
   localparam BEAT_BYTES_LOG2 = 5;
   localparam LANE_W = `CFX_BEAT_BYTES_W - 1;
-  localparam COUNT_W = `CFX_PBUF_ROW_W;
   localparam KNOWN_W = `CFX_HANDLE_W + ROW_BYTES_LOG2;
   localparam BURST_BYTES = 512;
   localparam PAGE_OFFSET_W = `CFX_UNS_SLOT_SHIFT;
@@ -181,60 +159,20 @@ module cfx_place_plan #(
   reg                            frame_start_next;
   reg                            emitted_next;
 
-  // ---- Burst stage -----------------------------------------------------------
-  reg                            stage_valid_reg;
-  reg                            stage_burst_reg;
-  reg                            stage_ring_reg;
-  reg  [             BYTE_W-1:0] stage_start_reg;
-  reg  [             BYTE_W-1:0] stage_bytes_reg;
-  reg  [      PAGE_OFFSET_W-1:0] stage_addr_low_reg;
-  reg  [             PAGE_W-1:0] stage_addr_high_reg;
-  reg  [`CFX_FRAME_NUMBER_W-1:0] stage_number_reg;
-  reg                            stage_frame_start_reg;
-  reg                            stage_complete_reg;
-  reg  [      `CFX_HANDLE_W-1:0] stage_release_row_reg;
-  reg  [          EXCH_LOG2-1:0] stage_esb_reg;
-  reg  [            INDEX_W-1:0] stage_index_reg;
-  reg  [      `CFX_HANDLE_W-1:0] stage_handle_reg;
-  reg  [            COUNT_W-1:0] rows_fetched_reg;
-  reg  [            INDEX_W-1:0] frames_completed_reg;
-
-  reg                            stage_valid_next;
-  reg                            stage_burst_next;
-  reg                            stage_ring_next;
-  reg  [             BYTE_W-1:0] stage_start_next;
-  reg  [             BYTE_W-1:0] stage_bytes_next;
-  reg  [      PAGE_OFFSET_W-1:0] stage_addr_low_next;
-  reg  [             PAGE_W-1:0] stage_addr_high_next;
-  reg  [`CFX_FRAME_NUMBER_W-1:0] stage_number_next;
-  reg                            stage_frame_start_next;
-  reg                            stage_complete_next;
-  reg  [      `CFX_HANDLE_W-1:0] stage_release_row_next;
-  reg  [          EXCH_LOG2-1:0] stage_esb_next;
-  reg  [            INDEX_W-1:0] stage_index_next;
-  reg  [      `CFX_HANDLE_W-1:0] stage_handle_next;
-  reg  [            COUNT_W-1:0] rows_fetched_next;
-  reg  [            INDEX_W-1:0] frames_completed_next;
-
-  wire                           stage_push;
-  wire                           stage_free;
-
-  assign stage_free = !stage_valid_reg || stage_push;
-
   // ---- Known rows of a frame still being stored ------------------------------
   // While ingress stores frame f, every row from its handle up to the write
   // row is a full row of f. The count is frozen when the frame closes, since
   // the final row may hold fill bytes or belong to the next frame.
-  wire                     frame_open;
-  wire [`CFX_HANDLE_W-1:0] open_rows;
-  wire [`CFX_HANDLE_W-1:0] closed_rows_of_ctx;
-  wire                     ctx_closed_known;
-  wire [      KNOWN_W-1:0] known_bytes;
-  wire [      KNOWN_W-1:0] fill_guard;
-  wire [      KNOWN_W-1:0] known_data;
-  wire [      KNOWN_W-1:0] limit_wide;
-  wire [       BYTE_W-1:0] known_capped;
-  wire                     cut_data;
+  wire                           frame_open;
+  wire [      `CFX_HANDLE_W-1:0] open_rows;
+  wire [      `CFX_HANDLE_W-1:0] closed_rows_of_ctx;
+  wire                           ctx_closed_known;
+  wire [            KNOWN_W-1:0] known_bytes;
+  wire [            KNOWN_W-1:0] fill_guard;
+  wire [            KNOWN_W-1:0] known_data;
+  wire [            KNOWN_W-1:0] limit_wide;
+  wire [             BYTE_W-1:0] known_capped;
+  wire                           cut_data;
 
   assign frame_open = (last_write_frame_reg == number_reg);
   assign open_rows = last_write_row_reg - handle_reg;
@@ -299,7 +237,7 @@ module cfx_place_plan #(
   // A verdict taken this cycle holds the burst back, so a discard verdict
   // reaches every burst of its frame.
   assign emit = frame_valid_reg && !discard_reg && may_write && (burst_bytes != {BYTE_W{1'b0}}) &&
-                (shaped || end_final) && stage_free && !take;
+                (shaped || end_final) && m_burst_ready && !take;
 
   wire [     BYTE_W-1:0] position_after;
   wire [PAGE_OFFSET_W:0] addr_low_sum;
@@ -315,7 +253,7 @@ module cfx_place_plan #(
   // With the verdict in, the frame ends with the burst that reaches the
   // allowed end. The size compare tells this without an adder.
   assign frame_end = discard_reg || (room_allowed == {BYTE_W{1'b0}}) || (emit && allowed_cut);
-  assign complete = frame_valid_reg && verdict_reg && frame_end && stage_free;
+  assign complete = frame_valid_reg && verdict_reg && frame_end && m_burst_ready;
   assign take_slot = (dest_reg == `CFX_DEST_RING) && s_verdict_write;
   assign load = s_ctx_valid && (!frame_valid_reg || complete);
 
@@ -484,235 +422,31 @@ module cfx_place_plan #(
     end
   end
 
-  // ---- Burst stage ---------------------------------------------------------
-  always @(*) begin
-    stage_valid_next       = stage_valid_reg;
-    stage_burst_next       = stage_burst_reg;
-    stage_ring_next        = stage_ring_reg;
-    stage_start_next       = stage_start_reg;
-    stage_bytes_next       = stage_bytes_reg;
-    stage_addr_low_next    = stage_addr_low_reg;
-    stage_addr_high_next   = stage_addr_high_reg;
-    stage_number_next      = stage_number_reg;
-    stage_frame_start_next = stage_frame_start_reg;
-    stage_complete_next    = stage_complete_reg;
-    stage_release_row_next = stage_release_row_reg;
-    stage_esb_next         = stage_esb_reg;
-    stage_index_next       = stage_index_reg;
-    stage_handle_next      = stage_handle_reg;
+  // ---- Burst output ----------------------------------------------------------
+  assign m_burst_valid       = emit || complete;
+  assign m_burst_write       = emit;
+  assign m_burst_ring        = (dest_reg == `CFX_DEST_RING);
+  assign m_burst_start       = position_reg;
+  assign m_burst_bytes       = burst_bytes;
+  assign m_burst_addr_low    = addr_low_reg;
+  assign m_burst_addr_high   = addr_high_reg;
+  assign m_burst_number      = number_reg;
+  assign m_burst_frame_start = frame_start_reg;
+  assign m_burst_complete    = complete;
+  assign m_burst_release_row = release_row_reg;
+  assign m_burst_esb         = esb_reg;
+  assign m_burst_index       = index_reg;
+  assign m_burst_handle      = handle_reg;
 
-    if (stage_push) begin
-      stage_valid_next = 1'b0;
-    end
+  assign busy                = frame_valid_reg;
 
-    if (emit || complete) begin
-      stage_valid_next       = 1'b1;
-      stage_burst_next       = emit;
-      stage_ring_next        = (dest_reg == `CFX_DEST_RING);
-      stage_start_next       = position_reg;
-      stage_bytes_next       = burst_bytes;
-      stage_addr_low_next    = addr_low_reg;
-      stage_addr_high_next   = addr_high_reg;
-      stage_number_next      = number_reg;
-      stage_frame_start_next = frame_start_reg;
-      stage_complete_next    = complete;
-      stage_release_row_next = release_row_reg;
-      stage_esb_next         = esb_reg;
-      stage_index_next       = index_reg;
-      stage_handle_next      = handle_reg;
-    end
-  end
+  wire unused_bits;
 
-  // ---- Burst fields ----------------------------------------------------------
-  localparam ROW_PAD = COUNT_W - BYTE_W + ROW_BYTES_LOG2;
-  localparam BEAT_PAD = COUNT_W - BYTE_W + BEAT_BYTES_LOG2;
-
-  wire [              BYTE_W-1:0] stage_last_byte;
-  wire [             COUNT_W-1:0] stage_high_row;
-  wire [             COUNT_W-1:0] stage_start_row;
-  wire [             COUNT_W-1:0] stage_row_count;
-  wire [              LANE_W-1:0] stage_lane;
-  wire [              BYTE_W-1:0] stage_lane_wide;
-  wire [              BYTE_W-1:0] stage_span;
-  wire [                BYTE_W:0] stage_base;
-  wire [BYTE_W-BEAT_BYTES_LOG2:0] stage_first_beat_wide;
-  wire [              LANE_W-1:0] stage_rotate;
-  wire [              LANE_W-1:0] stage_last_lane;
-  wire [             COUNT_W-1:0] stage_need_low;
-  wire [             COUNT_W-1:0] stage_need_high;
-
-  assign stage_last_byte = stage_start_reg + stage_bytes_reg - 1'b1;
-  assign stage_lane = stage_addr_low_reg[LANE_W-1:0];
-  assign stage_lane_wide = {{(BYTE_W - LANE_W) {1'b0}}, stage_lane};
-  assign stage_span = stage_lane_wide + stage_bytes_reg - 1'b1;
-  assign stage_base = {1'b0, stage_start_reg} - {1'b0, stage_lane_wide};
-  assign stage_first_beat_wide = stage_base[BYTE_W:BEAT_BYTES_LOG2];
-  assign stage_rotate = stage_start_reg[LANE_W-1:0] - stage_lane;
-
-  assign stage_high_row = {{ROW_PAD{1'b0}}, stage_last_byte[BYTE_W-1:ROW_BYTES_LOG2]} + 1'b1;
-  assign stage_start_row = stage_frame_start_reg ? {COUNT_W{1'b0}} : rows_fetched_reg;
-  assign stage_row_count = (stage_burst_reg && (stage_high_row > stage_start_row)) ?
-                           stage_high_row - stage_start_row : {COUNT_W{1'b0}};
-  assign stage_last_lane = stage_lane + stage_bytes_reg[LANE_W-1:0] - 1'b1;
-  assign stage_need_low = {{BEAT_PAD{1'b0}}, stage_start_reg[BYTE_W-1:BEAT_BYTES_LOG2]};
-  assign stage_need_high = {{BEAT_PAD{1'b0}}, stage_last_byte[BYTE_W-1:BEAT_BYTES_LOG2]};
-
-  // ---- Output queues ---------------------------------------------------------
-  localparam AW_W = 1 + `CFX_ADDR_W - BEAT_BYTES_LOG2 + 4;
-  localparam FETCH_W = `CFX_HANDLE_W + COUNT_W + 1 + `CFX_HANDLE_W;
-  localparam BEAT_W = 1 + 4 + COUNT_W + 3 * LANE_W + 2 * COUNT_W + `CFX_FRAME_NUMBER_W + 1;
-
-  wire               aw_in_ready;
-  wire               fetch_in_ready;
-  wire               beat_in_ready;
-  wire [   AW_W-1:0] aw_in;
-  wire [FETCH_W-1:0] fetch_in;
-  wire [ BEAT_W-1:0] beat_in;
-
-  assign aw_in = {
-    stage_ring_reg,
-    stage_addr_high_reg,
-    stage_addr_low_reg[PAGE_OFFSET_W-1:BEAT_BYTES_LOG2],
-    stage_span[BEAT_BYTES_LOG2+3:BEAT_BYTES_LOG2]
-  };
-  assign fetch_in = {
-    handle_plus(stage_handle_reg, stage_start_row),
-    stage_row_count,
-    stage_complete_reg,
-    stage_release_row_reg
-  };
-  assign beat_in = {
-    stage_ring_reg,
-    stage_span[BEAT_BYTES_LOG2+3:BEAT_BYTES_LOG2],
-    stage_first_beat_wide[COUNT_W-1:0],
-    stage_rotate,
-    stage_lane,
-    stage_last_lane,
-    stage_need_low,
-    stage_need_high,
-    stage_number_reg,
-    stage_frame_start_reg
-  };
-
-  function [`CFX_HANDLE_W-1:0] handle_plus;
-    input [`CFX_HANDLE_W-1:0] handle;
-    input [COUNT_W-1:0] rows;
-    begin
-      handle_plus = handle + {{(`CFX_HANDLE_W - COUNT_W) {1'b0}}, rows};
-    end
-  endfunction
-
-  wire stage_data_burst;
-  wire stage_room;
-
-  assign stage_data_burst = stage_burst_reg && !stage_ring_reg;
-  assign stage_room = fetch_in_ready && (!stage_burst_reg || (aw_in_ready && beat_in_ready)) &&
-    (!stage_data_burst || m_owner_ready);
-
-  assign stage_push = stage_valid_reg && stage_room;
-
-  assign m_owner_valid = stage_push && stage_data_burst;
-  assign m_owner_esb = stage_esb_reg;
-  assign m_owner_frame = stage_index_reg;
-
-  always @(*) begin
-    rows_fetched_next     = rows_fetched_reg;
-    frames_completed_next = frames_completed_reg;
-    if (stage_push && stage_burst_reg) begin
-      rows_fetched_next = (stage_high_row > stage_start_row) ? stage_high_row : stage_start_row;
-    end
-    if (stage_push && stage_complete_reg) begin
-      frames_completed_next = frames_completed_reg + 1'b1;
-    end
-  end
-
-  wire [   AW_W-1:0] aw_out;
-  wire [FETCH_W-1:0] fetch_out;
-  wire [ BEAT_W-1:0] beat_out;
-  wire [        2:0] aw_count;
-  wire [        3:0] fetch_count;
-  wire [        2:0] beat_count;
-
-  cfx_fifo #(
-      .DEPTH(4),
-      .WIDTH(AW_W)
-  ) aw_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(stage_push && stage_burst_reg),
-      .s_ready(aw_in_ready),
-      .s_data (aw_in),
-      .m_valid(m_aw_valid),
-      .m_ready(m_aw_ready),
-      .m_data (aw_out),
-      .count  (aw_count)
-  );
-
-  cfx_fifo #(
-      .DEPTH(8),
-      .WIDTH(FETCH_W)
-  ) fetch_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(stage_push),
-      .s_ready(fetch_in_ready),
-      .s_data (fetch_in),
-      .m_valid(m_fetch_valid),
-      .m_ready(m_fetch_ready),
-      .m_data (fetch_out),
-      .count  (fetch_count)
-  );
-
-  cfx_fifo #(
-      .DEPTH(4),
-      .WIDTH(BEAT_W)
-  ) beat_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(stage_push && stage_burst_reg),
-      .s_ready(beat_in_ready),
-      .s_data (beat_in),
-      .m_valid(m_beat_valid),
-      .m_ready(m_beat_ready),
-      .m_data (beat_out),
-      .count  (beat_count)
-  );
-
-  assign {m_aw_ring, m_aw_addr[`CFX_ADDR_W-1:BEAT_BYTES_LOG2], m_aw_len} = aw_out;
-  assign m_aw_addr[BEAT_BYTES_LOG2-1:0] = {BEAT_BYTES_LOG2{1'b0}};
-  assign {m_fetch_row, m_fetch_count, m_fetch_release, m_fetch_release_row} = fetch_out;
-  assign {
-    m_beat_ring,
-    m_beat_last,
-    m_beat_first_beat,
-    m_beat_rotate,
-    m_beat_first_lane,
-    m_beat_last_lane,
-    m_beat_need_low,
-    m_beat_need_high,
-    m_beat_frame,
-    m_beat_frame_start
-  } = beat_out;
-
-  assign frames_completed = frames_completed_reg;
-
-  assign busy = frame_valid_reg || stage_valid_reg || m_aw_valid || m_fetch_valid || m_beat_valid;
-
-  wire unused_counts;
-
-  assign unused_counts = &{
+  assign unused_bits = &{
     1'b0,
-    aw_count,
-    fetch_count,
-    beat_count,
-    stage_base[BEAT_BYTES_LOG2-1:0],
-    stage_first_beat_wide[BYTE_W-BEAT_BYTES_LOG2:COUNT_W],
     ring_bursts_wide[BYTE_W-1:3],
     stored_round_rows[ROW_BYTES_LOG2-1:0],
-    stage_last_byte[BEAT_BYTES_LOG2-1:0],
     cfg_uns_base[PAGE_OFFSET_W-1:0],
-    stage_span[BYTE_W-1:BEAT_BYTES_LOG2+4],
-    stage_span[BEAT_BYTES_LOG2-1:0],
     addr_low_sum[0]
     };
 
@@ -722,9 +456,6 @@ module cfx_place_plan #(
       closed_valid_reg     <= 1'b0;
       frame_valid_reg      <= 1'b0;
       next_index_reg       <= {INDEX_W{1'b0}};
-      stage_valid_reg      <= 1'b0;
-      frames_completed_reg <= {INDEX_W{1'b0}};
-      rows_fetched_reg     <= {COUNT_W{1'b0}};
       last_write_frame_reg <= {`CFX_FRAME_NUMBER_W{1'b0}};
       last_write_row_reg   <= {`CFX_HANDLE_W{1'b0}};
     end else begin
@@ -735,9 +466,6 @@ module cfx_place_plan #(
       if (load) begin
         next_index_reg <= next_index_reg + 1'b1;
       end
-      stage_valid_reg      <= stage_valid_next;
-      frames_completed_reg <= frames_completed_next;
-      rows_fetched_reg     <= rows_fetched_next;
       last_write_frame_reg <= write_frame;
       last_write_row_reg   <= write_row;
     end
@@ -749,45 +477,32 @@ module cfx_place_plan #(
       closed_row_reg   <= last_write_row_reg;
     end
 
-    dest_reg              <= dest_next;
-    mode_reg              <= mode_next;
-    esb_reg               <= esb_next;
-    limit_reg             <= limit_next;
-    fill_reg              <= fill_next;
-    number_reg            <= number_next;
-    handle_reg            <= handle_next;
-    cross_reg             <= cross_next;
-    page1_reg             <= page1_next;
-    second_page_reg       <= second_page_next;
-    segment_end_reg       <= segment_end_next;
-    position_reg          <= position_next;
-    addr_low_reg          <= addr_low_next;
-    addr_high_reg         <= addr_high_next;
-    addr_next_page_reg    <= addr_next_page_next;
-    verdict_reg           <= verdict_next;
-    discard_reg           <= discard_next;
-    end_reg               <= end_next;
-    release_row_reg       <= release_row_next;
-    known_rows_reg        <= known_rows_next;
-    open_delay1_reg       <= open_delay1_next;
-    open_delay2_reg       <= open_delay2_next;
-    allowed_reg           <= allowed_next;
-    frame_start_reg       <= frame_start_next;
-    emitted_reg           <= emitted_next;
+    dest_reg           <= dest_next;
+    mode_reg           <= mode_next;
+    esb_reg            <= esb_next;
+    limit_reg          <= limit_next;
+    fill_reg           <= fill_next;
+    number_reg         <= number_next;
+    handle_reg         <= handle_next;
+    cross_reg          <= cross_next;
+    page1_reg          <= page1_next;
+    second_page_reg    <= second_page_next;
+    segment_end_reg    <= segment_end_next;
+    position_reg       <= position_next;
+    addr_low_reg       <= addr_low_next;
+    addr_high_reg      <= addr_high_next;
+    addr_next_page_reg <= addr_next_page_next;
+    verdict_reg        <= verdict_next;
+    discard_reg        <= discard_next;
+    end_reg            <= end_next;
+    release_row_reg    <= release_row_next;
+    known_rows_reg     <= known_rows_next;
+    open_delay1_reg    <= open_delay1_next;
+    open_delay2_reg    <= open_delay2_next;
+    allowed_reg        <= allowed_next;
+    frame_start_reg    <= frame_start_next;
+    emitted_reg        <= emitted_next;
 
-    stage_burst_reg       <= stage_burst_next;
-    stage_ring_reg        <= stage_ring_next;
-    stage_start_reg       <= stage_start_next;
-    stage_bytes_reg       <= stage_bytes_next;
-    stage_addr_low_reg    <= stage_addr_low_next;
-    stage_addr_high_reg   <= stage_addr_high_next;
-    stage_number_reg      <= stage_number_next;
-    stage_frame_start_reg <= stage_frame_start_next;
-    stage_complete_reg    <= stage_complete_next;
-    stage_release_row_reg <= stage_release_row_next;
-    stage_esb_reg         <= stage_esb_next;
-    stage_index_reg       <= stage_index_next;
-    stage_handle_reg      <= stage_handle_next;
   end
 
 endmodule

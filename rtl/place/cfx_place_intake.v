@@ -1,0 +1,175 @@
+// ============================================================================
+// cfx_place_intake.v : record intake and verdict queue
+// ============================================================================
+`include "cfx_defs.vh"
+
+module cfx_place_intake #(
+    parameter INDEX_W = 10
+) (
+    input wire clk,
+    input wire rst,
+
+    // ---- Records from the sequence tracker ---------------------------------
+    input  wire                   s_plop_valid,
+    output wire                   s_plop_ready,
+    input  wire [`CFX_PLOP_W-1:0] s_plop_data,
+
+    // ---- Frame commands and events, on the head record ---------------------
+    output wire [`CFX_PLOP_W-1:0] record,
+    output wire                   m_frame_valid,
+    input  wire                   m_frame_ready,
+    output wire                   m_event_valid,
+    input  wire                   m_event_ready,
+    output wire [    INDEX_W-1:0] m_event_tag,
+
+    // ---- Verdicts ----------------------------------------------------------
+    output wire                       m_verdict_valid,
+    input  wire                       m_verdict_ready,
+    output wire                       m_verdict_write,
+    output wire [     `CFX_LEN_W-1:0] m_verdict_length,
+    output wire [`CFX_UNS_SLOT_W-1:0] m_verdict_slot,
+    output wire [     `CFX_HDR_W-1:0] m_verdict_header,
+    output wire [   `CFX_FLAGS_W-1:0] m_verdict_flags,
+    output wire [               15:0] m_verdict_rx_id,
+    output wire [   `CFX_CLASS_W-1:0] m_verdict_class,
+
+    // ---- Payload buffer progress -------------------------------------------
+    input  wire [      `CFX_HANDLE_W-1:0] pbuf_write_row,
+    input  wire [`CFX_FRAME_NUMBER_W-1:0] pbuf_write_frame,
+    output wire [      `CFX_HANDLE_W-1:0] write_row,
+    output wire [`CFX_FRAME_NUMBER_W-1:0] write_frame,
+
+    output wire run,
+    output wire busy
+);
+
+  localparam VERDICT_W = 1 + `CFX_LEN_W + `CFX_UNS_SLOT_W + `CFX_HDR_W + `CFX_FLAGS_W + 16 +
+                         `CFX_CLASS_W;
+  localparam [1:0] KIND_FRAME = `CFX_PL_FRAME;
+  localparam [1:0] KIND_VERDICT = `CFX_PL_VERDICT;
+  localparam [1:0] KIND_EVENT = `CFX_PL_EVENT;
+
+  // ---- Reset state of the ports ----------------------------------------------
+  // Ports take no transfer while the unit is in reset.
+  reg run_reg;
+
+  always @(posedge clk) begin
+    run_reg <= !rst;
+  end
+
+  assign run = run_reg;
+
+  // ---- Buffer progress -------------------------------------------------------
+  reg [      `CFX_HANDLE_W-1:0] write_row_reg;
+  reg [`CFX_FRAME_NUMBER_W-1:0] write_frame_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_row_reg   <= {`CFX_HANDLE_W{1'b0}};
+      write_frame_reg <= {`CFX_FRAME_NUMBER_W{1'b0}};
+    end else begin
+      write_row_reg   <= pbuf_write_row;
+      write_frame_reg <= pbuf_write_frame;
+    end
+  end
+
+  assign write_row   = write_row_reg;
+  assign write_frame = write_frame_reg;
+
+  // ---- Record queue ----------------------------------------------------------
+  wire       record_in_ready;
+  wire       record_valid;
+  wire       record_pop;
+  wire [1:0] record_count;
+
+  cfx_fifo #(
+      .DEPTH(2),
+      .WIDTH(`CFX_PLOP_W)
+  ) record_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_plop_valid && run_reg),
+      .s_ready(record_in_ready),
+      .s_data (s_plop_data),
+      .m_valid(record_valid),
+      .m_ready(record_pop),
+      .m_data (record),
+      .count  (record_count)
+  );
+
+  assign s_plop_ready = record_in_ready && run_reg;
+
+  // ---- Record kinds ----------------------------------------------------------
+  wire [`CFX_PL_KIND_W-1:0] record_kind;
+  wire                      is_frame;
+  wire                      is_verdict;
+  wire                      is_event;
+  wire                      verdict_in_ready;
+  wire                      record_known;
+  wire                      record_taken;
+
+  assign record_kind = record[`CFX_PLOP_KIND];
+  assign is_frame = (record_kind == KIND_FRAME);
+  assign is_verdict = (record_kind == KIND_VERDICT);
+  assign is_event = (record_kind == KIND_EVENT);
+
+  assign m_frame_valid = record_valid && is_frame;
+  assign m_event_valid = record_valid && is_event;
+
+  assign record_known = is_frame || is_verdict || is_event;
+  assign record_taken = (is_frame && m_frame_ready) || (is_verdict && verdict_in_ready) ||
+    (is_event && m_event_ready);
+
+  // a record of an unknown kind is dropped
+  assign record_pop = record_valid && (record_taken || !record_known);
+
+  // events are tagged with the number of verdicts received before them
+  reg [INDEX_W-1:0] verdict_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      verdict_count_reg <= {INDEX_W{1'b0}};
+    end else if (record_pop && is_verdict) begin
+      verdict_count_reg <= verdict_count_reg + 1'b1;
+    end
+  end
+
+  assign m_event_tag = verdict_count_reg;
+
+  // ---- Verdict queue ---------------------------------------------------------
+  wire [VERDICT_W-1:0] verdict;
+  wire [          1:0] verdict_count;
+
+  cfx_fifo #(
+      .DEPTH(2),
+      .WIDTH(VERDICT_W)
+  ) verdict_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(record_valid && is_verdict),
+      .s_ready(verdict_in_ready),
+      .s_data({
+        record[`CFX_PLOP_WRITE],
+        record[`CFX_PLOP_LENGTH],
+        record[`CFX_PLOP_RING_SLOT],
+        record[`CFX_PLOP_RING_HDR],
+        record[`CFX_PLOP_RING_FLAGS],
+        record[`CFX_PLOP_RING_RX_ID],
+        record[`CFX_PLOP_RING_CLASS]
+      }),
+      .m_valid(m_verdict_valid),
+      .m_ready(m_verdict_ready),
+      .m_data(verdict),
+      .count(verdict_count)
+  );
+
+  assign {m_verdict_write, m_verdict_length, m_verdict_slot, m_verdict_header, m_verdict_flags,
+          m_verdict_rx_id, m_verdict_class} = verdict;
+
+  assign busy = record_valid || m_verdict_valid;
+
+  wire unused_counts;
+
+  assign unused_counts = &{1'b0, record_count, verdict_count};
+
+endmodule
