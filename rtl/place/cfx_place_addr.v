@@ -60,7 +60,7 @@ module cfx_place_addr #(
   localparam IN_PAGE_W = 17;
   localparam SHIFT_MIN = 12;
   localparam SHIFT_MAX = 16;
-  localparam CTX_DEPTH = 4;
+  localparam CTX_DEPTH = 2;
   localparam OCCUPANCY_W = $clog2(CTX_DEPTH) + 1;
   localparam [BYTE_W-1:0] PAYLOAD_MAX = MAX_PAYLOAD[BYTE_W-1:0];
 
