@@ -43,8 +43,10 @@ module cfx_place_event #(
   // ---- Sizes -----------------------------------------------------------------
   // Events after an unsolicited slot wait for its payload responses and then
   // its descriptor response, about 280 cycles at a 128-cycle response time,
-  // so both tables cover that time at one event per 128-byte frame.
-  localparam BURSTS = 128;
+  // so both tables cover that time at one event per 128-byte frame. The burst
+  // table has 256 entries because one RAM macro of that depth is smaller than
+  // 128 entries in flops.
+  localparam BURSTS = 256;
   localparam EVENTS = 128;
   localparam BURST_PTR_W = $clog2(BURSTS) + 1;
   localparam EVENT_PTR_W = $clog2(EVENTS) + 1;
@@ -79,10 +81,13 @@ module cfx_place_event #(
   // ---- Data bursts -----------------------------------------------------------
   // Every data burst has an entry from planning until the mark processor has
   // applied its response. Responses of a frame are applied only after every
-  // event that came before the frame's verdict.
-  reg  [  EXCH_LOG2-1:0] owner_esb_reg    [0:BURSTS-1];
-  reg  [    INDEX_W-1:0] owner_frame_reg  [0:BURSTS-1];
+  // event that came before the frame's verdict. The owner RAM output holds
+  // the entry at the apply pointer, read ahead as the pointer moves.
+  localparam OWNER_W = EXCH_LOG2 + INDEX_W;
+
   reg  [     BURSTS-1:0] owner_error_reg;
+  reg                    apply_loaded_reg;
+  reg                    apply_step;
   reg  [BURST_PTR_W-1:0] plan_ptr_reg;
   reg  [BURST_PTR_W-1:0] response_ptr_reg;
   reg  [BURST_PTR_W-1:0] apply_ptr_reg;
@@ -99,6 +104,33 @@ module cfx_place_event #(
   assign owner_full     = (plan_ptr_reg == {~apply_ptr_reg[BURST_PTR_W-1], apply_index});
   assign owner_push     = s_owner_valid && !owner_full;
   assign s_owner_ready  = !owner_full;
+
+  wire [BURST_PTR_W-1:0] apply_after;
+  wire                   owner_read;
+  wire [BURST_PTR_W-2:0] owner_read_index;
+  wire [    OWNER_W-1:0] owner_rdata;
+  wire [  EXCH_LOG2-1:0] apply_esb;
+  wire [    INDEX_W-1:0] apply_frame;
+
+  // Planning writes take the port first, and the read ahead waits a cycle.
+  assign apply_after = apply_ptr_reg + 1'b1;
+  assign owner_read       = !owner_push && (apply_step ? (apply_after != plan_ptr_reg) :
+                                            (!apply_loaded_reg && (apply_ptr_reg != plan_ptr_reg)));
+  assign owner_read_index = apply_step ? apply_after[BURST_PTR_W-2:0] : apply_index;
+
+  cfx_ram_sp #(
+      .DEPTH(BURSTS),
+      .WIDTH(OWNER_W)
+  ) owners (
+      .clk  (clk),
+      .en   (owner_push || owner_read),
+      .we   (owner_push),
+      .addr (owner_push ? plan_index : owner_read_index),
+      .wdata({s_owner_esb, s_owner_frame}),
+      .rdata(owner_rdata)
+  );
+
+  assign {apply_esb, apply_frame} = owner_rdata;
 
   // ---- Events ----------------------------------------------------------------
   // An event carries the number of verdicts before it. It leaves once every
@@ -131,9 +163,9 @@ module cfx_place_event #(
   assign head_data     = event_rdata[`CFX_CPL_W-1:0];
   assign head_tag      = event_rdata[ENTRY_W-1:`CFX_CPL_W];
   assign apply_pending = (apply_ptr_reg != plan_ptr_reg);
-  assign apply_early   = precedes(owner_frame_reg[apply_index], head_tag);
+  assign apply_early   = precedes(apply_frame, head_tag);
   assign frames_done   = !precedes(frames_completed, head_tag);
-  assign bursts_done   = !apply_pending || !apply_early;
+  assign bursts_done   = !apply_pending || (apply_loaded_reg && !apply_early);
   assign slots_done    = !slot_pending || !precedes(slot_frame, head_tag);
 
   // ---- Event classes ---------------------------------------------------------
@@ -166,13 +198,11 @@ module cfx_place_event #(
   reg  [ MARK_ROW_W-1:0] mark_row;
   reg  [MARK_WORD_W-1:0] mark_wdata;
 
-  wire [  EXCH_LOG2-1:0] apply_esb;
   wire [ MARK_ROW_W-1:0] apply_row;
   wire [ MARK_ROW_W-1:0] head_row;
   wire [ MARK_BIT_W-1:0] apply_bit;
   wire [ MARK_BIT_W-1:0] head_bit;
 
-  assign apply_esb = owner_esb_reg[apply_index];
   assign apply_row = apply_esb[EXCH_LOG2-1:MARK_BIT_W];
   assign head_row  = head_esb[EXCH_LOG2-1:MARK_BIT_W];
   assign apply_bit = apply_esb[MARK_BIT_W-1:0];
@@ -219,15 +249,13 @@ module cfx_place_event #(
   wire out_accept;
   wire clear_mark;
 
-  assign apply_ready   = (apply_ptr_reg != response_ptr_reg) &&
+  assign apply_ready   = (apply_ptr_reg != response_ptr_reg) && apply_loaded_reg &&
                          (!head_valid || (head_loaded_reg && apply_early));
   assign release_ready = head_loaded_reg && frames_done && bursts_done && slots_done;
   assign marked = mark_rdata[head_bit];
   assign report = (head_mark == MARK_REPORT) && marked;
   assign out_accept = (state_reg == ST_OUT) && m_event_ready;
   assign clear_mark = out_accept && (head_mark != MARK_NONE) && marked;
-
-  reg apply_step;
 
   always @(*) begin
     state_next  = state_reg;
@@ -302,6 +330,7 @@ module cfx_place_event #(
       plan_ptr_reg     <= {BURST_PTR_W{1'b0}};
       response_ptr_reg <= {BURST_PTR_W{1'b0}};
       apply_ptr_reg    <= {BURST_PTR_W{1'b0}};
+      apply_loaded_reg <= 1'b0;
       tail_ptr_reg     <= {EVENT_PTR_W{1'b0}};
       head_ptr_reg     <= {EVENT_PTR_W{1'b0}};
       head_loaded_reg  <= 1'b0;
@@ -315,7 +344,12 @@ module cfx_place_event #(
         response_ptr_reg <= response_ptr_reg + 1'b1;
       end
       if (apply_step) begin
-        apply_ptr_reg <= apply_ptr_reg + 1'b1;
+        apply_ptr_reg <= apply_after;
+      end
+      if (owner_read) begin
+        apply_loaded_reg <= 1'b1;
+      end else if (apply_step) begin
+        apply_loaded_reg <= 1'b0;
       end
       if (event_write) begin
         tail_ptr_reg <= tail_ptr_reg + 1'b1;
@@ -334,10 +368,6 @@ module cfx_place_event #(
   end
 
   always @(posedge clk) begin
-    if (owner_push) begin
-      owner_esb_reg[plan_index]   <= s_owner_esb;
-      owner_frame_reg[plan_index] <= s_owner_frame;
-    end
     if (dw_b_done) begin
       owner_error_reg[response_index] <= (dw_b_resp != `CFX_AXI_RESP_OKAY);
     end
