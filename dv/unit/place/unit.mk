@@ -2,7 +2,7 @@
 # unit.mk : placement engine tests
 # ============================================================================
 
-MODELS += place_default place_small
+MODELS += place_default place_small place_asap7
 
 place_default_TOP     := tb_cfx_place
 place_default_SOURCES := dv/checkers/cfx_fifo_checker.sv dv/checkers/cfx_place_checker.sv \
@@ -13,7 +13,13 @@ place_small_TOP     := tb_cfx_place
 place_small_SOURCES := $(place_default_SOURCES)
 place_small_FLAGS   := -GEXCH_LOG2=8 -GMAX_PAYLOAD=256
 
-TESTS += place_default place_default_seed2 place_small
+# Synthesis view, with macro models in place of the RAM macros
+place_asap7_TOP     := tb_cfx_place
+place_asap7_SOURCES := $(place_default_SOURCES)
+place_asap7_LISTS   := $(TOP_LIST) $(MACRO_LIST)
+place_asap7_FLAGS   := +define+CFX_ASAP7
+
+TESTS += place_default place_default_seed2 place_small place_asap7
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
