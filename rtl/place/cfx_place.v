@@ -143,19 +143,19 @@ module cfx_place #(
   );
 
   // ---- Address pipeline ------------------------------------------------------
-  wire                           ctx_valid;
-  wire                           ctx_ready;
-  wire [        `CFX_DEST_W-1:0] ctx_dest;
-  wire                           ctx_mode;
-  wire [          EXCH_LOG2-1:0] ctx_esb;
-  wire [             BYTE_W-1:0] ctx_limit;
-  wire [                    1:0] ctx_fill;
-  wire [`CFX_FRAME_NUMBER_W-1:0] ctx_number;
-  wire [      `CFX_HANDLE_W-1:0] ctx_handle;
-  wire [        `CFX_ADDR_W-1:0] ctx_addr;
-  wire [ `CFX_PAGE_NUMBER_W-1:0] ctx_page1;
-  wire                           ctx_cross;
-  wire [             BYTE_W-1:0] ctx_first_bytes;
+  wire                           context_valid;
+  wire                           context_ready;
+  wire [        `CFX_DEST_W-1:0] context_dest;
+  wire                           context_mode;
+  wire [          EXCH_LOG2-1:0] context_esb;
+  wire [             BYTE_W-1:0] context_limit;
+  wire [                    1:0] context_fill;
+  wire [`CFX_FRAME_NUMBER_W-1:0] context_number;
+  wire [      `CFX_HANDLE_W-1:0] context_handle;
+  wire [        `CFX_ADDR_W-1:0] context_addr;
+  wire [ `CFX_PAGE_NUMBER_W-1:0] context_page1;
+  wire                           context_cross;
+  wire [             BYTE_W-1:0] context_first_bytes;
 
   wire                           scatter_write_valid;
   wire                           scatter_write_ready;
@@ -165,7 +165,7 @@ module cfx_place #(
   wire                           scatter_odd_enable;
   wire [     `CFX_SCATTER_W-2:0] scatter_odd_addr;
   wire [ `CFX_PAGE_NUMBER_W-1:0] scatter_odd_data;
-  wire                           addr_busy;
+  wire                           address_busy;
 
   wire [           `CFX_ESB_W:0] record_esb;
 
@@ -174,42 +174,42 @@ module cfx_place #(
   cfx_place_addr #(
       .MAX_PAYLOAD(MAX_PAYLOAD),
       .EXCH_LOG2  (EXCH_LOG2)
-  ) addr (
-      .clk              (clk),
-      .rst              (rst),
-      .s_frame_valid    (frame_valid),
-      .s_frame_ready    (frame_ready),
-      .s_frame_dest     (record[`CFX_PLOP_DEST]),
-      .s_frame_mode     (record[`CFX_PLOP_MODE]),
-      .s_frame_esb      (record_esb[EXCH_LOG2-1:0]),
-      .s_frame_offset   (record[`CFX_PLOP_OFFSET]),
-      .s_frame_bufd     (record[`CFX_PLOP_BUFD]),
-      .s_frame_limit    (record[`CFX_PLOP_WRITE_LIMIT]),
-      .s_frame_fill     (record[`CFX_PLOP_FILL]),
-      .s_frame_number   (record[`CFX_PLOP_FRAME]),
-      .s_frame_handle   (record[`CFX_PLOP_HANDLE]),
-      .m_ctx_valid      (ctx_valid),
-      .m_ctx_ready      (ctx_ready),
-      .m_ctx_dest       (ctx_dest),
-      .m_ctx_mode       (ctx_mode),
-      .m_ctx_esb        (ctx_esb),
-      .m_ctx_limit      (ctx_limit),
-      .m_ctx_fill       (ctx_fill),
-      .m_ctx_number     (ctx_number),
-      .m_ctx_handle     (ctx_handle),
-      .m_ctx_addr       (ctx_addr),
-      .m_ctx_page1      (ctx_page1),
-      .m_ctx_cross      (ctx_cross),
-      .m_ctx_first_bytes(ctx_first_bytes),
-      .load_valid       (scatter_write_valid),
-      .load_ready       (scatter_write_ready),
-      .load_even_enable (scatter_even_enable),
-      .load_even_addr   (scatter_even_addr),
-      .load_even_data   (scatter_even_data),
-      .load_odd_enable  (scatter_odd_enable),
-      .load_odd_addr    (scatter_odd_addr),
-      .load_odd_data    (scatter_odd_data),
-      .busy             (addr_busy)
+  ) address (
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_frame_valid        (frame_valid),
+      .s_frame_ready        (frame_ready),
+      .s_frame_dest         (record[`CFX_PLOP_DEST]),
+      .s_frame_mode         (record[`CFX_PLOP_MODE]),
+      .s_frame_esb          (record_esb[EXCH_LOG2-1:0]),
+      .s_frame_offset       (record[`CFX_PLOP_OFFSET]),
+      .s_frame_descriptor   (record[`CFX_PLOP_BUFD]),
+      .s_frame_limit        (record[`CFX_PLOP_WRITE_LIMIT]),
+      .s_frame_fill         (record[`CFX_PLOP_FILL]),
+      .s_frame_number       (record[`CFX_PLOP_FRAME]),
+      .s_frame_handle       (record[`CFX_PLOP_HANDLE]),
+      .m_context_valid      (context_valid),
+      .m_context_ready      (context_ready),
+      .m_context_dest       (context_dest),
+      .m_context_mode       (context_mode),
+      .m_context_esb        (context_esb),
+      .m_context_limit      (context_limit),
+      .m_context_fill       (context_fill),
+      .m_context_number     (context_number),
+      .m_context_handle     (context_handle),
+      .m_context_addr       (context_addr),
+      .m_context_page1      (context_page1),
+      .m_context_cross      (context_cross),
+      .m_context_first_bytes(context_first_bytes),
+      .load_valid           (scatter_write_valid),
+      .load_ready           (scatter_write_ready),
+      .load_even_enable     (scatter_even_enable),
+      .load_even_addr       (scatter_even_addr),
+      .load_even_data       (scatter_even_data),
+      .load_odd_enable      (scatter_odd_enable),
+      .load_odd_addr        (scatter_odd_addr),
+      .load_odd_data        (scatter_odd_data),
+      .busy                 (address_busy)
   );
 
   // ---- Page list loads -------------------------------------------------------
@@ -309,61 +309,61 @@ module cfx_place #(
       .EXCH_LOG2  (EXCH_LOG2),
       .INDEX_W    (INDEX_W)
   ) plan (
-      .clk                (clk),
-      .rst                (rst),
-      .s_ctx_valid        (ctx_valid),
-      .s_ctx_ready        (ctx_ready),
-      .s_ctx_dest         (ctx_dest),
-      .s_ctx_mode         (ctx_mode),
-      .s_ctx_esb          (ctx_esb),
-      .s_ctx_limit        (ctx_limit),
-      .s_ctx_fill         (ctx_fill),
-      .s_ctx_number       (ctx_number),
-      .s_ctx_handle       (ctx_handle),
-      .s_ctx_addr         (ctx_addr),
-      .s_ctx_page1        (ctx_page1),
-      .s_ctx_cross        (ctx_cross),
-      .s_ctx_first_bytes  (ctx_first_bytes),
-      .s_verdict_valid    (verdict_valid),
-      .s_verdict_ready    (verdict_ready),
-      .s_verdict_write    (verdict_write),
-      .s_verdict_length   (verdict_length),
-      .s_verdict_slot     (verdict_slot),
-      .s_verdict_header   (verdict_header),
-      .s_verdict_flags    (verdict_flags),
-      .s_verdict_rx_id    (verdict_rx_id),
-      .s_verdict_class    (verdict_class),
-      .write_row          (write_row),
-      .write_frame        (write_frame),
-      .cfg_uns_base       (cfg_uns_base),
-      .m_burst_valid      (burst_valid),
-      .m_burst_ready      (burst_ready),
-      .m_burst_write      (burst_write),
-      .m_burst_ring       (burst_ring),
-      .m_burst_start      (burst_start),
-      .m_burst_bytes      (burst_bytes),
-      .m_burst_addr_low   (burst_addr_low),
-      .m_burst_addr_high  (burst_addr_high),
-      .m_burst_number     (burst_number),
-      .m_burst_frame_start(burst_frame_start),
-      .m_burst_complete   (burst_complete),
-      .m_burst_release_row(burst_release_row),
-      .m_burst_esb        (burst_esb),
-      .m_burst_index      (burst_index),
-      .m_burst_handle     (burst_handle),
-      .m_ring_valid       (slot_valid),
-      .m_ring_ready       (slot_ready),
-      .m_ring_slot        (slot_reference),
-      .m_ring_header      (slot_header),
-      .m_ring_length      (slot_length),
-      .m_ring_rx_id       (slot_rx_id),
-      .m_ring_flags       (slot_flags),
-      .m_ring_class       (slot_class),
-      .m_ring_bursts      (slot_bursts),
-      .m_ring_frame       (slot_frame_in),
-      .kill_valid         (kill_valid),
-      .kill_frame         (kill_frame),
-      .busy               (plan_busy)
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_context_valid      (context_valid),
+      .s_context_ready      (context_ready),
+      .s_context_dest       (context_dest),
+      .s_context_mode       (context_mode),
+      .s_context_esb        (context_esb),
+      .s_context_limit      (context_limit),
+      .s_context_fill       (context_fill),
+      .s_context_number     (context_number),
+      .s_context_handle     (context_handle),
+      .s_context_addr       (context_addr),
+      .s_context_page1      (context_page1),
+      .s_context_cross      (context_cross),
+      .s_context_first_bytes(context_first_bytes),
+      .s_verdict_valid      (verdict_valid),
+      .s_verdict_ready      (verdict_ready),
+      .s_verdict_write      (verdict_write),
+      .s_verdict_length     (verdict_length),
+      .s_verdict_slot       (verdict_slot),
+      .s_verdict_header     (verdict_header),
+      .s_verdict_flags      (verdict_flags),
+      .s_verdict_rx_id      (verdict_rx_id),
+      .s_verdict_class      (verdict_class),
+      .write_row            (write_row),
+      .write_frame          (write_frame),
+      .cfg_uns_base         (cfg_uns_base),
+      .m_burst_valid        (burst_valid),
+      .m_burst_ready        (burst_ready),
+      .m_burst_write        (burst_write),
+      .m_burst_ring         (burst_ring),
+      .m_burst_start        (burst_start),
+      .m_burst_bytes        (burst_bytes),
+      .m_burst_addr_low     (burst_addr_low),
+      .m_burst_addr_high    (burst_addr_high),
+      .m_burst_number       (burst_number),
+      .m_burst_frame_start  (burst_frame_start),
+      .m_burst_complete     (burst_complete),
+      .m_burst_release_row  (burst_release_row),
+      .m_burst_esb          (burst_esb),
+      .m_burst_index        (burst_index),
+      .m_burst_handle       (burst_handle),
+      .m_ring_valid         (slot_valid),
+      .m_ring_ready         (slot_ready),
+      .m_ring_slot          (slot_reference),
+      .m_ring_header        (slot_header),
+      .m_ring_length        (slot_length),
+      .m_ring_rx_id         (slot_rx_id),
+      .m_ring_flags         (slot_flags),
+      .m_ring_class         (slot_class),
+      .m_ring_bursts        (slot_bursts),
+      .m_ring_frame         (slot_frame_in),
+      .kill_valid           (kill_valid),
+      .kill_frame           (kill_frame),
+      .busy                 (plan_busy)
   );
 
   // ---- Burst commands --------------------------------------------------------
@@ -430,14 +430,14 @@ module cfx_place #(
   wire                   data_w_done;
   wire                   ring_w_done;
   wire                   aw_accepted;
-  wire                   aw_busy;
-  wire                   dw_b_done;
+  wire                   issue_busy;
+  wire                   data_response;
 
-  assign dw_b_done = m_dw_b_valid && m_dw_b_ready;
+  assign data_response = m_dw_b_valid && m_dw_b_ready;
 
   cfx_place_aw #(
       .MAX_OUTSTANDING(32)
-  ) aw (
+  ) issue (
       .clk             (clk),
       .rst             (rst),
       .s_aw_valid      (plan_aw_valid),
@@ -449,7 +449,7 @@ module cfx_place #(
       .m_dw_aw_ready   (m_dw_aw_ready),
       .m_dw_aw_addr    (m_dw_aw_addr),
       .m_dw_aw_len     (m_dw_aw_len),
-      .dw_b_done       (dw_b_done),
+      .data_response   (data_response),
       .m_ring_aw_valid (ring_aw_valid),
       .m_ring_aw_ready (ring_aw_ready),
       .m_ring_aw_addr  (ring_aw_addr),
@@ -458,7 +458,7 @@ module cfx_place #(
       .data_w_done     (data_w_done),
       .ring_w_done     (ring_w_done),
       .aw_accepted     (aw_accepted),
-      .busy            (aw_busy)
+      .busy            (issue_busy)
   );
 
   assign m_dw_b_ready = run;
@@ -469,9 +469,9 @@ module cfx_place #(
   wire [    `CFX_BEAT_W-1:0] ring_w_data;
   wire [`CFX_AXI_STRB_W-1:0] ring_w_strb;
   wire                       ring_w_last;
-  wire                       wgen_busy;
+  wire                       writer_busy;
 
-  cfx_place_wgen wgen (
+  cfx_place_wgen writer (
       .clk                (clk),
       .rst                (rst),
       .s_fetch_valid      (fetch_valid),
@@ -514,7 +514,7 @@ module cfx_place #(
       .m_ring_w_last      (ring_w_last),
       .data_w_done        (data_w_done),
       .ring_w_done        (ring_w_done),
-      .busy               (wgen_busy)
+      .busy               (writer_busy)
   );
 
   // ---- Unsolicited slots -----------------------------------------------------
@@ -575,30 +575,30 @@ module cfx_place #(
       .EXCH_LOG2(EXCH_LOG2),
       .INDEX_W  (INDEX_W)
   ) events (
-      .clk             (clk),
-      .rst             (rst),
-      .run             (run),
-      .s_event_valid   (event_valid),
-      .s_event_ready   (event_ready),
-      .s_event_data    (record[`CFX_PLOP_EVENT]),
-      .s_event_tag     (event_tag),
-      .s_owner_valid   (owner_valid),
-      .s_owner_ready   (owner_ready),
-      .s_owner_esb     (owner_esb),
-      .s_owner_frame   (owner_frame),
-      .dw_b_done       (dw_b_done),
-      .dw_b_resp       (m_dw_b_resp),
-      .frames_completed(frames_completed),
-      .slot_pending    (slot_pending),
-      .slot_frame      (slot_frame),
-      .m_event_valid   (m_event_valid),
-      .m_event_ready   (m_event_ready),
-      .m_event_data    (m_event_data),
-      .busy            (event_busy)
+      .clk               (clk),
+      .rst               (rst),
+      .run               (run),
+      .s_event_valid     (event_valid),
+      .s_event_ready     (event_ready),
+      .s_event_data      (record[`CFX_PLOP_EVENT]),
+      .s_event_tag       (event_tag),
+      .s_owner_valid     (owner_valid),
+      .s_owner_ready     (owner_ready),
+      .s_owner_esb       (owner_esb),
+      .s_owner_frame     (owner_frame),
+      .data_response     (data_response),
+      .data_response_code(m_dw_b_resp),
+      .frames_completed  (frames_completed),
+      .slot_pending      (slot_pending),
+      .slot_frame        (slot_frame),
+      .m_event_valid     (m_event_valid),
+      .m_event_ready     (m_event_ready),
+      .m_event_data      (m_event_data),
+      .busy              (event_busy)
   );
 
-  assign busy = intake_busy || addr_busy || ctx_valid || load_busy || plan_busy || command_busy ||
-                aw_busy || wgen_busy || ring_busy || event_busy;
+  assign busy = intake_busy || address_busy || context_valid || load_busy || plan_busy ||
+                command_busy || issue_busy || writer_busy || ring_busy || event_busy;
 
   wire unused_esb;
 

@@ -17,26 +17,26 @@ module cfx_place_addr #(
     input  wire                           s_frame_mode,
     input  wire [          EXCH_LOG2-1:0] s_frame_esb,
     input  wire [      `CFX_OFFSET_W-1:0] s_frame_offset,
-    input  wire [        `CFX_BUFD_W-1:0] s_frame_bufd,
+    input  wire [        `CFX_BUFD_W-1:0] s_frame_descriptor,
     input  wire [           `CFX_LEN_W:0] s_frame_limit,
     input  wire [                    1:0] s_frame_fill,
     input  wire [`CFX_FRAME_NUMBER_W-1:0] s_frame_number,
     input  wire [      `CFX_HANDLE_W-1:0] s_frame_handle,
 
     // ---- Frame contexts ----------------------------------------------------
-    output wire                           m_ctx_valid,
-    input  wire                           m_ctx_ready,
-    output wire [        `CFX_DEST_W-1:0] m_ctx_dest,
-    output wire                           m_ctx_mode,
-    output wire [          EXCH_LOG2-1:0] m_ctx_esb,
-    output wire [           `CFX_LEN_W:0] m_ctx_limit,
-    output wire [                    1:0] m_ctx_fill,
-    output wire [`CFX_FRAME_NUMBER_W-1:0] m_ctx_number,
-    output wire [      `CFX_HANDLE_W-1:0] m_ctx_handle,
-    output wire [        `CFX_ADDR_W-1:0] m_ctx_addr,
-    output wire [ `CFX_PAGE_NUMBER_W-1:0] m_ctx_page1,
-    output wire                           m_ctx_cross,
-    output wire [           `CFX_LEN_W:0] m_ctx_first_bytes,
+    output wire                           m_context_valid,
+    input  wire                           m_context_ready,
+    output wire [        `CFX_DEST_W-1:0] m_context_dest,
+    output wire                           m_context_mode,
+    output wire [          EXCH_LOG2-1:0] m_context_esb,
+    output wire [           `CFX_LEN_W:0] m_context_limit,
+    output wire [                    1:0] m_context_fill,
+    output wire [`CFX_FRAME_NUMBER_W-1:0] m_context_number,
+    output wire [      `CFX_HANDLE_W-1:0] m_context_handle,
+    output wire [        `CFX_ADDR_W-1:0] m_context_addr,
+    output wire [ `CFX_PAGE_NUMBER_W-1:0] m_context_page1,
+    output wire                           m_context_cross,
+    output wire [           `CFX_LEN_W:0] m_context_first_bytes,
 
     // ---- Scatter writes from the page list loader --------------------------
     input  wire                          load_valid,
@@ -60,23 +60,23 @@ module cfx_place_addr #(
   localparam IN_PAGE_W = 17;
   localparam SHIFT_MIN = 12;
   localparam SHIFT_MAX = 16;
-  localparam CTX_DEPTH = 2;
-  localparam OCCUPANCY_W = $clog2(CTX_DEPTH) + 1;
+  localparam CONTEXT_DEPTH = 2;
+  localparam OCCUPANCY_W = $clog2(CONTEXT_DEPTH) + 1;
   localparam [BYTE_W-1:0] PAYLOAD_MAX = MAX_PAYLOAD[BYTE_W-1:0];
 
   // context FIFO fields
-  localparam CTX_DEST_LO = 0;
-  localparam CTX_MODE = CTX_DEST_LO + `CFX_DEST_W;
-  localparam CTX_ESB_LO = CTX_MODE + 1;
-  localparam CTX_LIMIT_LO = CTX_ESB_LO + EXCH_LOG2;
-  localparam CTX_FILL_LO = CTX_LIMIT_LO + BYTE_W;
-  localparam CTX_NUMBER_LO = CTX_FILL_LO + 2;
-  localparam CTX_HANDLE_LO = CTX_NUMBER_LO + `CFX_FRAME_NUMBER_W;
-  localparam CTX_ADDR_LO = CTX_HANDLE_LO + `CFX_HANDLE_W;
-  localparam CTX_PAGE1_LO = CTX_ADDR_LO + `CFX_ADDR_W;
-  localparam CTX_CROSS = CTX_PAGE1_LO + PAGE_W;
-  localparam CTX_FIRST_LO = CTX_CROSS + 1;
-  localparam CTX_W = CTX_FIRST_LO + BYTE_W;
+  localparam CONTEXT_DEST_LO = 0;
+  localparam CONTEXT_MODE = CONTEXT_DEST_LO + `CFX_DEST_W;
+  localparam CONTEXT_ESB_LO = CONTEXT_MODE + 1;
+  localparam CONTEXT_LIMIT_LO = CONTEXT_ESB_LO + EXCH_LOG2;
+  localparam CONTEXT_FILL_LO = CONTEXT_LIMIT_LO + BYTE_W;
+  localparam CONTEXT_NUMBER_LO = CONTEXT_FILL_LO + 2;
+  localparam CONTEXT_HANDLE_LO = CONTEXT_NUMBER_LO + `CFX_FRAME_NUMBER_W;
+  localparam CONTEXT_ADDR_LO = CONTEXT_HANDLE_LO + `CFX_HANDLE_W;
+  localparam CONTEXT_PAGE1_LO = CONTEXT_ADDR_LO + `CFX_ADDR_W;
+  localparam CONTEXT_CROSS = CONTEXT_PAGE1_LO + PAGE_W;
+  localparam CONTEXT_FIRST_LO = CONTEXT_CROSS + 1;
+  localparam CONTEXT_W = CONTEXT_FIRST_LO + BYTE_W;
 
   // ---- Admission -------------------------------------------------------------
   // Stages after the scatter read never stall, so a frame enters only when
@@ -84,16 +84,16 @@ module cfx_place_addr #(
   reg  [OCCUPANCY_W-1:0] occupancy_reg;
   reg  [OCCUPANCY_W-1:0] occupancy_next;
   wire                   admit;
-  wire                   ctx_pop;
+  wire                   context_pop;
 
-  assign s_frame_ready = (occupancy_reg < CTX_DEPTH);
+  assign s_frame_ready = (occupancy_reg < CONTEXT_DEPTH);
   assign admit         = s_frame_valid && s_frame_ready;
 
   always @(*) begin
     occupancy_next = occupancy_reg;
-    if (admit && !ctx_pop) begin
+    if (admit && !context_pop) begin
       occupancy_next = occupancy_reg + 1'b1;
-    end else if (ctx_pop && !admit) begin
+    end else if (context_pop && !admit) begin
       occupancy_next = occupancy_reg - 1'b1;
     end
   end
@@ -272,9 +272,9 @@ module cfx_place_addr #(
     s1_mode_reg         <= s_frame_mode;
     s1_esb_reg          <= s_frame_esb;
     s1_offset_reg       <= s_frame_offset;
-    s1_shift_reg        <= s_frame_bufd[`CFX_BUFD_PAGE_SHIFT];
-    s1_first_offset_reg <= s_frame_bufd[`CFX_BUFD_FIRST_OFFSET];
-    s1_base_reg         <= s_frame_bufd[`CFX_BUFD_SCATTER_BASE];
+    s1_shift_reg        <= s_frame_descriptor[`CFX_BUFD_PAGE_SHIFT];
+    s1_first_offset_reg <= s_frame_descriptor[`CFX_BUFD_FIRST_OFFSET];
+    s1_base_reg         <= s_frame_descriptor[`CFX_BUFD_SCATTER_BASE];
     s1_limit_reg        <= (s_frame_limit > PAYLOAD_MAX) ? PAYLOAD_MAX : s_frame_limit;
     s1_fill_reg         <= s_frame_fill;
     s1_number_reg       <= s_frame_number;
@@ -328,62 +328,62 @@ module cfx_place_addr #(
   end
 
   // ---- Context FIFO ----------------------------------------------------------
-  wire [          CTX_W-1:0] ctx_in;
-  wire [          CTX_W-1:0] ctx_out;
-  wire                       ctx_in_ready;
-  wire [$clog2(CTX_DEPTH):0] ctx_count;
+  wire [          CONTEXT_W-1:0] context_in;
+  wire [          CONTEXT_W-1:0] context_out;
+  wire                           context_in_ready;
+  wire [$clog2(CONTEXT_DEPTH):0] context_count;
 
-  assign ctx_in[CTX_DEST_LO+:`CFX_DEST_W]           = s5_dest_reg;
-  assign ctx_in[CTX_MODE]                           = s5_mode_reg;
-  assign ctx_in[CTX_ESB_LO+:EXCH_LOG2]              = s5_esb_reg;
-  assign ctx_in[CTX_LIMIT_LO+:BYTE_W]               = s5_limit_reg;
-  assign ctx_in[CTX_FILL_LO+:2]                     = s5_fill_reg;
-  assign ctx_in[CTX_NUMBER_LO+:`CFX_FRAME_NUMBER_W] = s5_number_reg;
-  assign ctx_in[CTX_HANDLE_LO+:`CFX_HANDLE_W]       = s5_handle_reg;
-  assign ctx_in[CTX_ADDR_LO+:`CFX_ADDR_W]           = {start_page, s5_in_page_reg[11:0]};
-  assign ctx_in[CTX_PAGE1_LO+:PAGE_W]               = s5_page1_reg;
-  assign ctx_in[CTX_CROSS]                          = s5_cross_reg;
-  assign ctx_in[CTX_FIRST_LO+:BYTE_W]               = s5_first_bytes_reg;
+  assign context_in[CONTEXT_DEST_LO+:`CFX_DEST_W]           = s5_dest_reg;
+  assign context_in[CONTEXT_MODE]                           = s5_mode_reg;
+  assign context_in[CONTEXT_ESB_LO+:EXCH_LOG2]              = s5_esb_reg;
+  assign context_in[CONTEXT_LIMIT_LO+:BYTE_W]               = s5_limit_reg;
+  assign context_in[CONTEXT_FILL_LO+:2]                     = s5_fill_reg;
+  assign context_in[CONTEXT_NUMBER_LO+:`CFX_FRAME_NUMBER_W] = s5_number_reg;
+  assign context_in[CONTEXT_HANDLE_LO+:`CFX_HANDLE_W]       = s5_handle_reg;
+  assign context_in[CONTEXT_ADDR_LO+:`CFX_ADDR_W]           = {start_page, s5_in_page_reg[11:0]};
+  assign context_in[CONTEXT_PAGE1_LO+:PAGE_W]               = s5_page1_reg;
+  assign context_in[CONTEXT_CROSS]                          = s5_cross_reg;
+  assign context_in[CONTEXT_FIRST_LO+:BYTE_W]               = s5_first_bytes_reg;
 
   cfx_fifo #(
-      .DEPTH(CTX_DEPTH),
-      .WIDTH(CTX_W)
-  ) ctx_fifo (
+      .DEPTH(CONTEXT_DEPTH),
+      .WIDTH(CONTEXT_W)
+  ) context_fifo (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s5_valid_reg),
-      .s_ready(ctx_in_ready),
-      .s_data (ctx_in),
-      .m_valid(m_ctx_valid),
-      .m_ready(m_ctx_ready),
-      .m_data (ctx_out),
-      .count  (ctx_count)
+      .s_ready(context_in_ready),
+      .s_data (context_in),
+      .m_valid(m_context_valid),
+      .m_ready(m_context_ready),
+      .m_data (context_out),
+      .count  (context_count)
   );
 
-  assign ctx_pop           = m_ctx_valid && m_ctx_ready;
+  assign context_pop           = m_context_valid && m_context_ready;
 
-  assign m_ctx_dest        = ctx_out[CTX_DEST_LO+:`CFX_DEST_W];
-  assign m_ctx_mode        = ctx_out[CTX_MODE];
-  assign m_ctx_esb         = ctx_out[CTX_ESB_LO+:EXCH_LOG2];
-  assign m_ctx_limit       = ctx_out[CTX_LIMIT_LO+:BYTE_W];
-  assign m_ctx_fill        = ctx_out[CTX_FILL_LO+:2];
-  assign m_ctx_number      = ctx_out[CTX_NUMBER_LO+:`CFX_FRAME_NUMBER_W];
-  assign m_ctx_handle      = ctx_out[CTX_HANDLE_LO+:`CFX_HANDLE_W];
-  assign m_ctx_addr        = ctx_out[CTX_ADDR_LO+:`CFX_ADDR_W];
-  assign m_ctx_page1       = ctx_out[CTX_PAGE1_LO+:PAGE_W];
-  assign m_ctx_cross       = ctx_out[CTX_CROSS];
-  assign m_ctx_first_bytes = ctx_out[CTX_FIRST_LO+:BYTE_W];
+  assign m_context_dest        = context_out[CONTEXT_DEST_LO+:`CFX_DEST_W];
+  assign m_context_mode        = context_out[CONTEXT_MODE];
+  assign m_context_esb         = context_out[CONTEXT_ESB_LO+:EXCH_LOG2];
+  assign m_context_limit       = context_out[CONTEXT_LIMIT_LO+:BYTE_W];
+  assign m_context_fill        = context_out[CONTEXT_FILL_LO+:2];
+  assign m_context_number      = context_out[CONTEXT_NUMBER_LO+:`CFX_FRAME_NUMBER_W];
+  assign m_context_handle      = context_out[CONTEXT_HANDLE_LO+:`CFX_HANDLE_W];
+  assign m_context_addr        = context_out[CONTEXT_ADDR_LO+:`CFX_ADDR_W];
+  assign m_context_page1       = context_out[CONTEXT_PAGE1_LO+:PAGE_W];
+  assign m_context_cross       = context_out[CONTEXT_CROSS];
+  assign m_context_first_bytes = context_out[CONTEXT_FIRST_LO+:BYTE_W];
 
-  assign busy              = (occupancy_reg != {OCCUPANCY_W{1'b0}});
+  assign busy                  = (occupancy_reg != {OCCUPANCY_W{1'b0}});
 
   wire unused_fifo;
 
   assign unused_fifo = &{
     1'b0,
-    ctx_in_ready,
-    ctx_count,
-    s_frame_bufd[`CFX_BUFD_VALID],
-    s_frame_bufd[`CFX_BUFD_LENGTH],
+    context_in_ready,
+    context_count,
+    s_frame_descriptor[`CFX_BUFD_VALID],
+    s_frame_descriptor[`CFX_BUFD_LENGTH],
     page_index[POS_W-1:`CFX_SCATTER_W]};
 
 endmodule

@@ -21,7 +21,7 @@ module cfx_place_aw #(
     input  wire                   m_dw_aw_ready,
     output wire [`CFX_ADDR_W-1:0] m_dw_aw_addr,
     output wire [            7:0] m_dw_aw_len,
-    input  wire                   dw_b_done,
+    input  wire                   data_response,
 
     // ---- Ring payload addresses --------------------------------------------
     output wire                   m_ring_aw_valid,
@@ -101,9 +101,9 @@ module cfx_place_aw #(
       valid_next = 1'b1;
     end
 
-    if (data_accept && !dw_b_done) begin
+    if (data_accept && !data_response) begin
       outstanding_next = outstanding_reg + 1'b1;
-    end else if (dw_b_done && !data_accept) begin
+    end else if (data_response && !data_accept) begin
       outstanding_next = outstanding_reg - 1'b1;
     end
 

@@ -24,8 +24,8 @@ module cfx_place_event #(
     input  wire [  INDEX_W-1:0] s_owner_frame,
 
     // ---- Data write responses ----------------------------------------------
-    input wire       dw_b_done,
-    input wire [1:0] dw_b_resp,
+    input wire       data_response,
+    input wire [1:0] data_response_code,
 
     // ---- Progress ----------------------------------------------------------
     input wire [INDEX_W-1:0] frames_completed,
@@ -340,7 +340,7 @@ module cfx_place_event #(
       if (owner_push) begin
         plan_ptr_reg <= plan_ptr_reg + 1'b1;
       end
-      if (dw_b_done) begin
+      if (data_response) begin
         response_ptr_reg <= response_ptr_reg + 1'b1;
       end
       if (apply_step) begin
@@ -368,8 +368,8 @@ module cfx_place_event #(
   end
 
   always @(posedge clk) begin
-    if (dw_b_done) begin
-      owner_error_reg[response_index] <= (dw_b_resp != `CFX_AXI_RESP_OKAY);
+    if (data_response) begin
+      owner_error_reg[response_index] <= (data_response_code != `CFX_AXI_RESP_OKAY);
     end
   end
 

@@ -12,19 +12,19 @@ module cfx_place_plan #(
     input wire rst,
 
     // ---- Frame contexts ----------------------------------------------------
-    input  wire                           s_ctx_valid,
-    output wire                           s_ctx_ready,
-    input  wire [        `CFX_DEST_W-1:0] s_ctx_dest,
-    input  wire                           s_ctx_mode,
-    input  wire [          EXCH_LOG2-1:0] s_ctx_esb,
-    input  wire [           `CFX_LEN_W:0] s_ctx_limit,
-    input  wire [                    1:0] s_ctx_fill,
-    input  wire [`CFX_FRAME_NUMBER_W-1:0] s_ctx_number,
-    input  wire [      `CFX_HANDLE_W-1:0] s_ctx_handle,
-    input  wire [        `CFX_ADDR_W-1:0] s_ctx_addr,
-    input  wire [ `CFX_PAGE_NUMBER_W-1:0] s_ctx_page1,
-    input  wire                           s_ctx_cross,
-    input  wire [           `CFX_LEN_W:0] s_ctx_first_bytes,
+    input  wire                           s_context_valid,
+    output wire                           s_context_ready,
+    input  wire [        `CFX_DEST_W-1:0] s_context_dest,
+    input  wire                           s_context_mode,
+    input  wire [          EXCH_LOG2-1:0] s_context_esb,
+    input  wire [           `CFX_LEN_W:0] s_context_limit,
+    input  wire [                    1:0] s_context_fill,
+    input  wire [`CFX_FRAME_NUMBER_W-1:0] s_context_number,
+    input  wire [      `CFX_HANDLE_W-1:0] s_context_handle,
+    input  wire [        `CFX_ADDR_W-1:0] s_context_addr,
+    input  wire [ `CFX_PAGE_NUMBER_W-1:0] s_context_page1,
+    input  wire                           s_context_cross,
+    input  wire [           `CFX_LEN_W:0] s_context_first_bytes,
 
     // ---- Verdicts ----------------------------------------------------------
     input  wire                       s_verdict_valid,
@@ -165,8 +165,8 @@ module cfx_place_plan #(
   // the final row may hold fill bytes or belong to the next frame.
   wire                           frame_open;
   wire [      `CFX_HANDLE_W-1:0] open_rows;
-  wire [      `CFX_HANDLE_W-1:0] closed_rows_of_ctx;
-  wire                           ctx_closed_known;
+  wire [      `CFX_HANDLE_W-1:0] closed_rows_of_context;
+  wire                           context_closed_known;
   wire [            KNOWN_W-1:0] known_bytes;
   wire [            KNOWN_W-1:0] fill_guard;
   wire [            KNOWN_W-1:0] known_data;
@@ -176,12 +176,12 @@ module cfx_place_plan #(
 
   assign frame_open = (last_write_frame_reg == number_reg);
   assign open_rows = last_write_row_reg - handle_reg;
-  assign closed_rows_of_ctx = closed_row_reg - s_ctx_handle;
+  assign closed_rows_of_context = closed_row_reg - s_context_handle;
   assign known_bytes = {known_rows_reg, {ROW_BYTES_LOG2{1'b0}}};
   assign limit_wide = {{(KNOWN_W - BYTE_W) {1'b0}}, limit_reg};
   assign cut_data = (dest_reg == `CFX_DEST_DATA) && (mode_reg == `CFX_MODE_CUT);
 
-  assign ctx_closed_known = closed_valid_reg && (closed_frame_reg == s_ctx_number);
+  assign context_closed_known = closed_valid_reg && (closed_frame_reg == s_context_number);
 
   // fill bytes can reach back fill-1 bytes into the last known row
   assign fill_guard = (fill_reg == 2'd0) ? {KNOWN_W{1'b0}} :
@@ -255,10 +255,10 @@ module cfx_place_plan #(
   assign frame_end = discard_reg || (room_allowed == {BYTE_W{1'b0}}) || (emit && allowed_cut);
   assign complete = frame_valid_reg && verdict_reg && frame_end && m_burst_ready;
   assign take_slot = (dest_reg == `CFX_DEST_RING) && s_verdict_write;
-  assign load = s_ctx_valid && (!frame_valid_reg || complete);
+  assign load = s_context_valid && (!frame_valid_reg || complete);
 
   assign take = frame_valid_reg && !verdict_reg && s_verdict_valid && (!take_slot || m_ring_ready);
-  assign s_ctx_ready = load;
+  assign s_context_ready = load;
   assign s_verdict_ready = take;
 
   // ---- Verdict ---------------------------------------------------------------
@@ -389,25 +389,25 @@ module cfx_place_plan #(
     // next frame
     if (load) begin
       frame_valid_next    = 1'b1;
-      dest_next           = s_ctx_dest;
-      mode_next           = s_ctx_mode;
-      esb_next            = s_ctx_esb;
-      limit_next          = s_ctx_limit;
-      fill_next           = s_ctx_fill;
-      number_next         = s_ctx_number;
-      handle_next         = s_ctx_handle;
-      cross_next          = s_ctx_cross;
-      page1_next          = s_ctx_page1;
+      dest_next           = s_context_dest;
+      mode_next           = s_context_mode;
+      esb_next            = s_context_esb;
+      limit_next          = s_context_limit;
+      fill_next           = s_context_fill;
+      number_next         = s_context_number;
+      handle_next         = s_context_handle;
+      cross_next          = s_context_cross;
+      page1_next          = s_context_page1;
       second_page_next    = 1'b0;
-      segment_end_next    = s_ctx_cross ? s_ctx_first_bytes : BYTE_LIMIT;
+      segment_end_next    = s_context_cross ? s_context_first_bytes : BYTE_LIMIT;
       position_next       = {BYTE_W{1'b0}};
-      addr_low_next       = s_ctx_addr[PAGE_OFFSET_W-1:0];
-      addr_high_next      = s_ctx_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W];
-      addr_next_page_next = s_ctx_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W] + 1'b1;
+      addr_low_next       = s_context_addr[PAGE_OFFSET_W-1:0];
+      addr_high_next      = s_context_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W];
+      addr_next_page_next = s_context_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W] + 1'b1;
       verdict_next        = 1'b0;
       discard_next        = 1'b0;
       end_next            = {BYTE_W{1'b0}};
-      known_rows_next     = ctx_closed_known ? closed_rows_of_ctx : {`CFX_HANDLE_W{1'b0}};
+      known_rows_next     = context_closed_known ? closed_rows_of_context : {`CFX_HANDLE_W{1'b0}};
       open_delay1_next    = 1'b1;
       open_delay2_next    = 1'b1;
       allowed_next        = {BYTE_W{1'b0}};

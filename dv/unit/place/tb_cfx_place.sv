@@ -1678,14 +1678,14 @@ bind cfx_place cfx_place_checker place_checker (
     .m_event_ready     (m_event_ready),
     .m_event_data      (m_event_data),
     .m_uns_filled_valid(m_uns_filled_valid),
-    .context_push      (addr.s5_valid_reg),
-    .context_room      (addr.ctx_in_ready),
-    .row_push          (wgen.s_pbuf_rd_valid),
-    .row_room          (wgen.row_in_ready),
-    .window_active     (wgen.produce),
-    .window_low_beat   (wgen.beat_low),
-    .window_need_low   (wgen.need_low_reg),
-    .window_popped     (wgen.popped_after)
+    .context_push      (address.s5_valid_reg),
+    .context_room      (address.context_in_ready),
+    .row_push          (writer.s_pbuf_rd_valid),
+    .row_room          (writer.row_in_ready),
+    .window_active     (writer.produce),
+    .window_low_beat   (writer.beat_low),
+    .window_need_low   (writer.need_low_reg),
+    .window_popped     (writer.popped_after)
 );
 
 bind cfx_fifo cfx_fifo_checker #(
