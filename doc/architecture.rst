@@ -323,6 +323,105 @@ written in order. An event is released to the host queues only after every
 data and ring write issued before it has its response, and it carries the
 write error flag of its exchange when one of those responses was an error.
 
+The engine is a chain of modules, one for each step, listed below in the
+order a frame passes through them.
+
+.. list-table:: Placement modules
+   :header-rows: 1
+
+   * - Module
+     - Step
+   * - ``cfx_place_intake``
+     - record queue, split into frame commands, verdicts and events; verdict queue; tags each event with the number of verdicts before it
+   * - ``cfx_place_addr``
+     - six-stage address pipeline: buffer position, scatter entry, scatter RAM read, first page segment, start address; frame context queue
+   * - ``cfx_place_load``
+     - page list reads into the scatter RAM
+   * - ``cfx_place_plan``
+     - current frame: rows known to be stored, burst size at 512-byte and page boundaries, verdict, ring slot, discarded cut-through frames
+   * - ``cfx_place_command``
+     - burst stage, then row fetch, beat and write address commands and data burst owners
+   * - ``cfx_place_aw``
+     - write address issue to the data requester and the ring path, at most 32 data bursts in flight
+   * - ``cfx_place_wgen``
+     - row fetch, two-row window, beat pair select and byte rotation into the output queue, strobes cleared for discarded cut-through frames
+   * - ``cfx_place_ring``
+     - unsolicited slot payload and descriptor writes
+   * - ``cfx_place_event``
+     - event release order and write error marks
+
+Every event carries a tag, the number of verdicts received before it, and
+every frame gets an index, the number of frames planned before it. An event
+leaves once every frame with a lower index has completed planning, every data
+burst of those frames has its response applied to the marks, and every ring
+slot of those frames is filled. Indexes are 10 bits wide and compared as
+wrapped differences, which holds only while no two indexes still in use are
+512 or more apart.
+
+The storage of the default build is listed below. Tables of 4,096 bits or
+more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
+
+.. list-table:: Placement storage
+   :header-rows: 1
+
+   * - Store
+     - Module
+     - Entries x bits
+     - Kept in
+   * - scatter table, even and odd banks
+     - ``cfx_place_addr``
+     - 2 x 4,096 x 52
+     - RAM
+   * - events with their tags
+     - ``cfx_place_event``
+     - 128 x 266
+     - RAM
+   * - data burst owners (ESB index, frame index)
+     - ``cfx_place_event``
+     - 256 x 22
+     - RAM
+   * - write error marks, one bit per exchange
+     - ``cfx_place_event``
+     - 64 x 64
+     - RAM
+   * - unsolicited slot descriptor beats
+     - ``cfx_place_ring``
+     - 16 x 256
+     - RAM
+   * - row queue
+     - ``cfx_place_wgen``
+     - 4 x 512
+     - flops
+   * - row window
+     - ``cfx_place_wgen``
+     - 2 x 512
+     - flops
+   * - write beat output queue
+     - ``cfx_place_wgen``
+     - 2 x 306
+     - flops
+   * - record queue
+     - ``cfx_place_intake``
+     - 2 x 300
+     - flops
+   * - verdict queue
+     - ``cfx_place_intake``
+     - 2 x 248
+     - flops
+   * - frame context queue
+     - ``cfx_place_addr``
+     - 2 x 185
+     - flops
+
+The event queue, the burst owner table and the slot descriptors are read one
+entry ahead and hold the entry in use on the RAM output. Writes take the port
+first, and a read waits for a cycle without one. The burst owner at the apply
+pointer is read in the cycle the pointer moves, while the next event and the
+next descriptor are read in the cycle after the previous one has left. Slot
+descriptors are stored as the
+beat that is written to the ring, and their status field is set from the
+payload responses as the beat leaves.
+
 3.6 AXI manager and requesters
 ------------------------------
 

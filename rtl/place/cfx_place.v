@@ -600,8 +600,8 @@ module cfx_place #(
   assign busy = intake_busy || address_busy || context_valid || load_busy || plan_busy ||
                 command_busy || issue_busy || writer_busy || ring_busy || event_busy;
 
-  wire unused_esb;
+  wire unused_record;
 
-  assign unused_esb = &{1'b0, record_esb[`CFX_ESB_W:EXCH_LOG2]};
+  assign unused_record = &{1'b0, record[`CFX_PLOP_KIND], record_esb[`CFX_ESB_W:EXCH_LOG2]};
 
 endmodule

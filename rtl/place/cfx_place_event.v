@@ -175,6 +175,7 @@ module cfx_place_event #(
   wire [                1:0] head_mark;
   wire [               15:0] head_rx_id;
   wire [      EXCH_LOG2-1:0] head_esb;
+  wire [               16:0] head_rx_id_wide;
 
   assign head_type = head_data[`CFX_CPL_TYPE];
   assign head_report = (head_type == `CFX_CPL_SEQ_DELIVERED) ||
@@ -185,7 +186,8 @@ module cfx_place_event #(
                       (head_data[`CFX_CPL_CMD_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE);
   assign head_mark = head_report ? MARK_REPORT : head_close ? MARK_CLEAR : MARK_NONE;
   assign head_rx_id = head_data[`CFX_CPL_RX_ID];
-  assign head_esb = head_rx_id[EXCH_LOG2-1:0];
+  assign head_rx_id_wide = {1'b0, head_rx_id};
+  assign head_esb = head_rx_id_wide[EXCH_LOG2-1:0];
 
   // ---- Write error marks -----------------------------------------------------
   reg  [            1:0] state_reg;
@@ -318,10 +320,8 @@ module cfx_place_event #(
 
   assign busy = (state_reg != ST_IDLE) || apply_pending || head_valid;
 
-  wire [16:0] head_rx_id_wide;
-  wire        unused_rx_id;
+  wire unused_rx_id;
 
-  assign head_rx_id_wide = {1'b0, head_rx_id};
   assign unused_rx_id = &{1'b0, head_rx_id_wide[16:EXCH_LOG2]};
 
   // ---- Registers -------------------------------------------------------------
