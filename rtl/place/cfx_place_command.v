@@ -187,7 +187,7 @@ module cfx_place_command #(
   wire [FETCH_W-1:0] fetch_out;
   wire [ BEAT_W-1:0] beat_out;
   wire [        2:0] aw_count;
-  wire [        3:0] fetch_count;
+  wire [        2:0] fetch_count;
   wire [        2:0] beat_count;
 
   cfx_fifo #(
@@ -206,7 +206,7 @@ module cfx_place_command #(
   );
 
   cfx_fifo #(
-      .DEPTH(8),
+      .DEPTH(4),
       .WIDTH(FETCH_W)
   ) fetch_fifo (
       .clk    (clk),
