@@ -37,9 +37,14 @@ lookup/cfx_xlookup_wbuf.v
 +incdir+tracker
 tracker/cfx_seq_tracker.v
 tracker/cfx_tracker_decide.v
+tracker/cfx_tracker_end.v
 tracker/cfx_tracker_events.v
 tracker/cfx_tracker_free_list.v
 tracker/cfx_tracker_header.v
+tracker/cfx_tracker_host.v
+tracker/cfx_tracker_issue.v
+tracker/cfx_tracker_operands.v
+tracker/cfx_tracker_terminate.v
 
 // ---- place -----------------------------------------------------------------
 place/cfx_place.v

@@ -75,7 +75,6 @@ module cfx_seq_tracker #(
   localparam SSB_ROW_W = `CFX_SSB_ROW_W;
   localparam OPR_W = `CFX_OPR_W;
   localparam REC_W = `CFX_REC_COUNT * `CFX_PLOP_W;
-  localparam RX_BURST = 3;
 
   // ---- Initialisation -----------------------------------------------------------------
   // Clears every ESB row once after reset, so that valid bits start low.
@@ -248,322 +247,149 @@ module cfx_seq_tracker #(
   assign advance = (!w_valid || w_retire) && !d_stall;
 
   // ---- Issue ----------------------------------------------------------------------------------------
-  reg  [                  1:0] rx_streak_reg;
-  wire                         other_waiting;
-  wire                         pick_rx;
-  wire                         pick_bg;
-  wire                         pick_host;
-  wire                         issue;
-  reg  [            OPR_W-1:0] issue_op;
-  wire                         issue_reads_esb;
-  wire                         issue_reads_login;
-  wire [       `CFX_ESB_W-1:0] issue_esb;
-  wire                         rx_header;
-  wire [`CFX_XLU_RESULT_W-1:0] rx_result;
-  wire                         esb_port_read;
-
-  // A close is issued twice, back to back: the first pass ends the older
-  // open sequence, the second the younger one, and takes the command.
-  reg                          close_pass_reg;
-  wire                         host_close;
+  wire                  issue;
+  wire [     OPR_W-1:0] issue_op;
+  wire                  issue_reads_esb;
+  wire                  issue_reads_login;
+  wire [`CFX_ESB_W-1:0] issue_esb;
+  wire                  esb_port_read;
 
   // A header pass waits while the end pass of the frame before it, which
   // moves the sequence pointers of the same exchange, has not reached W, so
   // that its SSB read at E follows the pointers it will find at D.
-  wire                         rx_reads_esb;
-  wire                         end_ahead;
-  wire                         held_moves;
-  wire                         rx_wait;
+  wire                  end_ahead;
+  wire                  held_moves;
 
-  assign rx_reads_esb = rx_header && s_op_data[`CFX_RXOP_CLASS] != `CFX_CLASS_FIRMWARE &&
-                        s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
-                        s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
-                        (rx_result == `CFX_XLU_HIT || rx_result == `CFX_XLU_BY_RX_ID);
   assign end_ahead = (e_valid_reg && e_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END) ||
                      (s_valid_reg && s_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END) ||
                      (d_valid_reg && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END);
   assign held_moves = held_valid_reg && held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_SEQ &&
                       (held_plan_reg[`CFX_PLAN_NEW_SEQ] || held_plan_reg[`CFX_PLAN_CHARGE] ||
                        held_flags_reg[`CFX_FLAG_END_SEQ]);
-  assign rx_wait = rx_reads_esb && end_ahead && held_moves &&
-                   held_esb_index == s_op_lookup[`CFX_XLU_ESB];
+  assign esb_port_read = issue_reads_esb;
 
-  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
-  assign other_waiting = bg_valid || s_host_valid;
-  assign pick_rx       = s_op_valid && !rx_wait && !close_pass_reg &&
-                         !(other_waiting && rx_streak_reg == RX_BURST[1:0]);
-  assign pick_bg = !pick_rx && !close_pass_reg && bg_valid;
-  assign pick_host = !pick_rx && (close_pass_reg || !bg_valid) && s_host_valid;
-  assign issue = init_done && advance && (pick_rx || pick_bg || pick_host);
-  assign s_op_ready = init_done && advance && pick_rx;
-  assign s_host_ready = init_done && advance && pick_host && (!host_close || close_pass_reg);
-  assign bg_ready = init_done && advance && pick_bg;
+  cfx_tracker_issue #(
+      .EXCH_LOG2(EXCH_LOG2)
+  ) issue_arbiter (
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .advance          (advance),
+      .s_op_valid       (s_op_valid),
+      .s_op_ready       (s_op_ready),
+      .s_op_data        (s_op_data),
+      .s_op_login       (s_op_login),
+      .s_op_lookup      (s_op_lookup),
+      .s_host_valid     (s_host_valid),
+      .s_host_ready     (s_host_ready),
+      .s_host_opcode    (s_host_opcode),
+      .s_host_rx_id     (s_host_rx_id),
+      .s_host_tag       (s_host_tag),
+      .s_host_bufd      (s_host_bufd),
+      .bg_valid         (bg_valid),
+      .bg_ready         (bg_ready),
+      .bg_esb           (bg_esb),
+      .end_ahead        (end_ahead),
+      .held_moves       (held_moves),
+      .held_esb_index   (held_esb_index),
+      .m_param_rd_valid (m_param_rd_valid),
+      .m_param_rd_slot  (m_param_rd_slot),
+      .issue            (issue),
+      .issue_op         (issue_op),
+      .issue_reads_esb  (issue_reads_esb),
+      .issue_reads_login(issue_reads_login),
+      .issue_esb        (issue_esb)
+  );
 
-  assign rx_header = s_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
-  assign rx_result = s_op_lookup[`CFX_XLU_RESULT];
-
-  always @(*) begin
-    issue_op = {OPR_W{1'b0}};
-    if (pick_rx) begin
-      issue_op[`CFX_OPR_KIND] = rx_header ? `CFX_TOP_RX_HEADER : `CFX_TOP_RX_END;
-      issue_op[`CFX_OPR_CLASS] = s_op_data[`CFX_RXOP_CLASS];
-      issue_op[`CFX_OPR_FLAGS] = s_op_data[`CFX_RXOP_FLAGS];
-      issue_op[`CFX_OPR_HDR] = s_op_data[`CFX_RXOP_HDR];
-      issue_op[`CFX_OPR_LOGIN] = s_op_login;
-      issue_op[`CFX_OPR_LOOKUP] = s_op_lookup;
-      issue_op[`CFX_OPR_LENGTH] = s_op_data[`CFX_RXOP_LENGTH];
-      issue_op[`CFX_OPR_CRC_GOOD] = s_op_data[`CFX_RXOP_CRC_GOOD];
-      issue_op[`CFX_OPR_OVERSIZE] = s_op_data[`CFX_RXOP_OVERSIZE];
-      issue_op[`CFX_OPR_ESB] = s_op_lookup[`CFX_XLU_ESB];
-      issue_op[`CFX_OPR_INDEX_OK] = (s_op_lookup[`CFX_XLU_ESB] >> EXCH_LOG2) == 0;
-      issue_op[`CFX_OPR_FRAME] = s_op_data[`CFX_RXOP_FRAME];
-      issue_op[`CFX_OPR_HANDLE] = s_op_data[`CFX_RXOP_HANDLE];
-      issue_op[`CFX_OPR_READS_LOGIN] = rx_header &&
-                                       s_op_data[`CFX_RXOP_CLASS] != `CFX_CLASS_FIRMWARE &&
-                                       s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
-                                       s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
-                                       (rx_result == `CFX_XLU_OPEN || rx_result == `CFX_XLU_REPLACE);
-      issue_op[`CFX_OPR_READS_ESB] = rx_header &&
-                                     s_op_data[`CFX_RXOP_CLASS] != `CFX_CLASS_FIRMWARE &&
-                                     s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
-                                     s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
-                                     (rx_result == `CFX_XLU_HIT || rx_result == `CFX_XLU_BY_RX_ID) &&
-                                     issue_op[`CFX_OPR_INDEX_OK];
-    end else if (pick_bg) begin
-      issue_op[`CFX_OPR_KIND]      = `CFX_TOP_TERMINATE;
-      issue_op[`CFX_OPR_ESB]       = bg_esb;
-      issue_op[`CFX_OPR_INDEX_OK]  = 1'b1;
-      issue_op[`CFX_OPR_FRAME]     = `CFX_MON_NO_FRAME;
-      issue_op[`CFX_OPR_READS_ESB] = 1'b1;
-    end else begin
-      issue_op[`CFX_OPR_KIND]        = `CFX_TOP_HOST;
-      issue_op[`CFX_OPR_OPCODE]      = s_host_opcode;
-      issue_op[`CFX_OPR_TAG]         = s_host_tag;
-      issue_op[`CFX_OPR_BUFD]        = s_host_bufd;
-      issue_op[`CFX_OPR_ESB]         = s_host_rx_id;
-      issue_op[`CFX_OPR_INDEX_OK]    = (s_host_rx_id >> EXCH_LOG2) == 0;
-      issue_op[`CFX_OPR_FRAME]       = `CFX_MON_NO_FRAME;
-      issue_op[`CFX_OPR_READS_ESB]   = (s_host_rx_id >> EXCH_LOG2) == 0;
-      issue_op[`CFX_OPR_CLOSE_FIRST] = host_close && !close_pass_reg;
-    end
-  end
-
-  assign issue_reads_esb   = issue && issue_op[`CFX_OPR_READS_ESB];
-  assign issue_reads_login = issue && issue_op[`CFX_OPR_READS_LOGIN];
-  assign issue_esb         = issue_op[`CFX_OPR_ESB];
-  assign m_param_rd_valid  = issue_reads_login;
-  assign m_param_rd_slot   = s_op_login[`CFX_LKL_SLOT];
-  assign esb_port_read     = issue_reads_esb;
-
-  always @(posedge clk) begin
-    if (rst) close_pass_reg <= 1'b0;
-    else if (issue && pick_host) close_pass_reg <= host_close && !close_pass_reg;
-  end
-
-  always @(posedge clk) begin
-    if (rst) rx_streak_reg <= 2'd0;
-    else if (issue) begin
-      if (!pick_rx) rx_streak_reg <= 2'd0;
-      else if (rx_streak_reg != RX_BURST[1:0]) rx_streak_reg <= rx_streak_reg + 2'd1;
-      else rx_streak_reg <= other_waiting ? rx_streak_reg : 2'd0;
-    end
-  end
-
-  // ---- Read network and refresh -----------------------------------------------------------------
-  // Newest first: held rows, the write leaving W, the write buffer, the RAM.
-  function automatic [ESB_ROW_W-1:0] esb_read;
-    input [`CFX_ESB_W-1:0] index;
-    input [ESB_ROW_W-1:0] ram;
-    begin
-      if (held_live && held_esb_index == index) esb_read = held_esb_reg;
-      else if (w_valid && w_esb_we && w_esb_index == index) esb_read = w_esb_row;
-      else if (esb_wb_valid_reg && esb_wb_index_reg == index) esb_read = esb_wb_row_reg;
-      else esb_read = ram;
-    end
-  endfunction
-
-  function automatic [SSB_ROW_W-1:0] ssb_read;
-    input [`CFX_SSB_W-1:0] index;
-    input [SSB_ROW_W-1:0] ram;
-    begin
-      if (held_live && held_has_ssb_reg && held_ssb_index_reg == index) ssb_read = held_ssb_reg;
-      else if (w_valid && w_ssb_we && w_ssb_index == index) ssb_read = w_ssb_row;
-      else if (ssb_wb_valid_reg && ssb_wb_index_reg == index) ssb_read = ssb_wb_row_reg;
-      else ssb_read = ram;
-    end
-  endfunction
-
-  function automatic [ESB_ROW_W-1:0] esb_refresh;
-    input [`CFX_ESB_W-1:0] index;
-    input [ESB_ROW_W-1:0] row;
-    begin
-      if (w_valid && w_esb_we && w_esb_index == index) esb_refresh = w_esb_row;
-      else esb_refresh = row;
-    end
-  endfunction
-
-  // SSB of an operation: the open slot with its SEQ_ID, or the youngest open
-  // slot for a start-of-sequence check, an ABTS or an abort.
-  function automatic [`CFX_SSB_W:0] ssb_select;
-    input [OPR_W-1:0] op;
-    input [ESB_ROW_W-1:0] row;
-    reg [`CFX_SQ_W-1:0] slot0;
-    reg [`CFX_SQ_W-1:0] slot1;
-    reg [`CFX_HDR_W-1:0] hdr;
-    reg [7:0] id;
-    reg youngest;
-    reg oldest;
-    reg wants_youngest;
-    reg wants_oldest;
-    begin
-      slot0 = row[`CFX_ESB_SLOT0];
-      slot1 = row[`CFX_ESB_SLOT1];
-      hdr = op[`CFX_OPR_HDR];
-      id = hdr[`CFX_HDR_SEQ_ID];
-      youngest = (slot0[`CFX_SQ_OPEN] && slot1[`CFX_SQ_OPEN]) ? !row[`CFX_ESB_OLDER] :
-                                                                   slot1[`CFX_SQ_OPEN];
-      oldest = (slot0[`CFX_SQ_OPEN] && slot1[`CFX_SQ_OPEN]) ? row[`CFX_ESB_OLDER] :
-                                                                 slot1[`CFX_SQ_OPEN];
-      wants_oldest = op[`CFX_OPR_KIND] == `CFX_TOP_HOST &&
-                     op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE && op[`CFX_OPR_CLOSE_FIRST];
-      wants_youngest = (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER &&
-                        (op[`CFX_OPR_CLASS] == `CFX_CLASS_ABTS ||
-                         (op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT && row[`CFX_ESB_SEQCNT_CI]))) ||
-                       (op[`CFX_OPR_KIND] == `CFX_TOP_HOST &&
-                        (op[`CFX_OPR_OPCODE] == `CFX_CMD_ABORT_EXCHANGE ||
-                         (op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE &&
-                          !op[`CFX_OPR_CLOSE_FIRST])));
-      ssb_select = {(`CFX_SSB_W + 1) {1'b0}};
-      if (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT &&
-          slot0[`CFX_SQ_OPEN] && slot0[`CFX_SQ_ID] == id)
-        ssb_select = {1'b1, slot0[`CFX_SQ_SSB]};
-      else if (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT &&
-               slot1[`CFX_SQ_OPEN] && slot1[`CFX_SQ_ID] == id)
-        ssb_select = {1'b1, slot1[`CFX_SQ_SSB]};
-      else if (wants_youngest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN]))
-        ssb_select = {1'b1, youngest ? slot1[`CFX_SQ_SSB] : slot0[`CFX_SQ_SSB]};
-      else if (wants_oldest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN]))
-        ssb_select = {1'b1, oldest ? slot1[`CFX_SQ_SSB] : slot0[`CFX_SQ_SSB]};
-      if (!row[`CFX_ESB_VALID] || op[`CFX_OPR_READS_LOGIN]) ssb_select = {(`CFX_SSB_W + 1) {1'b0}};
-    end
-  endfunction
-
-  // ---- Stage E ------------------------------------------------------------------------------------
+  // ---- Operands -------------------------------------------------------------------------------------
   wire [         ESB_ROW_W-1:0] e_esb;
   wire [`CFX_LOGIN_PARAM_W-1:0] e_param;
   wire [          `CFX_SSB_W:0] e_select;
   wire                          e_reads_ssb;
+  wire [         ESB_ROW_W-1:0] s_esb;
+  wire                          s_has_ssb;
+  wire [        `CFX_SSB_W-1:0] s_ssb_index;
+  wire [         SSB_ROW_W-1:0] s_ssb;
+  wire                          s_live;
+  wire [         ESB_ROW_W-1:0] d_esb;
+  wire                          d_has_ssb;
+  wire [        `CFX_SSB_W-1:0] d_ssb_index;
+  wire [         SSB_ROW_W-1:0] d_ssb;
+  wire [                   7:0] d_count;
+  wire                          d_is_end;
+  wire                          held_live_ok;
 
-  assign e_esb = e_first_reg ? (e_op_reg[`CFX_OPR_READS_ESB] ? esb_read(
-      e_op_reg[`CFX_OPR_ESB], esb_rdata
-  ) : {ESB_ROW_W{1'b0}}) : esb_refresh(
-      e_op_reg[`CFX_OPR_ESB], e_esb_reg
+  cfx_tracker_operands #(
+      .LOGIN_LOG2(LOGIN_LOG2)
+  ) operands (
+      .advance           (advance),
+      .e_valid_reg       (e_valid_reg),
+      .e_first_reg       (e_first_reg),
+      .e_op_reg          (e_op_reg),
+      .e_esb_reg         (e_esb_reg),
+      .e_param_reg       (e_param_reg),
+      .esb_rdata         (esb_rdata),
+      .s_param_rd_data   (s_param_rd_data),
+      .e_esb             (e_esb),
+      .e_param           (e_param),
+      .e_select          (e_select),
+      .e_reads_ssb       (e_reads_ssb),
+      .s_first_reg       (s_first_reg),
+      .s_op_reg          (s_op_reg),
+      .s_esb_reg         (s_esb_reg),
+      .s_has_ssb_reg     (s_has_ssb_reg),
+      .s_ssb_index_reg   (s_ssb_index_reg),
+      .s_ssb_reg         (s_ssb_reg),
+      .ssb_rdata         (ssb_rdata),
+      .s_esb             (s_esb),
+      .s_has_ssb         (s_has_ssb),
+      .s_ssb_index       (s_ssb_index),
+      .s_ssb             (s_ssb),
+      .s_live            (s_live),
+      .d_first_reg       (d_first_reg),
+      .d_op_reg          (d_op_reg),
+      .d_esb_reg         (d_esb_reg),
+      .d_has_ssb_reg     (d_has_ssb_reg),
+      .d_ssb_index_reg   (d_ssb_index_reg),
+      .d_ssb_reg         (d_ssb_reg),
+      .d_count_reg       (d_count_reg),
+      .d_esb             (d_esb),
+      .d_has_ssb         (d_has_ssb),
+      .d_ssb_index       (d_ssb_index),
+      .d_ssb             (d_ssb),
+      .d_count           (d_count),
+      .d_is_end          (d_is_end),
+      .held_live         (held_live),
+      .held_esb_index    (held_esb_index),
+      .held_esb_reg      (held_esb_reg),
+      .held_has_ssb_reg  (held_has_ssb_reg),
+      .held_ssb_index_reg(held_ssb_index_reg),
+      .held_ssb_reg      (held_ssb_reg),
+      .held_live_ok      (held_live_ok),
+      .w_valid           (w_valid),
+      .w_first           (w_first),
+      .w_esb_we          (w_esb_we),
+      .w_esb_index       (w_esb_index),
+      .w_esb_row         (w_esb_row),
+      .w_ssb_we          (w_ssb_we),
+      .w_ssb_index       (w_ssb_index),
+      .w_ssb_row         (w_ssb_row),
+      .w_inc_valid       (w_inc_valid),
+      .w_login_slot      (w_login_slot),
+      .w_dec_count       (w_dec_count),
+      .esb_wb_valid_reg  (esb_wb_valid_reg),
+      .esb_wb_index_reg  (esb_wb_index_reg),
+      .esb_wb_row_reg    (esb_wb_row_reg),
+      .ssb_wb_valid_reg  (ssb_wb_valid_reg),
+      .ssb_wb_index_reg  (ssb_wb_index_reg),
+      .ssb_wb_row_reg    (ssb_wb_row_reg),
+      .live_valid        (live_valid),
+      .live_gen          (live_gen),
+      .m_seq_query_slot  (m_seq_query_slot),
+      .s_seq_query_count (s_seq_query_count)
   );
-  assign e_param = e_first_reg ? s_param_rd_data : e_param_reg;
-  assign e_select = e_op_reg[`CFX_OPR_READS_ESB] ? ssb_select(
-      e_op_reg, e_esb
-  ) : {(`CFX_SSB_W + 1) {1'b0}};
-  assign e_reads_ssb = e_valid_reg && advance && e_select[`CFX_SSB_W];
 
-  // ---- Stage S ------------------------------------------------------------------------------------
-  wire [  ESB_ROW_W-1:0] s_esb;
-  reg                    s_has_ssb;
-  reg  [ `CFX_SSB_W-1:0] s_ssb_index;
-  reg  [  SSB_ROW_W-1:0] s_ssb;
-  wire [   `CFX_SSB_W:0] s_reselect;
-  wire [`CFX_SLOT_W-1:0] s_slot;
-  wire [            3:0] s_gen;
-  wire                   s_live;
-
-  assign s_esb = esb_refresh(s_op_reg[`CFX_OPR_ESB], s_esb_reg);
-  assign s_reselect = s_op_reg[`CFX_OPR_READS_ESB] ? ssb_select(
-      s_op_reg, s_esb
-  ) : {(`CFX_SSB_W + 1) {1'b0}};
-
-  always @(*) begin
-    s_has_ssb   = s_has_ssb_reg;
-    s_ssb_index = s_ssb_index_reg;
-    s_ssb       = s_first_reg ? ssb_read(s_ssb_index_reg, ssb_rdata) : s_ssb_reg;
-    if (w_valid && w_ssb_we && w_ssb_index == s_ssb_index) s_ssb = w_ssb_row;
-    // a changed pointer comes with the row it points to
-    if (w_valid && w_esb_we && w_ssb_we && w_esb_index == s_op_reg[`CFX_OPR_ESB] &&
-        s_reselect[`CFX_SSB_W] && s_reselect[`CFX_SSB_W-1:0] == w_ssb_index) begin
-      s_has_ssb   = 1'b1;
-      s_ssb_index = w_ssb_index;
-      s_ssb       = w_ssb_row;
-    end
-  end
-
-  // login liveness of the exchange (the held one for an end pass)
-  wire [`CFX_LKL_W-1:0] s_login;
-  assign s_login = s_op_reg[`CFX_OPR_LOGIN];
-  assign s_slot = s_op_reg[`CFX_OPR_READS_LOGIN] ? s_login[`CFX_LKL_SLOT] : s_esb[`CFX_ESB_SLOT];
-  assign s_gen = s_esb[`CFX_ESB_GEN];
-  assign s_live = live_valid[s_slot[LOGIN_LOG2-1:0]] &&
-                  (live_gen[4*s_slot[LOGIN_LOG2-1:0]+:4] == s_gen) &&
-                  ((s_slot >> LOGIN_LOG2) == 0);
-  assign m_seq_query_slot = s_slot;
-
-  // ---- Stage D ------------------------------------------------------------------------------------
-  wire [ ESB_ROW_W-1:0] d_esb;
-  reg                   d_has_ssb;
-  reg  [`CFX_SSB_W-1:0] d_ssb_index;
-  reg  [ SSB_ROW_W-1:0] d_ssb;
-  wire [  `CFX_SSB_W:0] d_reselect;
-  wire [           7:0] d_count;
-  wire                  d_is_end;
-
-  assign d_is_end = d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END;
-
-  // The end pass checks the login of its exchange again (a removal in the
-  // window drops the frame), so the held row is checked at D.
-  wire [`CFX_SLOT_W-1:0] held_slot;
-  wire                   held_live_ok;
-
-  assign held_slot = held_esb_reg[`CFX_ESB_SLOT];
-  assign held_live_ok = live_valid[held_slot[LOGIN_LOG2-1:0]] &&
-                        (live_gen[4*held_slot[LOGIN_LOG2-1:0]+:4] == held_esb_reg[`CFX_ESB_GEN]) &&
-                        ((held_slot >> LOGIN_LOG2) == 0);
-  assign d_esb = esb_refresh(d_op_reg[`CFX_OPR_ESB], d_esb_reg);
-  assign d_reselect = d_op_reg[`CFX_OPR_READS_ESB] ? ssb_select(
-      d_op_reg, d_esb
-  ) : {(`CFX_SSB_W + 1) {1'b0}};
-
-  always @(*) begin
-    d_has_ssb   = d_has_ssb_reg;
-    d_ssb_index = d_ssb_index_reg;
-    d_ssb       = d_ssb_reg;
-    if (w_valid && w_ssb_we && w_ssb_index == d_ssb_index) d_ssb = w_ssb_row;
-    if (w_valid && w_esb_we && w_ssb_we && w_esb_index == d_op_reg[`CFX_OPR_ESB] &&
-        d_reselect[`CFX_SSB_W] && d_reselect[`CFX_SSB_W-1:0] == w_ssb_index) begin
-      d_has_ssb   = 1'b1;
-      d_ssb_index = w_ssb_index;
-      d_ssb       = w_ssb_row;
-    end
-    if (d_is_end) begin
-      d_has_ssb   = held_has_ssb_reg;
-      d_ssb_index = held_ssb_index_reg;
-      d_ssb       = held_ssb_reg;
-    end
-  end
-
-  wire [`CFX_SLOT_W-1:0] d_query_slot;
-  wire [ `CFX_LKL_W-1:0] d_login;
-
-  assign d_login = d_op_reg[`CFX_OPR_LOGIN];
-  assign d_query_slot = d_op_reg[`CFX_OPR_READS_LOGIN] ? d_login[`CFX_LKL_SLOT] : d_esb[`CFX_ESB_SLOT];
-
-  // The operation now in W presents its counter updates from this cycle on,
-  // so the query of the cycle before missed all of them.
-  wire       w_same_slot;
-  wire [7:0] w_count_up;
-  wire [7:0] w_count_down;
-
-  assign w_same_slot = w_valid && w_first && w_login_slot == d_query_slot;
-  assign w_count_up = {7'd0, w_same_slot && w_inc_valid};
-  assign w_count_down = w_same_slot ? {6'd0, w_dec_count} : 8'd0;
-  assign d_count = d_first_reg ? s_seq_query_count + w_count_up - w_count_down : d_count_reg;
-
+  // ---- Decision -------------------------------------------------------------------------------------
   // decision
   wire [   `CFX_PLAN_W-1:0] dec_plan;
   wire                      dec_ssb_pop;
@@ -636,11 +462,11 @@ module cfx_seq_tracker #(
       .ssb_pop        (dec_ssb_pop),
       .uns_probe      (dec_uns_probe),
       .esb_we         (dec_esb_we),
-      .esb_windex     (dec_esb_index),
-      .esb_wrow       (dec_esb_row),
+      .esb_write_index(dec_esb_index),
+      .esb_write_row  (dec_esb_row),
       .ssb_we         (dec_ssb_we),
-      .ssb_windex     (dec_ssb_index),
-      .ssb_wrow       (dec_ssb_row),
+      .ssb_write_index(dec_ssb_index),
+      .ssb_write_row  (dec_ssb_row),
       .rec_valid      (dec_rec_valid),
       .rec_data       (dec_rec_data),
       .commit_valid   (dec_commit_valid),

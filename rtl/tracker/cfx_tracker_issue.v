@@ -1,0 +1,158 @@
+// ============================================================================
+// cfx_tracker_issue.v : operation sources and issue arbitration
+// ============================================================================
+`include "cfx_defs.vh"
+`include "cfx_tracker_defs.vh"
+
+// Lookup records and commands are copied field by field into the operation.
+/* verilator lint_off UNUSEDSIGNAL */
+module cfx_tracker_issue #(
+    parameter EXCH_LOG2 = 12
+) (
+    input  wire                         clk,
+    input  wire                         rst,
+    input  wire                         init_done,
+    input  wire                         advance,
+    // received frames
+    input  wire                         s_op_valid,
+    output wire                         s_op_ready,
+    input  wire [      `CFX_RXOP_W-1:0] s_op_data,
+    input  wire [       `CFX_LKL_W-1:0] s_op_login,
+    input  wire [       `CFX_XLU_W-1:0] s_op_lookup,
+    // host commands
+    input  wire                         s_host_valid,
+    output wire                         s_host_ready,
+    input  wire [`CFX_CMD_OPCODE_W-1:0] s_host_opcode,
+    input  wire [       `CFX_ESB_W-1:0] s_host_rx_id,
+    input  wire [                 31:0] s_host_tag,
+    input  wire [      `CFX_BUFD_W-1:0] s_host_bufd,
+    // terminations of replaced exchanges
+    input  wire                         bg_valid,
+    output wire                         bg_ready,
+    input  wire [       `CFX_ESB_W-1:0] bg_esb,
+    // end passes ahead and the held frame
+    input  wire                         end_ahead,
+    input  wire                         held_moves,
+    input  wire [       `CFX_ESB_W-1:0] held_esb_index,
+    // login parameter read
+    output wire                         m_param_rd_valid,
+    output wire [      `CFX_SLOT_W-1:0] m_param_rd_slot,
+    // issued operation
+    output wire                         issue,
+    output reg  [       `CFX_OPR_W-1:0] issue_op,
+    output wire                         issue_reads_esb,
+    output wire                         issue_reads_login,
+    output wire [       `CFX_ESB_W-1:0] issue_esb
+);
+
+  localparam OPR_W = `CFX_OPR_W;
+  localparam RX_BURST = 3;
+
+  reg  [                  1:0] rx_streak_reg;
+  wire                         other_waiting;
+  wire                         pick_rx;
+  wire                         pick_bg;
+  wire                         pick_host;
+  wire                         rx_header;
+  wire [`CFX_XLU_RESULT_W-1:0] rx_result;
+
+  // A close is issued twice, back to back: the first pass ends the older
+  // open sequence, the second the younger one, and takes the command.
+  reg                          close_pass_reg;
+  wire                         host_close;
+
+  // A header pass waits while the end pass of the frame before it, which
+  // moves the sequence pointers of the same exchange, has not reached W, so
+  // that its SSB read at E follows the pointers it will find at D.
+  wire                         rx_reads_esb;
+  wire                         rx_wait;
+
+  assign rx_reads_esb = rx_header && s_op_data[`CFX_RXOP_CLASS] != `CFX_CLASS_FIRMWARE &&
+                        s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
+                        s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
+                        (rx_result == `CFX_XLU_HIT || rx_result == `CFX_XLU_BY_RX_ID);
+  assign rx_wait = rx_reads_esb && end_ahead && held_moves &&
+                   held_esb_index == s_op_lookup[`CFX_XLU_ESB];
+
+  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
+  assign other_waiting = bg_valid || s_host_valid;
+  assign pick_rx       = s_op_valid && !rx_wait && !close_pass_reg &&
+                         !(other_waiting && rx_streak_reg == RX_BURST[1:0]);
+  assign pick_bg = !pick_rx && !close_pass_reg && bg_valid;
+  assign pick_host = !pick_rx && (close_pass_reg || !bg_valid) && s_host_valid;
+  assign issue = init_done && advance && (pick_rx || pick_bg || pick_host);
+  assign s_op_ready = init_done && advance && pick_rx;
+  assign s_host_ready = init_done && advance && pick_host && (!host_close || close_pass_reg);
+  assign bg_ready = init_done && advance && pick_bg;
+
+  assign rx_header = s_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
+  assign rx_result = s_op_lookup[`CFX_XLU_RESULT];
+
+  always @(*) begin
+    issue_op = {OPR_W{1'b0}};
+    if (pick_rx) begin
+      issue_op[`CFX_OPR_KIND] = rx_header ? `CFX_TOP_RX_HEADER : `CFX_TOP_RX_END;
+      issue_op[`CFX_OPR_CLASS] = s_op_data[`CFX_RXOP_CLASS];
+      issue_op[`CFX_OPR_FLAGS] = s_op_data[`CFX_RXOP_FLAGS];
+      issue_op[`CFX_OPR_HDR] = s_op_data[`CFX_RXOP_HDR];
+      issue_op[`CFX_OPR_LOGIN] = s_op_login;
+      issue_op[`CFX_OPR_LOOKUP] = s_op_lookup;
+      issue_op[`CFX_OPR_LENGTH] = s_op_data[`CFX_RXOP_LENGTH];
+      issue_op[`CFX_OPR_CRC_GOOD] = s_op_data[`CFX_RXOP_CRC_GOOD];
+      issue_op[`CFX_OPR_OVERSIZE] = s_op_data[`CFX_RXOP_OVERSIZE];
+      issue_op[`CFX_OPR_ESB] = s_op_lookup[`CFX_XLU_ESB];
+      issue_op[`CFX_OPR_INDEX_OK] = (s_op_lookup[`CFX_XLU_ESB] >> EXCH_LOG2) == 0;
+      issue_op[`CFX_OPR_FRAME] = s_op_data[`CFX_RXOP_FRAME];
+      issue_op[`CFX_OPR_HANDLE] = s_op_data[`CFX_RXOP_HANDLE];
+      issue_op[`CFX_OPR_READS_LOGIN] = rx_header &&
+                                       s_op_data[`CFX_RXOP_CLASS] != `CFX_CLASS_FIRMWARE &&
+                                       s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
+                                       s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
+                                       (rx_result == `CFX_XLU_OPEN || rx_result == `CFX_XLU_REPLACE);
+      issue_op[`CFX_OPR_READS_ESB] = rx_header &&
+                                     s_op_data[`CFX_RXOP_CLASS] != `CFX_CLASS_FIRMWARE &&
+                                     s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
+                                     s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
+                                     (rx_result == `CFX_XLU_HIT || rx_result == `CFX_XLU_BY_RX_ID) &&
+                                     issue_op[`CFX_OPR_INDEX_OK];
+    end else if (pick_bg) begin
+      issue_op[`CFX_OPR_KIND]      = `CFX_TOP_TERMINATE;
+      issue_op[`CFX_OPR_ESB]       = bg_esb;
+      issue_op[`CFX_OPR_INDEX_OK]  = 1'b1;
+      issue_op[`CFX_OPR_FRAME]     = `CFX_MON_NO_FRAME;
+      issue_op[`CFX_OPR_READS_ESB] = 1'b1;
+    end else begin
+      issue_op[`CFX_OPR_KIND]        = `CFX_TOP_HOST;
+      issue_op[`CFX_OPR_OPCODE]      = s_host_opcode;
+      issue_op[`CFX_OPR_TAG]         = s_host_tag;
+      issue_op[`CFX_OPR_BUFD]        = s_host_bufd;
+      issue_op[`CFX_OPR_ESB]         = s_host_rx_id;
+      issue_op[`CFX_OPR_INDEX_OK]    = (s_host_rx_id >> EXCH_LOG2) == 0;
+      issue_op[`CFX_OPR_FRAME]       = `CFX_MON_NO_FRAME;
+      issue_op[`CFX_OPR_READS_ESB]   = (s_host_rx_id >> EXCH_LOG2) == 0;
+      issue_op[`CFX_OPR_CLOSE_FIRST] = host_close && !close_pass_reg;
+    end
+  end
+
+  assign issue_reads_esb   = issue && issue_op[`CFX_OPR_READS_ESB];
+  assign issue_reads_login = issue && issue_op[`CFX_OPR_READS_LOGIN];
+  assign issue_esb         = issue_op[`CFX_OPR_ESB];
+  assign m_param_rd_valid  = issue_reads_login;
+  assign m_param_rd_slot   = s_op_login[`CFX_LKL_SLOT];
+
+  always @(posedge clk) begin
+    if (rst) close_pass_reg <= 1'b0;
+    else if (issue && pick_host) close_pass_reg <= host_close && !close_pass_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) rx_streak_reg <= 2'd0;
+    else if (issue) begin
+      if (!pick_rx) rx_streak_reg <= 2'd0;
+      else if (rx_streak_reg != RX_BURST[1:0]) rx_streak_reg <= rx_streak_reg + 2'd1;
+      else rx_streak_reg <= other_waiting ? rx_streak_reg : 2'd0;
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
