@@ -50,6 +50,7 @@ module cfx_tracker_header #(
   reg  [               7:0] seq_id;
   reg  [              31:0] parameter_value;
   reg  [              15:0] next_seq_cnt;
+  reg                       refused_match;
   reg                       any_open;
   reg                       found;
   reg                       found_slot;
@@ -83,6 +84,7 @@ module cfx_tracker_header #(
     seq_id = op_hdr[`CFX_HDR_SEQ_ID];
     parameter_value = op_hdr[`CFX_HDR_PARAMETER];
     next_seq_cnt = 16'd0;
+    refused_match = 1'b0;
     any_open = 1'b0;
     found = 1'b0;
     found_slot = 1'b0;
@@ -192,9 +194,16 @@ module cfx_tracker_header #(
                     (slot1[`CFX_SQ_ENDED] && slot1[`CFX_SQ_ID] == seq_id);
       open_count = {1'b0, slot0[`CFX_SQ_OPEN]} + {1'b0, slot1[`CFX_SQ_OPEN]} +
                    {1'b0, esb[`CFX_ESB_HELD_VALID]};
+      // The exchange's next SEQ_CNT: an open sequence holds it in its SSB,
+      // unless a refused frame has moved the ESB's copy past it.
       if (!esb[`CFX_ESB_SEQCNT_CI]) next_seq_cnt = 16'd0;
-      else if (any_open && has_ssb && !found) next_seq_cnt = ssb_row[`CFX_SSB_EXPECTED];
+      else if (any_open && has_ssb && !found && !ahead(
+              esb[`CFX_ESB_NEXT_SEQ_CNT], ssb_row[`CFX_SSB_EXPECTED]
+          ))
+        next_seq_cnt = ssb_row[`CFX_SSB_EXPECTED];
       else next_seq_cnt = esb[`CFX_ESB_NEXT_SEQ_CNT];
+      refused_match = !op_flags[`CFX_FLAG_SOF_INIT] && esb[`CFX_ESB_REFUSED_VALID] &&
+                      esb[`CFX_ESB_REFUSED_SEQ_ID] == seq_id;
       plan[`CFX_PLAN_SSB] = ssb_index;
 
       if (found) begin
@@ -234,12 +243,14 @@ module cfx_tracker_header #(
       end
 
       if (!found && !dropped) begin
-        if (ended_match && !plan[`CFX_PLAN_CHARGE] && !op_flags[`CFX_FLAG_SOF_INIT]) begin
+        // a later frame of the refused SEQ_ID belongs to that sequence
+        if (ended_match && !plan[`CFX_PLAN_CHARGE] && !op_flags[`CFX_FLAG_SOF_INIT] &&
+            !refused_match) begin
           dropped = 1'b1;
           reason  = `CFX_DROP_STALE;
         end else if (esb[`CFX_ESB_SEQCNT_CI] && behind(
                 seq_cnt, next_seq_cnt
-            ) && !plan[`CFX_PLAN_CHARGE]) begin
+            ) && !plan[`CFX_PLAN_CHARGE] && !refused_match) begin
           dropped = 1'b1;
           reason  = `CFX_DROP_STALE;
         end else begin
@@ -250,6 +261,7 @@ module cfx_tracker_header #(
               plan[`CFX_PLAN_LOSS_FIRST] = next_seq_cnt;
               plan[`CFX_PLAN_LOSS_LAST]  = seq_cnt - 16'd1;
               if (any_open && has_ssb) begin
+                plan[`CFX_PLAN_LOSS_FIRST]  = ssb_row[`CFX_SSB_EXPECTED];
                 plan[`CFX_PLAN_CHARGE]      = 1'b1;
                 plan[`CFX_PLAN_CHARGE_SLOT] = youngest;
               end else begin
