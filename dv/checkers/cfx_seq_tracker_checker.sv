@@ -27,19 +27,32 @@ module cfx_seq_tracker_checker #(
     input logic                   m_uns_reserve_valid,
     input logic                   m_param_rd_valid,
     input logic                   init_done,
+    input logic                   s_check_valid,
+    input logic                   s_check_ready,
+    input logic                   s_term_valid,
+    input logic                   s_term_ready,
+    input logic                   m_arm_valid,
+    input logic                   m_arm_ready,
+    input logic                   m_arm_set,
+    input logic [ `CFX_SSB_W-1:0] m_arm_ssb,
+    input logic [            5:0] m_arm_slot,
+    input logic                   m_map_valid,
+    input logic                   m_map_ready,
+    input logic                   m_map_set,
+    input logic [ `CFX_ESB_W-1:0] m_map_esb,
+    input logic [`CFX_SLOT_W-1:0] m_map_slot,
     input logic [            2:0] monitor_valid,
     input logic [            5:0] monitor_ram,
     input logic [            2:0] monitor_write
 );
 
-  // ---- Reset and initialisation ------------------------------------------------
-  a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !s_op_ready && !s_host_ready);
+  // ---- Reset and initialisation ------------------------------------------------  a_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !s_op_ready && !s_host_ready && !s_check_ready
+      && !s_term_ready);
 
   a_no_output_in_reset :
   assert property (@(posedge clk) rst |=> !m_plop_valid && !m_drop_valid && !m_accept_valid
-      && !m_commit_valid && !m_delete_valid && !m_free_valid && !m_seq_inc_valid
-      && !m_seq_dec_valid && !m_uns_reserve_valid);
+      && !m_commit_valid && !m_delete_valid && !m_free_valid && !m_seq_inc_valid      && !m_seq_dec_valid && !m_uns_reserve_valid && !m_arm_valid && !m_map_valid);
 
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_op_ready && !s_host_ready);
@@ -71,7 +84,21 @@ module cfx_seq_tracker_checker #(
 
   a_verdict_after_frame :
   assert property (@(posedge clk) disable iff (rst)
-      m_plop_valid && m_plop_data[`CFX_PLOP_KIND] == `CFX_PL_VERDICT |-> frame_open_reg);
+      m_plop_valid && m_plop_data[`CFX_PLOP_KIND] == `CFX_PL_VERDICT |-> frame_open_reg);  // ---- Wheel and login map requests -----------------------------------------------------
+  a_arm_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_arm_valid && !m_arm_ready |=> m_arm_valid && $stable(
+      {m_arm_set, m_arm_ssb, m_arm_slot}
+  ));
+
+  a_map_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_map_valid && !m_map_ready |=> m_map_valid && $stable(
+      {m_map_set, m_map_esb, m_map_slot}
+  ));
+
+  a_check_after_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_check_ready && !s_term_ready);
 
   // ---- Frame outcomes ---------------------------------------------------------------
   a_one_outcome :

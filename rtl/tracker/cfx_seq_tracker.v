@@ -61,9 +61,26 @@ module cfx_seq_tracker #(
     // frame outcomes
     output wire                          m_drop_valid,
     output wire [       `CFX_DROP_W-1:0] m_drop_reason,
-    output wire                          m_accept_valid,
-    // time of the last frame of a sequence
+    output wire                          m_accept_valid,       // timer wheel
     input  wire [                  15:0] timer_now,
+    input  wire                          s_check_valid,
+    output wire                          s_check_ready,
+    input  wire [        `CFX_SSB_W-1:0] s_check_ssb,
+    input  wire [ `CFX_WHEEL_SLOT_W-1:0] s_check_slot,
+    output wire                          m_arm_valid,
+    input  wire                          m_arm_ready,
+    output wire                          m_arm_set,
+    output wire [        `CFX_SSB_W-1:0] m_arm_ssb,
+    output wire [ `CFX_WHEEL_SLOT_W-1:0] m_arm_slot,
+    // login reclaim
+    input  wire                          s_term_valid,
+    output wire                          s_term_ready,
+    input  wire [        `CFX_ESB_W-1:0] s_term_esb,
+    output wire                          m_map_valid,
+    input  wire                          m_map_ready,
+    output wire [        `CFX_ESB_W-1:0] m_map_esb,
+    output wire [       `CFX_SLOT_W-1:0] m_map_slot,
+    output wire                          m_map_set,
     output wire                          busy,
     output wire                          init_done
 );
@@ -136,12 +153,20 @@ module cfx_seq_tracker #(
   reg  [        `CFX_SSB_W-1:0] held_ssb_index_reg;
   reg  [         SSB_ROW_W-1:0] held_ssb_reg;
   wire                          held_live;
+  wire                          held_named;
   wire [        `CFX_ESB_W-1:0] held_esb_index;
 
-  assign held_esb_index = held_plan_reg[`CFX_PLAN_ESB];
+  assign held_esb_index = held_plan_reg[`CFX_PLAN_ESB];  // A frame dropped at its header pass for the state of its exchange or
+  // sequence keeps a live copy too, so that a close, abort or login removal
+  // in its window decides its drop reason at the end pass.
+  assign held_named = held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_DROP &&
+                      (held_plan_reg[`CFX_PLAN_DROP_REASON] == `CFX_DROP_ABORTING ||
+                       held_plan_reg[`CFX_PLAN_DROP_REASON] == `CFX_DROP_DISCARD ||
+                       held_plan_reg[`CFX_PLAN_DROP_REASON] == `CFX_DROP_STALE ||
+                       held_plan_reg[`CFX_PLAN_DROP_REASON] == `CFX_DROP_DUPLICATE);
   assign held_live = held_valid_reg && !held_plan_reg[`CFX_PLAN_OPENS] &&
                      (held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_SEQ ||
-                      held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_ABTS);
+                      held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_ABTS || held_named);
 
   // ---- RAMs -------------------------------------------------------------------------------
   reg                  esb_en;
@@ -268,37 +293,56 @@ module cfx_seq_tracker #(
                        held_flags_reg[`CFX_FLAG_END_SEQ]);
   assign esb_port_read = issue_reads_esb;
 
+  // the first pass of a check leaves D with the owner of its SSB
+  wire                  check_first_done;
+  wire                  check_busy;
+  wire                  dec_check_second_valid;
+  wire [`CFX_ESB_W-1:0] dec_check_second_esb;
+
+  assign check_first_done = d_valid_reg && advance && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER &&
+                            !d_op_reg[`CFX_OPR_SECOND_PASS];
   cfx_tracker_issue #(
       .EXCH_LOG2(EXCH_LOG2)
   ) issue_arbiter (
-      .clk              (clk),
-      .rst              (rst),
-      .init_done        (init_done),
-      .advance          (advance),
-      .s_op_valid       (s_op_valid),
-      .s_op_ready       (s_op_ready),
-      .s_op_data        (s_op_data),
-      .s_op_login       (s_op_login),
-      .s_op_lookup      (s_op_lookup),
-      .s_host_valid     (s_host_valid),
-      .s_host_ready     (s_host_ready),
-      .s_host_opcode    (s_host_opcode),
-      .s_host_rx_id     (s_host_rx_id),
-      .s_host_tag       (s_host_tag),
-      .s_host_bufd      (s_host_bufd),
-      .bg_valid         (bg_valid),
-      .bg_ready         (bg_ready),
-      .bg_esb           (bg_esb),
-      .end_ahead        (end_ahead),
-      .held_moves       (held_moves),
-      .held_esb_index   (held_esb_index),
-      .m_param_rd_valid (m_param_rd_valid),
-      .m_param_rd_slot  (m_param_rd_slot),
-      .issue            (issue),
-      .issue_op         (issue_op),
-      .issue_reads_esb  (issue_reads_esb),
-      .issue_reads_login(issue_reads_login),
-      .issue_esb        (issue_esb)
+      .clk               (clk),
+      .rst               (rst),
+      .init_done         (init_done),
+      .advance           (advance),
+      .s_op_valid        (s_op_valid),
+      .s_op_ready        (s_op_ready),
+      .s_op_data         (s_op_data),
+      .s_op_login        (s_op_login),
+      .s_op_lookup       (s_op_lookup),
+      .s_host_valid      (s_host_valid),
+      .s_host_ready      (s_host_ready),
+      .s_host_opcode     (s_host_opcode),
+      .s_host_rx_id      (s_host_rx_id),
+      .s_host_tag        (s_host_tag),
+      .s_host_bufd       (s_host_bufd),
+      .bg_valid          (bg_valid),
+      .bg_ready          (bg_ready),
+      .bg_esb            (bg_esb),
+      .s_check_valid     (s_check_valid),
+      .s_check_ready     (s_check_ready),
+      .s_check_ssb       (s_check_ssb),
+      .s_check_slot      (s_check_slot),
+      .check_second_valid(dec_check_second_valid),
+      .check_first_done  (check_first_done),
+      .check_second_esb  (dec_check_second_esb),
+      .s_term_valid      (s_term_valid),
+      .s_term_ready      (s_term_ready),
+      .s_term_esb        (s_term_esb),
+      .check_busy        (check_busy),
+      .end_ahead         (end_ahead),
+      .held_moves        (held_moves),
+      .held_esb_index    (held_esb_index),
+      .m_param_rd_valid  (m_param_rd_valid),
+      .m_param_rd_slot   (m_param_rd_slot),
+      .issue             (issue),
+      .issue_op          (issue_op),
+      .issue_reads_esb   (issue_reads_esb),
+      .issue_reads_login (issue_reads_login),
+      .issue_esb         (issue_esb)
   );
 
   // ---- Operands -------------------------------------------------------------------------------------
@@ -391,99 +435,118 @@ module cfx_seq_tracker #(
 
   // ---- Decision -------------------------------------------------------------------------------------
   // decision
-  wire [   `CFX_PLAN_W-1:0] dec_plan;
-  wire                      dec_ssb_pop;
-  wire                      dec_uns_probe;
-  wire                      dec_esb_we;
-  wire [    `CFX_ESB_W-1:0] dec_esb_index;
-  wire [     ESB_ROW_W-1:0] dec_esb_row;
-  wire                      dec_ssb_we;
-  wire [    `CFX_SSB_W-1:0] dec_ssb_index;
-  wire [     SSB_ROW_W-1:0] dec_ssb_row;
-  wire [`CFX_REC_COUNT-1:0] dec_rec_valid;
-  wire [         REC_W-1:0] dec_rec_data;
-  wire                      dec_commit_valid;
-  wire                      dec_commit_keep;
-  wire                      dec_delete_valid;
-  wire                      dec_free_valid;
-  wire                      dec_inc_valid;
-  wire [               1:0] dec_dec_count;
-  wire [   `CFX_SLOT_W-1:0] dec_login_slot;
-  wire [               1:0] dec_push_count;
-  wire [    `CFX_SSB_W-1:0] dec_push_index0;
-  wire [    `CFX_SSB_W-1:0] dec_push_index1;
-  wire                      dec_drop_valid;
-  wire [   `CFX_DROP_W-1:0] dec_drop_reason;
-  wire                      dec_accept_valid;
-  wire                      dec_terminate_valid;
-  wire [    `CFX_ESB_W-1:0] dec_terminate_esb;
-  wire [    `CFX_SSB_W-1:0] pop_index_wide;
+  wire [                `CFX_PLAN_W-1:0] dec_plan;
+  wire                                   dec_ssb_pop;
+  wire                                   dec_uns_probe;
+  wire                                   dec_esb_we;
+  wire [                 `CFX_ESB_W-1:0] dec_esb_index;
+  wire [                  ESB_ROW_W-1:0] dec_esb_row;
+  wire                                   dec_ssb_we;
+  wire [                 `CFX_SSB_W-1:0] dec_ssb_index;
+  wire [                  SSB_ROW_W-1:0] dec_ssb_row;
+  wire [             `CFX_REC_COUNT-1:0] dec_rec_valid;
+  wire [                      REC_W-1:0] dec_rec_data;
+  wire                                   dec_commit_valid;
+  wire                                   dec_commit_keep;
+  wire                                   dec_delete_valid;
+  wire                                   dec_free_valid;
+  wire                                   dec_inc_valid;
+  wire [                            1:0] dec_dec_count;
+  wire [                `CFX_SLOT_W-1:0] dec_login_slot;
+  wire [                            1:0] dec_push_count;
+  wire [                 `CFX_SSB_W-1:0] dec_push_index0;
+  wire [                 `CFX_SSB_W-1:0] dec_push_index1;
+  wire                                   dec_drop_valid;
+  wire [                `CFX_DROP_W-1:0] dec_drop_reason;
+  wire                                   dec_accept_valid;
+  wire                                   dec_terminate_valid;
+  wire [                 `CFX_ESB_W-1:0] dec_terminate_esb;
+  wire [                 `CFX_SSB_W-1:0] pop_index_wide;
+  wire [            `CFX_WREQ_COUNT-1:0] dec_wheel_valid;
+  wire [`CFX_WREQ_COUNT*`CFX_WREQ_W-1:0] dec_wheel_data;
+  wire                                   dec_map_valid;
+  wire                                   dec_map_set;
 
+  // A check of the sequence whose frame is between its passes finds the
+  // frame's activity, so it never times that sequence out.
+  wire                                   held_activity;
+  assign held_activity = held_live && !held_named && held_has_ssb_reg &&
+                         held_ssb_index_reg == d_op_reg[`CFX_OPR_CHECK_SSB];
   assign pop_index_wide = {{(`CFX_SSB_W - SSB_LOG2) {1'b0}}, free_pop_index};
 
   cfx_tracker_decide #(
       .MAX_PAYLOAD(MAX_PAYLOAD)
   ) decide (
-      .op_kind        (d_op_reg[`CFX_OPR_KIND]),
-      .op_class       (d_op_reg[`CFX_OPR_CLASS]),
-      .op_flags       (d_op_reg[`CFX_OPR_FLAGS]),
-      .op_hdr         (d_op_reg[`CFX_OPR_HDR]),
-      .op_login       (d_op_reg[`CFX_OPR_LOGIN]),
-      .op_lookup      (d_op_reg[`CFX_OPR_LOOKUP]),
-      .op_length      (d_op_reg[`CFX_OPR_LENGTH]),
-      .op_crc_good    (d_op_reg[`CFX_OPR_CRC_GOOD]),
-      .op_oversize    (d_op_reg[`CFX_OPR_OVERSIZE]),
-      .op_opcode      (d_op_reg[`CFX_OPR_OPCODE]),
-      .op_tag         (d_op_reg[`CFX_OPR_TAG]),
-      .op_bufd        (d_op_reg[`CFX_OPR_BUFD]),
-      .op_index_ok    (d_op_reg[`CFX_OPR_INDEX_OK]),
-      .op_esb_index   (d_op_reg[`CFX_OPR_ESB]),
-      .op_close_first (d_op_reg[`CFX_OPR_CLOSE_FIRST]),
-      .op_handle      (d_op_reg[`CFX_OPR_HANDLE]),
-      .op_frame       (d_op_reg[`CFX_OPR_FRAME]),
-      .esb_row        (d_esb),
-      .param          (d_param_reg),
-      .has_ssb        (d_has_ssb),
-      .ssb_index      (d_ssb_index),
-      .ssb_row        (d_ssb),
-      .live_ok        (d_is_end ? held_live_ok : d_live_reg),
-      .login_count    (d_count),
-      .ssb_available  (free_count != {(SSB_LOG2 + 1) {1'b0}}),
-      .ssb_pop_index  (pop_index_wide),
-      .uns_ok         (s_uns_reserve_ready),
-      .uns_slot       (s_uns_slot),
-      .timer_now      (timer_now),
-      .held_plan      (held_plan_reg),
-      .held_hdr       (held_hdr_reg),
-      .held_flags     (held_flags_reg),
-      .held_esb       (held_esb_reg),
-      .held_ssb       (held_ssb_reg),
-      .plan           (dec_plan),
-      .ssb_pop        (dec_ssb_pop),
-      .uns_probe      (dec_uns_probe),
-      .esb_we         (dec_esb_we),
-      .esb_write_index(dec_esb_index),
-      .esb_write_row  (dec_esb_row),
-      .ssb_we         (dec_ssb_we),
-      .ssb_write_index(dec_ssb_index),
-      .ssb_write_row  (dec_ssb_row),
-      .rec_valid      (dec_rec_valid),
-      .rec_data       (dec_rec_data),
-      .commit_valid   (dec_commit_valid),
-      .commit_keep    (dec_commit_keep),
-      .delete_valid   (dec_delete_valid),
-      .free_valid     (dec_free_valid),
-      .inc_valid      (dec_inc_valid),
-      .dec_count      (dec_dec_count),
-      .login_slot     (dec_login_slot),
-      .push_count     (dec_push_count),
-      .push_index0    (dec_push_index0),
-      .push_index1    (dec_push_index1),
-      .drop_valid     (dec_drop_valid),
-      .drop_reason    (dec_drop_reason),
-      .accept_valid   (dec_accept_valid),
-      .terminate_valid(dec_terminate_valid),
-      .terminate_esb  (dec_terminate_esb)
+      .op_kind           (d_op_reg[`CFX_OPR_KIND]),
+      .op_class          (d_op_reg[`CFX_OPR_CLASS]),
+      .op_flags          (d_op_reg[`CFX_OPR_FLAGS]),
+      .op_hdr            (d_op_reg[`CFX_OPR_HDR]),
+      .op_login          (d_op_reg[`CFX_OPR_LOGIN]),
+      .op_lookup         (d_op_reg[`CFX_OPR_LOOKUP]),
+      .op_length         (d_op_reg[`CFX_OPR_LENGTH]),
+      .op_crc_good       (d_op_reg[`CFX_OPR_CRC_GOOD]),
+      .op_oversize       (d_op_reg[`CFX_OPR_OVERSIZE]),
+      .op_opcode         (d_op_reg[`CFX_OPR_OPCODE]),
+      .op_tag            (d_op_reg[`CFX_OPR_TAG]),
+      .op_bufd           (d_op_reg[`CFX_OPR_BUFD]),
+      .op_index_ok       (d_op_reg[`CFX_OPR_INDEX_OK]),
+      .op_esb_index      (d_op_reg[`CFX_OPR_ESB]),
+      .op_close_first    (d_op_reg[`CFX_OPR_CLOSE_FIRST]),
+      .op_second_pass    (d_op_reg[`CFX_OPR_SECOND_PASS]),
+      .op_check_slot     (d_op_reg[`CFX_OPR_CHECK_SLOT]),
+      .op_stale_only     (d_op_reg[`CFX_OPR_STALE_ONLY]),
+      .op_handle         (d_op_reg[`CFX_OPR_HANDLE]),
+      .op_frame          (d_op_reg[`CFX_OPR_FRAME]),
+      .esb_row           (d_esb),
+      .param             (d_param_reg),
+      .has_ssb           (d_has_ssb),
+      .ssb_index         (d_ssb_index),
+      .ssb_row           (d_ssb),
+      .live_ok           (d_is_end ? held_live_ok : d_live_reg),
+      .login_count       (d_count),
+      .ssb_available     (free_count != {(SSB_LOG2 + 1) {1'b0}}),
+      .ssb_pop_index     (pop_index_wide),
+      .uns_ok            (s_uns_reserve_ready),
+      .uns_slot          (s_uns_slot),
+      .timer_now         (timer_now),
+      .held_activity     (held_activity),
+      .held_plan         (held_plan_reg),
+      .held_hdr          (held_hdr_reg),
+      .held_flags        (held_flags_reg),
+      .held_esb          (held_esb_reg),
+      .held_ssb          (held_ssb_reg),
+      .plan              (dec_plan),
+      .ssb_pop           (dec_ssb_pop),
+      .uns_probe         (dec_uns_probe),
+      .esb_we            (dec_esb_we),
+      .esb_write_index   (dec_esb_index),
+      .esb_write_row     (dec_esb_row),
+      .ssb_we            (dec_ssb_we),
+      .ssb_write_index   (dec_ssb_index),
+      .ssb_write_row     (dec_ssb_row),
+      .rec_valid         (dec_rec_valid),
+      .rec_data          (dec_rec_data),
+      .commit_valid      (dec_commit_valid),
+      .commit_keep       (dec_commit_keep),
+      .delete_valid      (dec_delete_valid),
+      .free_valid        (dec_free_valid),
+      .inc_valid         (dec_inc_valid),
+      .dec_count         (dec_dec_count),
+      .login_slot        (dec_login_slot),
+      .push_count        (dec_push_count),
+      .push_index0       (dec_push_index0),
+      .push_index1       (dec_push_index1),
+      .drop_valid        (dec_drop_valid),
+      .drop_reason       (dec_drop_reason),
+      .accept_valid      (dec_accept_valid),
+      .terminate_valid   (dec_terminate_valid),
+      .terminate_esb     (dec_terminate_esb),
+      .check_second_valid(dec_check_second_valid),
+      .check_second_esb  (dec_check_second_esb),
+      .wheel_valid       (dec_wheel_valid),
+      .wheel_data        (dec_wheel_data),
+      .map_valid         (dec_map_valid),
+      .map_set           (dec_map_set)
   );
 
   cfx_tracker_events #(
@@ -517,6 +580,10 @@ module cfx_seq_tracker #(
       .terminate_valid(dec_terminate_valid),
       .terminate_esb  (dec_terminate_esb),
       .frame          (d_op_reg[`CFX_OPR_FRAME]),
+      .wheel_valid    (dec_wheel_valid),
+      .wheel_data     (dec_wheel_data),
+      .map_valid      (dec_map_valid),
+      .map_set        (dec_map_set),
       .esb_buffer_full(esb_wb_valid_reg),
       .ssb_buffer_full(ssb_wb_valid_reg),
       .w_valid        (w_valid),
@@ -556,7 +623,17 @@ module cfx_seq_tracker #(
       .m_seq_dec_slot (m_seq_dec_slot),
       .m_drop_valid   (m_drop_valid),
       .m_drop_reason  (m_drop_reason),
-      .m_accept_valid (m_accept_valid)
+      .m_accept_valid (m_accept_valid),
+      .m_arm_valid    (m_arm_valid),
+      .m_arm_ready    (m_arm_ready),
+      .m_arm_set      (m_arm_set),
+      .m_arm_ssb      (m_arm_ssb),
+      .m_arm_slot     (m_arm_slot),
+      .m_map_valid    (m_map_valid),
+      .m_map_ready    (m_map_ready),
+      .m_map_esb      (m_map_esb),
+      .m_map_slot     (m_map_slot),
+      .m_map_set      (m_map_set)
   );
 
   // A header pass that opens a sequence waits while a returned SSB is still
@@ -720,8 +797,7 @@ module cfx_seq_tracker #(
     end
   end
 
-  assign busy = init_running || e_valid_reg || s_valid_reg || d_valid_reg || w_valid ||
-                esb_wb_valid_reg || ssb_wb_valid_reg || held_valid_reg || bg_valid;
+  assign busy = init_running || e_valid_reg || s_valid_reg || d_valid_reg || w_valid ||                esb_wb_valid_reg || ssb_wb_valid_reg || held_valid_reg || bg_valid || check_busy;
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

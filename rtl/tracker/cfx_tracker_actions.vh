@@ -156,19 +156,21 @@
     end
   endtask
 
-  // ---- Close of an open sequence -------------------------------------------------------
-  // A close that finds the open sequence of one slot, whose SSB is the operand,
-  // reports its loss and applies the policy.
+  // ---- End of an open sequence with a loss ----------------------------------------------
+  // A close or a timeout that finds the open sequence of one slot, whose SSB
+  // is the operand, reports its loss and applies the policy. The slot keeps
+  // the ended record with the sequence's next SEQ_CNT and the given cause.
   task automatic close_with_loss;
     input which;
+    input [1:0] cause;
     reg [`CFX_SQ_W-1:0] slot_record;
     begin
       slot_record = which ? esb[`CFX_ESB_SLOT1] : esb[`CFX_ESB_SLOT0];
-      lost_ssb = ssb_row;
+      lost_ssb    = ssb_row;
       if (!(policy == `CFX_POLICY_DISCARD_SEQ && lost_ssb[`CFX_SSB_DISCARDING]))
         put(`CFX_REC_LOSS, loss_entry(
             entry_base,
-            `CFX_LOSS_GAP,
+            `CFX_LOSS_TIMEOUT,
             slot_record[`CFX_SQ_ID],
             lost_ssb[`CFX_SSB_EXPECTED],
             lost_ssb[`CFX_SSB_EXPECTED]
@@ -190,6 +192,14 @@
         put(`CFX_REC_RESULT, discard_entry(entry_base, slot_record[`CFX_SQ_ID]));
       end
       close_one(which, `CFX_REC_RESULT, 1'b0);
+      if (which)
+        esb[`CFX_ESB_SLOT1] = ended_slot(
+          slot_record[`CFX_SQ_ID], lost_ssb[`CFX_SSB_EXPECTED], cause
+        );
+      else
+        esb[`CFX_ESB_SLOT0] = ended_slot(
+          slot_record[`CFX_SQ_ID], lost_ssb[`CFX_SSB_EXPECTED], cause
+        );
       if (policy == `CFX_POLICY_DISCARD_EXCH) discard_all(1'b0, 1'b0);
       esb_we = 1'b1;
     end

@@ -11,73 +11,85 @@ module cfx_tracker_decide #(
     parameter MAX_PAYLOAD = 2112
 ) (
     // operation
-    input  wire [                `CFX_TOP_W-1:0] op_kind,
-    input  wire [              `CFX_CLASS_W-1:0] op_class,
-    input  wire [              `CFX_FLAGS_W-1:0] op_flags,
-    input  wire [                `CFX_HDR_W-1:0] op_hdr,
-    input  wire [                `CFX_LKL_W-1:0] op_login,
-    input  wire [                `CFX_XLU_W-1:0] op_lookup,
-    input  wire [                `CFX_LEN_W-1:0] op_length,
-    input  wire                                  op_crc_good,
-    input  wire                                  op_oversize,
-    input  wire [         `CFX_CMD_OPCODE_W-1:0] op_opcode,
-    input  wire [                          31:0] op_tag,
-    input  wire [               `CFX_BUFD_W-1:0] op_bufd,
-    input  wire                                  op_index_ok,
-    input  wire [                `CFX_ESB_W-1:0] op_esb_index,
-    input  wire                                  op_close_first,
-    input  wire [             `CFX_HANDLE_W-1:0] op_handle,
-    input  wire [       `CFX_FRAME_NUMBER_W-1:0] op_frame,
+    input  wire [                 `CFX_TOP_W-1:0] op_kind,
+    input  wire [               `CFX_CLASS_W-1:0] op_class,
+    input  wire [               `CFX_FLAGS_W-1:0] op_flags,
+    input  wire [                 `CFX_HDR_W-1:0] op_hdr,
+    input  wire [                 `CFX_LKL_W-1:0] op_login,
+    input  wire [                 `CFX_XLU_W-1:0] op_lookup,
+    input  wire [                 `CFX_LEN_W-1:0] op_length,
+    input  wire                                   op_crc_good,
+    input  wire                                   op_oversize,
+    input  wire [          `CFX_CMD_OPCODE_W-1:0] op_opcode,
+    input  wire [                           31:0] op_tag,
+    input  wire [                `CFX_BUFD_W-1:0] op_bufd,
+    input  wire                                   op_index_ok,
+    input  wire [                 `CFX_ESB_W-1:0] op_esb_index,
+    input  wire                                   op_close_first,
+    input  wire                                   op_second_pass,
+    input  wire [          `CFX_WHEEL_SLOT_W-1:0] op_check_slot,
+    input  wire                                   op_stale_only,
+    input  wire [              `CFX_HANDLE_W-1:0] op_handle,
+    input  wire [        `CFX_FRAME_NUMBER_W-1:0] op_frame,
     // operands
-    input  wire [            `CFX_ESB_ROW_W-1:0] esb_row,
-    input  wire [        `CFX_LOGIN_PARAM_W-1:0] param,
-    input  wire                                  has_ssb,
-    input  wire [                `CFX_SSB_W-1:0] ssb_index,
-    input  wire [            `CFX_SSB_ROW_W-1:0] ssb_row,
-    input  wire                                  live_ok,
-    input  wire [                           7:0] login_count,
-    input  wire                                  ssb_available,
-    input  wire [                `CFX_SSB_W-1:0] ssb_pop_index,
-    input  wire                                  uns_ok,
-    input  wire [           `CFX_UNS_SLOT_W-1:0] uns_slot,
-    input  wire [                          15:0] timer_now,
+    input  wire [             `CFX_ESB_ROW_W-1:0] esb_row,
+    input  wire [         `CFX_LOGIN_PARAM_W-1:0] param,
+    input  wire                                   has_ssb,
+    input  wire [                 `CFX_SSB_W-1:0] ssb_index,
+    input  wire [             `CFX_SSB_ROW_W-1:0] ssb_row,
+    input  wire                                   live_ok,
+    input  wire [                            7:0] login_count,
+    input  wire                                   ssb_available,
+    input  wire [                 `CFX_SSB_W-1:0] ssb_pop_index,
+    input  wire                                   uns_ok,
+    input  wire [            `CFX_UNS_SLOT_W-1:0] uns_slot,
+    input  wire [                           15:0] timer_now,
+    input  wire                                   held_activity,
     // held frame
-    input  wire [               `CFX_PLAN_W-1:0] held_plan,
-    input  wire [                `CFX_HDR_W-1:0] held_hdr,
-    input  wire [              `CFX_FLAGS_W-1:0] held_flags,
-    input  wire [            `CFX_ESB_ROW_W-1:0] held_esb,
-    input  wire [            `CFX_SSB_ROW_W-1:0] held_ssb,
+    input  wire [                `CFX_PLAN_W-1:0] held_plan,
+    input  wire [                 `CFX_HDR_W-1:0] held_hdr,
+    input  wire [               `CFX_FLAGS_W-1:0] held_flags,
+    input  wire [             `CFX_ESB_ROW_W-1:0] held_esb,
+    input  wire [             `CFX_SSB_ROW_W-1:0] held_ssb,
     // header pass result
-    output reg  [               `CFX_PLAN_W-1:0] plan,
-    output reg                                   ssb_pop,
-    output reg                                   uns_probe,
+    output reg  [                `CFX_PLAN_W-1:0] plan,
+    output reg                                    ssb_pop,
+    output reg                                    uns_probe,
     // writes
-    output reg                                   esb_we,
-    output reg  [                `CFX_ESB_W-1:0] esb_write_index,
-    output reg  [            `CFX_ESB_ROW_W-1:0] esb_write_row,
-    output reg                                   ssb_we,
-    output reg  [                `CFX_SSB_W-1:0] ssb_write_index,
-    output reg  [            `CFX_SSB_ROW_W-1:0] ssb_write_row,
+    output reg                                    esb_we,
+    output reg  [                 `CFX_ESB_W-1:0] esb_write_index,
+    output reg  [             `CFX_ESB_ROW_W-1:0] esb_write_row,
+    output reg                                    ssb_we,
+    output reg  [                 `CFX_SSB_W-1:0] ssb_write_index,
+    output reg  [             `CFX_SSB_ROW_W-1:0] ssb_write_row,
     // records
-    output reg  [            `CFX_REC_COUNT-1:0] rec_valid,
-    output reg  [`CFX_REC_COUNT*`CFX_PLOP_W-1:0] rec_data,
+    output reg  [             `CFX_REC_COUNT-1:0] rec_valid,
+    output reg  [ `CFX_REC_COUNT*`CFX_PLOP_W-1:0] rec_data,
     // side effects
-    output reg                                   commit_valid,
-    output reg                                   commit_keep,
-    output reg                                   delete_valid,
-    output reg                                   free_valid,
-    output reg                                   inc_valid,
-    output reg  [                           1:0] dec_count,
-    output reg  [               `CFX_SLOT_W-1:0] login_slot,
-    output reg  [                           1:0] push_count,
-    output reg  [                `CFX_SSB_W-1:0] push_index0,
-    output reg  [                `CFX_SSB_W-1:0] push_index1,
-    output reg                                   drop_valid,
-    output reg  [               `CFX_DROP_W-1:0] drop_reason,
-    output reg                                   accept_valid,
-    output reg                                   terminate_valid,
-    output reg  [                `CFX_ESB_W-1:0] terminate_esb
+    output reg                                    commit_valid,
+    output reg                                    commit_keep,
+    output reg                                    delete_valid,
+    output reg                                    free_valid,
+    output reg                                    inc_valid,
+    output reg  [                            1:0] dec_count,
+    output reg  [                `CFX_SLOT_W-1:0] login_slot,
+    output reg  [                            1:0] push_count,
+    output reg  [                 `CFX_SSB_W-1:0] push_index0,
+    output reg  [                 `CFX_SSB_W-1:0] push_index1,
+    output reg                                    drop_valid,
+    output reg  [                `CFX_DROP_W-1:0] drop_reason,
+    output reg                                    accept_valid,
+    output reg                                    terminate_valid,
+    output reg  [                 `CFX_ESB_W-1:0] terminate_esb,
+    // timer checks, wheel and login map
+    output wire                                   check_second_valid,
+    output wire [                 `CFX_ESB_W-1:0] check_second_esb,
+    output reg  [            `CFX_WREQ_COUNT-1:0] wheel_valid,
+    output reg  [`CFX_WREQ_COUNT*`CFX_WREQ_W-1:0] wheel_data,
+    output reg                                    map_valid,
+    output reg                                    map_set
 );
+
 
   // ---- Header pass -----------------------------------------------------------------------
   wire [   `CFX_PLAN_W-1:0] header_plan;
@@ -135,6 +147,8 @@ module cfx_tracker_decide #(
   wire [               `CFX_DROP_W-1:0] end_drop_reason;
   wire                                  end_accept_valid;
   wire                                  end_terminate_valid;
+  wire                                  end_arm_valid;
+  wire [         `CFX_WHEEL_SLOT_W-1:0] end_arm_slot;
 
   cfx_tracker_end end_pass (
       .op_length      (op_length),
@@ -173,7 +187,9 @@ module cfx_tracker_decide #(
       .drop_valid     (end_drop_valid),
       .drop_reason    (end_drop_reason),
       .accept_valid   (end_accept_valid),
-      .terminate_valid(end_terminate_valid)
+      .terminate_valid(end_terminate_valid),
+      .arm_valid      (end_arm_valid),
+      .arm_slot       (end_arm_slot)
   );
 
   // ---- Host commands ---------------------------------------------------------------------
@@ -224,6 +240,8 @@ module cfx_tracker_decide #(
 
   cfx_tracker_terminate terminate (
       .op_esb_index (op_esb_index),
+      .op_stale_only(op_stale_only),
+      .live_ok      (live_ok),
       .esb_row      (esb_row),
       .has_ssb      (has_ssb),
       .ssb_index    (ssb_index),
@@ -238,6 +256,45 @@ module cfx_tracker_decide #(
       .push_index0  (term_push_index0),
       .push_index1  (term_push_index1)
   );
+
+  // ---- Timer checks ----------------------------------------------------------------------
+  wire                                  timer_second_valid;
+  wire                                  timer_esb_we;
+  wire [            `CFX_ESB_ROW_W-1:0] timer_esb_write_row;
+  wire [            `CFX_REC_COUNT-1:0] timer_rec_valid;
+  wire [`CFX_REC_COUNT*`CFX_PLOP_W-1:0] timer_rec_data;
+  wire [                           1:0] timer_dec_count;
+  wire [                           1:0] timer_push_count;
+  wire [                `CFX_SSB_W-1:0] timer_push_index0;
+  wire [                `CFX_SSB_W-1:0] timer_push_index1;
+  wire                                  timer_arm_valid;
+  wire [         `CFX_WHEEL_SLOT_W-1:0] timer_arm_slot;
+
+  cfx_tracker_timer timer (
+      .op_second_pass(op_second_pass),
+      .op_check_slot (op_check_slot),
+      .op_index_ok   (op_index_ok),
+      .op_esb_index  (op_esb_index),
+      .esb_row       (esb_row),
+      .ssb_index     (ssb_index),
+      .ssb_row       (ssb_row),
+      .held_activity (held_activity),
+      .timer_now     (timer_now),
+      .second_valid  (timer_second_valid),
+      .second_esb    (check_second_esb),
+      .esb_we        (timer_esb_we),
+      .esb_write_row (timer_esb_write_row),
+      .rec_valid     (timer_rec_valid),
+      .rec_data      (timer_rec_data),
+      .dec_count     (timer_dec_count),
+      .push_count    (timer_push_count),
+      .push_index0   (timer_push_index0),
+      .push_index1   (timer_push_index1),
+      .arm_valid     (timer_arm_valid),
+      .arm_slot      (timer_arm_slot)
+  );
+
+  assign check_second_valid = op_kind == `CFX_TOP_TIMER && !op_second_pass && timer_second_valid;
 
   // ---- Result of the operation -----------------------------------------------------------
   always @(*) begin
@@ -327,9 +384,68 @@ module cfx_tracker_decide #(
         push_index1   = term_push_index1;
       end
 
+      `CFX_TOP_TIMER: begin
+        esb_we        = timer_esb_we;
+        esb_write_row = timer_esb_write_row;
+        rec_valid     = timer_rec_valid;
+        rec_data      = timer_rec_data;
+        dec_count     = timer_dec_count;
+        push_count    = timer_push_count;
+        push_index0   = timer_push_index0;
+        push_index1   = timer_push_index1;
+      end
+
       default: begin
       end
     endcase
+
+    // login map: an exchange that commits, an index that is freed
+    map_valid = (commit_valid && commit_keep) || free_valid;
+    map_set   = !free_valid;
+  end
+
+  // ---- Wheel requests --------------------------------------------------------------------
+  // Every returned SSB that was open in the row before the operation is
+  // disarmed at its slot; an SSB reserved by a header pass was never armed.
+  reg     [`CFX_ESB_ROW_W-1:0] row_before;
+  reg     [     `CFX_SQ_W-1:0] before0;
+  reg     [     `CFX_SQ_W-1:0] before1;
+  reg     [    `CFX_SSB_W-1:0] returned;
+  reg     [   `CFX_WREQ_W-1:0] request;
+  integer                      item;
+
+  always @(*) begin
+    wheel_valid = {`CFX_WREQ_COUNT{1'b0}};
+    wheel_data  = {(`CFX_WREQ_COUNT * `CFX_WREQ_W) {1'b0}};
+    row_before  = (op_kind == `CFX_TOP_RX_END) ? held_esb : esb_row;
+    before0     = row_before[`CFX_ESB_SLOT0];
+    before1     = row_before[`CFX_ESB_SLOT1];
+    for (item = 0; item < 2; item = item + 1) begin
+      returned = (item == 0) ? push_index0 : push_index1;
+      request = {`CFX_WREQ_W{1'b0}};
+      request[`CFX_WREQ_SSB] = returned;
+      if (before0[`CFX_SQ_OPEN] && before0[`CFX_SQ_SSB] == returned) begin
+        wheel_valid[item] = push_count > item[1:0];
+        request[`CFX_WREQ_SLOT] = before0[`CFX_SQ_WHEEL];
+      end else if (before1[`CFX_SQ_OPEN] && before1[`CFX_SQ_SSB] == returned) begin
+        wheel_valid[item] = push_count > item[1:0];
+        request[`CFX_WREQ_SLOT] = before1[`CFX_SQ_WHEEL];
+      end
+      wheel_data[item*`CFX_WREQ_W+:`CFX_WREQ_W] = request;
+    end
+
+    request = {`CFX_WREQ_W{1'b0}};
+    request[`CFX_WREQ_SET] = 1'b1;
+    if (op_kind == `CFX_TOP_RX_END) begin
+      wheel_valid[2] = end_arm_valid;
+      request[`CFX_WREQ_SSB] = end_ssb_write_index;
+      request[`CFX_WREQ_SLOT] = end_arm_slot;
+    end else begin
+      wheel_valid[2] = op_kind == `CFX_TOP_TIMER && timer_arm_valid;
+      request[`CFX_WREQ_SSB] = ssb_index;
+      request[`CFX_WREQ_SLOT] = timer_arm_slot;
+    end
+    wheel_data[2*`CFX_WREQ_W+:`CFX_WREQ_W] = request;
   end
 
 endmodule

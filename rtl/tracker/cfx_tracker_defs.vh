@@ -74,6 +74,8 @@
 `define CFX_SQ_SSB              19:10
 `define CFX_SQ_NEXT             35:20
 `define CFX_SQ_CAUSE            37:36
+// An open slot has no next SEQ_CNT, so its wheel slot shares those bits.
+`define CFX_SQ_WHEEL            25:20
 
 // ---- Sequence status block ----------------------------------------------------
 `define CFX_SSB_VALID           0
@@ -88,9 +90,19 @@
 `define CFX_SSB_DISCARDING      119
 `define CFX_SSB_UNS_SLOT        131:120
 `define CFX_SSB_TIME            147:132
-`define CFX_SSB_WHEEL           153:148
-`define CFX_SSB_OFFSET_UNKNOWN  154
-`define CFX_SSB_ROW_W           155
+`define CFX_SSB_OFFSET_UNKNOWN  148
+`define CFX_SSB_ROW_W           149
+
+// ---- Timer wheel ---------------------------------------------------------------
+`define CFX_WHEEL_SLOT_W        6
+`define CFX_WHEEL_SLOTS         64
+
+// Arm or disarm request to the wheel
+`define CFX_WREQ_SET            0
+`define CFX_WREQ_SSB            10:1
+`define CFX_WREQ_SLOT           16:11
+`define CFX_WREQ_W              17
+`define CFX_WREQ_COUNT          3
 
 // ---- Pipeline operations ------------------------------------------------------
 `define CFX_TOP_W               3
@@ -122,7 +134,11 @@
 `define CFX_OPR_READS_ESB       435
 `define CFX_OPR_READS_LOGIN     436
 `define CFX_OPR_CLOSE_FIRST     437
-`define CFX_OPR_W               438
+`define CFX_OPR_CHECK_SSB       447:438
+`define CFX_OPR_CHECK_SLOT      453:448
+`define CFX_OPR_SECOND_PASS     454
+`define CFX_OPR_STALE_ONLY      455
+`define CFX_OPR_W               456
 
 // ---- Monitor --------------------------------------------------------------------
 `define CFX_MON_RAM_W           2

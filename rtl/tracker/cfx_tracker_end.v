@@ -47,7 +47,9 @@ module cfx_tracker_end (
     output reg                                   drop_valid,
     output reg  [               `CFX_DROP_W-1:0] drop_reason,
     output reg                                   accept_valid,
-    output reg                                   terminate_valid
+    output reg                                   terminate_valid,
+    output reg                                   arm_valid,
+    output reg  [         `CFX_WHEEL_SLOT_W-1:0] arm_slot
 );
 
   // ---- Helpers -------------------------------------------------------------------
@@ -88,6 +90,7 @@ module cfx_tracker_end (
   reg [               1:0] decrements;
   reg                      abts_named;
   reg                      missing_first;
+  reg [     `CFX_SQ_W-1:0] opened;
 
   // ---- Decision ------------------------------------------------------------------------
   always @(*) begin
@@ -105,6 +108,9 @@ module cfx_tracker_end (
     drop_reason       = `CFX_DROP_NONE;
     accept_valid      = 1'b0;
     terminate_valid   = 1'b0;
+    arm_valid         = 1'b0;
+    arm_slot          = {`CFX_WHEEL_SLOT_W{1'b0}};
+    opened            = {`CFX_SQ_W{1'b0}};
     entry             = {`CFX_CPL_W{1'b0}};
     loss              = 1'b0;
     reason            = `CFX_DROP_NONE;
@@ -186,9 +192,13 @@ module cfx_tracker_end (
           abort_now = held_plan[`CFX_PLAN_ABORT] && !killed;
         end
       end
-
       `CFX_PK_DROP: begin
         reason = op_crc_good ? held_plan[`CFX_PLAN_DROP_REASON] : `CFX_DROP_CRC;
+        // the state of the exchange at the end pass comes first
+        if (op_crc_good && killed &&
+            (reason == `CFX_DROP_ABORTING || reason == `CFX_DROP_DISCARD ||
+             reason == `CFX_DROP_STALE || reason == `CFX_DROP_DUPLICATE))
+          reason = killed_reason;
         if (op_crc_good && held_plan[`CFX_PLAN_REFUSE]) begin
           entry = {`CFX_CPL_W{1'b0}};
           entry[`CFX_CPL_TYPE] = `CFX_CPL_REFUSED;
@@ -328,6 +338,7 @@ module cfx_tracker_end (
             // ---- frame of a discarding sequence
             reason = `CFX_DROP_DISCARD;
             if (!behind(seq_cnt, ssb[`CFX_SSB_EXPECTED])) ssb[`CFX_SSB_EXPECTED] = seq_cnt + 16'd1;
+            ssb[`CFX_SSB_TIME] = timer_now;
             if (flags[`CFX_FLAG_END_SEQ]) begin
               // the discarding sequence ends here and is reported
               put(`CFX_REC_RESULT, discard_entry(entry_base, seq_id));
@@ -510,13 +521,15 @@ module cfx_tracker_end (
                 esb_we = 1'b1;
               end else if (held_plan[`CFX_PLAN_NEW_SEQ]) begin
                 // ---- sequence opens
-                if (held_plan[`CFX_PLAN_SLOT]) begin
-                  esb[`CFX_ESB_SLOT1] = {`CFX_SQ_W{1'b0}};
-                  esb[`CFX_ESB_SLOT1] = esb[`CFX_ESB_SLOT1] | {18'd0, held_plan[`CFX_PLAN_SSB], seq_id, 1'b0, 1'b1};
-                end else begin
-                  esb[`CFX_ESB_SLOT0] = {`CFX_SQ_W{1'b0}};
-                  esb[`CFX_ESB_SLOT0] = esb[`CFX_ESB_SLOT0] | {18'd0, held_plan[`CFX_PLAN_SSB], seq_id, 1'b0, 1'b1};
-                end
+                arm_valid = 1'b1;
+                arm_slot = wheel_slot(timer_now, esb[`CFX_ESB_E_D_TOV], timer_now);
+                opened = {`CFX_SQ_W{1'b0}};
+                opened[`CFX_SQ_OPEN] = 1'b1;
+                opened[`CFX_SQ_ID] = seq_id;
+                opened[`CFX_SQ_SSB] = held_plan[`CFX_PLAN_SSB];
+                opened[`CFX_SQ_WHEEL] = arm_slot;
+                if (held_plan[`CFX_PLAN_SLOT]) esb[`CFX_ESB_SLOT1] = opened;
+                else esb[`CFX_ESB_SLOT0] = opened;
                 esb[`CFX_ESB_OLDER] = other_open ? !held_plan[`CFX_PLAN_SLOT] : held_plan[`CFX_PLAN_SLOT];
                 inc_valid = 1'b1;
                 ssb_we = 1'b1;

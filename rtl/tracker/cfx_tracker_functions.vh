@@ -35,3 +35,32 @@
       endcase
     end
   endfunction
+
+  // Wheel slot of an arm: the deadline's slot, never closer than two ticks
+  // and never farther than the wheel reaches.
+  function automatic [`CFX_WHEEL_SLOT_W-1:0] wheel_slot;
+    input [15:0] last_time;
+    input [15:0] e_d_tov;
+    input [15:0] now;
+    reg [15:0] deadline;
+    reg [15:0] distance;
+    begin
+      deadline = last_time + {1'b0, e_d_tov[14:0]} + 16'd1;
+      distance = deadline - now;
+      if (distance[15] || distance <= 16'd1) wheel_slot = now[5:0] + 6'd2;
+      else if (distance < 16'd64) wheel_slot = deadline[5:0];
+      else wheel_slot = now[5:0] + 6'd63;
+    end
+  endfunction
+
+  // E_D_TOV full ticks have passed since the last frame
+  function automatic expired;
+    input [15:0] last_time;
+    input [15:0] e_d_tov;
+    input [15:0] now;
+    reg [15:0] elapsed;
+    begin
+      elapsed = now - last_time;
+      expired = elapsed > {1'b0, e_d_tov[14:0]};
+    end
+  endfunction

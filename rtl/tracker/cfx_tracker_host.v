@@ -80,7 +80,7 @@ module cfx_tracker_host (
       // and takes its policy; the second pass completes the command
       if (op_opcode == `CFX_CMD_CLOSE_EXCHANGE && op_index_ok && esb[`CFX_ESB_VALID] &&
           closing[1] && (esb[`CFX_ESB_STATE] == `CFX_XS_OPEN || esb[`CFX_ESB_STATE] == `CFX_XS_ENDED))
-        close_with_loss(closing[0]);
+        close_with_loss(closing[0], `CFX_END_DISCARD);
     end else begin
       if (op_opcode != `CFX_CMD_POST_BUFFER && op_opcode != `CFX_CMD_ABORT_EXCHANGE &&
           op_opcode != `CFX_CMD_CLOSE_EXCHANGE) begin
@@ -110,7 +110,7 @@ module cfx_tracker_host (
                        esb[`CFX_ESB_STATE] == `CFX_XS_DISCARDING;
         if (closing[1] &&
             (esb[`CFX_ESB_STATE] == `CFX_XS_OPEN || esb[`CFX_ESB_STATE] == `CFX_XS_ENDED))
-          close_with_loss(closing[0]);
+          close_with_loss(closing[0], `CFX_END_DISCARD);
         close_sequences(1'b0, 1'b0, 1'b0);
         esb[`CFX_ESB_VALID] = 1'b0;
         free_valid = 1'b1;

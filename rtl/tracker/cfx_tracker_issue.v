@@ -30,6 +30,19 @@ module cfx_tracker_issue #(
     input  wire                         bg_valid,
     output wire                         bg_ready,
     input  wire [       `CFX_ESB_W-1:0] bg_esb,
+    // timer checks from the wheel
+    input  wire                         s_check_valid,
+    output wire                         s_check_ready,
+    input  wire [       `CFX_SSB_W-1:0] s_check_ssb,
+    input  wire [`CFX_WHEEL_SLOT_W-1:0] s_check_slot,
+    input  wire                         check_second_valid,
+    input  wire                         check_first_done,
+    input  wire [       `CFX_ESB_W-1:0] check_second_esb,
+    // terminations from the reclaim pass
+    input  wire                         s_term_valid,
+    output wire                         s_term_ready,
+    input  wire [       `CFX_ESB_W-1:0] s_term_esb,
+    output wire                         check_busy,
     // end passes ahead and the held frame
     input  wire                         end_ahead,
     input  wire                         held_moves,
@@ -48,24 +61,33 @@ module cfx_tracker_issue #(
   localparam OPR_W = `CFX_OPR_W;
   localparam RX_BURST = 3;
 
-  reg  [                  1:0] rx_streak_reg;
-  wire                         other_waiting;
-  wire                         pick_rx;
-  wire                         pick_bg;
-  wire                         pick_host;
-  wire                         rx_header;
+  reg [1:0] rx_streak_reg;
+  wire other_waiting;
+  wire pick_rx;
+  wire pick_bg;
+  wire pick_host;
+  wire pick_second;
+  wire pick_check;
+  wire pick_term;
+  wire rx_header;
   wire [`CFX_XLU_RESULT_W-1:0] rx_result;
 
   // A close is issued twice, back to back: the first pass ends the older
   // open sequence, the second the younger one, and takes the command.
-  reg                          close_pass_reg;
-  wire                         host_close;
+  reg close_pass_reg;
+  wire host_close;  // A timer check is two passes. The first reads the SSB for its owner, the
+  // second reads ESB and SSB and decides; one check is between them at a time.
+  reg check_busy_reg;
+  reg second_pending_reg;
+  reg [`CFX_ESB_W-1:0] second_esb_reg;
+  reg [`CFX_SSB_W-1:0] check_ssb_reg;
+  reg [`CFX_WHEEL_SLOT_W-1:0] check_slot_reg;
 
   // A header pass waits while the end pass of the frame before it, which
   // moves the sequence pointers of the same exchange, has not reached W, so
   // that its SSB read at E follows the pointers it will find at D.
-  wire                         rx_reads_esb;
-  wire                         rx_wait;
+  wire rx_reads_esb;
+  wire rx_wait;
 
   assign rx_reads_esb = rx_header && s_op_data[`CFX_RXOP_CLASS] != `CFX_CLASS_FIRMWARE &&
                         s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
@@ -74,17 +96,29 @@ module cfx_tracker_issue #(
   assign rx_wait = rx_reads_esb && end_ahead && held_moves &&
                    held_esb_index == s_op_lookup[`CFX_XLU_ESB];
 
-  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
-  assign other_waiting = bg_valid || s_host_valid;
-  assign pick_rx       = s_op_valid && !rx_wait && !close_pass_reg &&
-                         !(other_waiting && rx_streak_reg == RX_BURST[1:0]);
-  assign pick_bg = !pick_rx && !close_pass_reg && bg_valid;
-  assign pick_host = !pick_rx && (close_pass_reg || !bg_valid) && s_host_valid;
-  assign issue = init_done && advance && (pick_rx || pick_bg || pick_host);
+  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;  // Other sources share one issue slot in four under RX traffic: the second
+  // pass of a close, the second pass of a check, terminations of replaced
+  // exchanges, new checks, host commands, and last the reclaim pass.
+  assign other_waiting = bg_valid || s_host_valid || second_pending_reg ||
+                         (s_check_valid && !check_busy_reg) || s_term_valid;
+  assign pick_rx = s_op_valid && !rx_wait && !close_pass_reg &&
+                   !(other_waiting && rx_streak_reg == RX_BURST[1:0]);
+  assign pick_second = !pick_rx && !close_pass_reg && second_pending_reg;
+  assign pick_bg = !pick_rx && !close_pass_reg && !second_pending_reg && bg_valid;
+  assign pick_check = !pick_rx && !close_pass_reg && !second_pending_reg && !bg_valid &&
+                      s_check_valid && !check_busy_reg;
+  assign pick_host = !pick_rx && (close_pass_reg || (!second_pending_reg && !bg_valid &&
+                     !(s_check_valid && !check_busy_reg))) && s_host_valid;
+  assign pick_term = !pick_rx && !close_pass_reg && !second_pending_reg && !bg_valid &&
+                     !(s_check_valid && !check_busy_reg) && !s_host_valid && s_term_valid;
+  assign issue = init_done && advance &&
+                 (pick_rx || pick_second || pick_bg || pick_check || pick_host || pick_term);
   assign s_op_ready = init_done && advance && pick_rx;
   assign s_host_ready = init_done && advance && pick_host && (!host_close || close_pass_reg);
   assign bg_ready = init_done && advance && pick_bg;
-
+  assign s_check_ready = init_done && advance && pick_check;
+  assign s_term_ready = init_done && advance && pick_term;
+  assign check_busy = check_busy_reg;
   assign rx_header = s_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
   assign rx_result = s_op_lookup[`CFX_XLU_RESULT];
 
@@ -115,12 +149,34 @@ module cfx_tracker_issue #(
                                      s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
                                      (rx_result == `CFX_XLU_HIT || rx_result == `CFX_XLU_BY_RX_ID) &&
                                      issue_op[`CFX_OPR_INDEX_OK];
+    end else if (pick_second) begin
+      issue_op[`CFX_OPR_KIND]        = `CFX_TOP_TIMER;
+      issue_op[`CFX_OPR_ESB]         = second_esb_reg;
+      issue_op[`CFX_OPR_INDEX_OK]    = (second_esb_reg >> EXCH_LOG2) == 0;
+      issue_op[`CFX_OPR_FRAME]       = `CFX_MON_NO_FRAME;
+      issue_op[`CFX_OPR_READS_ESB]   = (second_esb_reg >> EXCH_LOG2) == 0;
+      issue_op[`CFX_OPR_CHECK_SSB]   = check_ssb_reg;
+      issue_op[`CFX_OPR_CHECK_SLOT]  = check_slot_reg;
+      issue_op[`CFX_OPR_SECOND_PASS] = 1'b1;
     end else if (pick_bg) begin
       issue_op[`CFX_OPR_KIND]      = `CFX_TOP_TERMINATE;
       issue_op[`CFX_OPR_ESB]       = bg_esb;
       issue_op[`CFX_OPR_INDEX_OK]  = 1'b1;
       issue_op[`CFX_OPR_FRAME]     = `CFX_MON_NO_FRAME;
       issue_op[`CFX_OPR_READS_ESB] = 1'b1;
+    end else if (pick_check) begin
+      issue_op[`CFX_OPR_KIND]       = `CFX_TOP_TIMER;
+      issue_op[`CFX_OPR_INDEX_OK]   = 1'b1;
+      issue_op[`CFX_OPR_FRAME]      = `CFX_MON_NO_FRAME;
+      issue_op[`CFX_OPR_CHECK_SSB]  = s_check_ssb;
+      issue_op[`CFX_OPR_CHECK_SLOT] = s_check_slot;
+    end else if (pick_term) begin
+      issue_op[`CFX_OPR_KIND]       = `CFX_TOP_TERMINATE;
+      issue_op[`CFX_OPR_ESB]        = s_term_esb;
+      issue_op[`CFX_OPR_INDEX_OK]   = (s_term_esb >> EXCH_LOG2) == 0;
+      issue_op[`CFX_OPR_FRAME]      = `CFX_MON_NO_FRAME;
+      issue_op[`CFX_OPR_READS_ESB]  = (s_term_esb >> EXCH_LOG2) == 0;
+      issue_op[`CFX_OPR_STALE_ONLY] = 1'b1;
     end else begin
       issue_op[`CFX_OPR_KIND]        = `CFX_TOP_HOST;
       issue_op[`CFX_OPR_OPCODE]      = s_host_opcode;
@@ -139,6 +195,27 @@ module cfx_tracker_issue #(
   assign issue_esb         = issue_op[`CFX_OPR_ESB];
   assign m_param_rd_valid  = issue_reads_login;
   assign m_param_rd_slot   = s_op_login[`CFX_LKL_SLOT];
+  always @(posedge clk) begin
+    if (rst) begin
+      check_busy_reg     <= 1'b0;
+      second_pending_reg <= 1'b0;
+    end else begin
+      if (issue && pick_check) begin
+        check_busy_reg <= 1'b1;
+        check_ssb_reg  <= s_check_ssb;
+        check_slot_reg <= s_check_slot;
+      end
+      if (check_first_done) begin
+        second_pending_reg <= check_second_valid;
+        second_esb_reg     <= check_second_esb;
+        if (!check_second_valid) check_busy_reg <= 1'b0;
+      end
+      if (issue && pick_second) begin
+        second_pending_reg <= 1'b0;
+        check_busy_reg     <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) close_pass_reg <= 1'b0;

@@ -162,6 +162,7 @@ module cfx_tracker_operands #(
       else if (wants_oldest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN]))
         ssb_select = {1'b1, oldest ? slot1[`CFX_SQ_SSB] : slot0[`CFX_SQ_SSB]};
       if (!row[`CFX_ESB_VALID] || op[`CFX_OPR_READS_LOGIN]) ssb_select = {(`CFX_SSB_W + 1) {1'b0}};
+      if (op[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ssb_select = {1'b1, op[`CFX_OPR_CHECK_SSB]};
     end
   endfunction
 
@@ -173,7 +174,7 @@ module cfx_tracker_operands #(
       e_op_reg[`CFX_OPR_ESB], e_esb_reg
   );
   assign e_param = e_first_reg ? s_param_rd_data : e_param_reg;
-  assign e_select = e_op_reg[`CFX_OPR_READS_ESB] ? ssb_select(
+  assign e_select = (e_op_reg[`CFX_OPR_READS_ESB] || e_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       e_op_reg, e_esb
   ) : {(`CFX_SSB_W + 1) {1'b0}};
   assign e_reads_ssb = e_valid_reg && advance && e_select[`CFX_SSB_W];
@@ -184,7 +185,7 @@ module cfx_tracker_operands #(
   wire [            3:0] s_gen;
 
   assign s_esb = esb_refresh(s_op_reg[`CFX_OPR_ESB], s_esb_reg);
-  assign s_reselect = s_op_reg[`CFX_OPR_READS_ESB] ? ssb_select(
+  assign s_reselect = (s_op_reg[`CFX_OPR_READS_ESB] || s_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       s_op_reg, s_esb
   ) : {(`CFX_SSB_W + 1) {1'b0}};
 
@@ -226,7 +227,7 @@ module cfx_tracker_operands #(
                         (live_gen[4*held_slot[LOGIN_LOG2-1:0]+:4] == held_esb_reg[`CFX_ESB_GEN]) &&
                         ((held_slot >> LOGIN_LOG2) == 0);
   assign d_esb = esb_refresh(d_op_reg[`CFX_OPR_ESB], d_esb_reg);
-  assign d_reselect = d_op_reg[`CFX_OPR_READS_ESB] ? ssb_select(
+  assign d_reselect = (d_op_reg[`CFX_OPR_READS_ESB] || d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       d_op_reg, d_esb
   ) : {(`CFX_SSB_W + 1) {1'b0}};
 

@@ -9,7 +9,9 @@
 module cfx_tracker_terminate (
     // operation
     input  wire [                `CFX_ESB_W-1:0] op_esb_index,
+    input  wire                                  op_stale_only,
     // operands
+    input  wire                                  live_ok,
     input  wire [            `CFX_ESB_ROW_W-1:0] esb_row,
     input  wire                                  has_ssb,
     input  wire [                `CFX_SSB_W-1:0] ssb_index,
@@ -58,9 +60,15 @@ module cfx_tracker_terminate (
     policy       = esb_row[`CFX_ESB_POLICY];
     decrements   = 2'd0;
 
+    // A termination from the reclaim pass acts only on an exchange whose
+    // login is stale, and deletes the tag if the exchange still has one.
     set_base(esb, op_esb_index);
-    if (esb[`CFX_ESB_VALID] && esb[`CFX_ESB_STATE] != `CFX_XS_TERMINATED)
+    if (esb[`CFX_ESB_VALID] && esb[`CFX_ESB_STATE] != `CFX_XS_TERMINATED &&
+        !(op_stale_only && live_ok)) begin
       abort_exchange(`CFX_CPL_TERMINATED);
+      delete_valid = op_stale_only && (esb_row[`CFX_ESB_STATE] == `CFX_XS_OPEN ||
+                                       esb_row[`CFX_ESB_STATE] == `CFX_XS_DISCARDING);
+    end
     esb_write_row = esb;
     dec_count = decrements;
   end

@@ -71,9 +71,25 @@ module tb_cfx_seq_tracker
   logic  [       `CFX_PLOP_W-1:0] m_plop_data;
   logic                           m_drop_valid;
   logic  [       `CFX_DROP_W-1:0] m_drop_reason;
-  logic                           m_accept_valid;
-  logic  [                  15:0] timer_now;
-  logic                           busy;
+  logic                           m_accept_valid;  logic  [                  15:0] timer_now;
+  logic                           s_check_valid;
+  logic                           s_check_ready;
+  logic  [        `CFX_SSB_W-1:0] s_check_ssb;
+  logic  [                   5:0] s_check_slot;
+  logic                           m_arm_valid;
+  logic                           m_arm_ready;
+  logic                           m_arm_set;
+  logic  [        `CFX_SSB_W-1:0] m_arm_ssb;
+  logic  [                   5:0] m_arm_slot;
+  logic                           s_term_valid;
+  logic                           s_term_ready;
+  logic  [        `CFX_ESB_W-1:0] s_term_esb;
+  logic                           m_map_valid;
+  logic                           m_map_ready;
+  logic  [        `CFX_ESB_W-1:0] m_map_esb;
+  logic  [       `CFX_SLOT_W-1:0] m_map_slot;
+  logic                           m_map_set;
+logic                           busy;
   logic                           init_done;
 
   cfx_seq_tracker #(
@@ -122,9 +138,25 @@ module tb_cfx_seq_tracker
       .m_plop_data        (m_plop_data),
       .m_drop_valid       (m_drop_valid),
       .m_drop_reason      (m_drop_reason),
-      .m_accept_valid     (m_accept_valid),
-      .timer_now          (timer_now),
-      .busy               (busy),
+      .m_accept_valid     (m_accept_valid),      .timer_now          (timer_now),
+      .s_check_valid      (s_check_valid),
+      .s_check_ready      (s_check_ready),
+      .s_check_ssb        (s_check_ssb),
+      .s_check_slot       (s_check_slot),
+      .m_arm_valid        (m_arm_valid),
+      .m_arm_ready        (m_arm_ready),
+      .m_arm_set          (m_arm_set),
+      .m_arm_ssb          (m_arm_ssb),
+      .m_arm_slot         (m_arm_slot),
+      .s_term_valid       (s_term_valid),
+      .s_term_ready       (s_term_ready),
+      .s_term_esb         (s_term_esb),
+      .m_map_valid        (m_map_valid),
+      .m_map_ready        (m_map_ready),
+      .m_map_esb          (m_map_esb),
+      .m_map_slot         (m_map_slot),
+      .m_map_set          (m_map_set),
+.busy               (busy),
       .init_done          (init_done)
   );
 
@@ -145,11 +177,12 @@ module tb_cfx_seq_tracker
       $display("FAIL tb_cfx_seq_tracker: watchdog at cycle %0d in %s", cycle, test_name);
       $finish;
     end
-  end
+  end  // The tick follows the cycle count unless a test sets the time itself.
+  bit          manual_time;
+  logic [15:0] manual_now;
 
-  assign timer_now = cycle[15:0];
-
-  function automatic void fail(string message);
+  assign timer_now = manual_time ? manual_now : cycle[15:0];
+function automatic void fail(string message);
     errors++;
     if (errors < 40) $display("ERROR [%s] cycle %0d: %s", test_name, cycle, message);
   endfunction

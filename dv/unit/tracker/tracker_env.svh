@@ -399,12 +399,15 @@ always @(posedge clk) begin
       ref_open_esb = int'(s_op_lookup[`CFX_XLU_ESB]);
       if (trace)
         $display(
-            "  [%0d] header %0d key %h/%h rx %h lookup result %0d esb %0d drop %0d",
+            "  [%0d] header %0d key %h/%h rx %h seq %0d cnt %0d flags %h lookup %0d esb %0d drop %0d",
             cycle,
             s_op_data[`CFX_RXOP_FRAME],
             h[`CFX_HDR_S_ID],
             h[`CFX_HDR_OX_ID],
             h[`CFX_HDR_RX_ID],
+            h[`CFX_HDR_SEQ_ID],
+            h[`CFX_HDR_SEQ_CNT],
+            fl,
             s_op_lookup[`CFX_XLU_RESULT],
             s_op_lookup[`CFX_XLU_ESB],
             s_op_lookup[`CFX_XLU_DROP]
@@ -429,6 +432,7 @@ always @(posedge clk) begin
         last_addr
       );
       e.frame_class = frame_class;
+      if (trace) $display("  [%0d] end %0d, reference outcome %0d", cycle, e.frame, e.drop);
       e.hdr = ref_hdr;
       e.flags = ref_flags;
       ref_expect.push_back(e);
@@ -440,6 +444,7 @@ always @(posedge clk) begin
   end
   if (!rst && use_ref && s_host_valid && s_host_ready) begin
     int pages;
+    if (trace) $display("  [%0d] host %0d RX_ID %0d", cycle, s_host_opcode, s_host_rx_id);
     pages = (int'(s_host_bufd[`CFX_BUFD_LENGTH]) + 4095) / 4096;
     if (pages == 0) pages = 1;
     for (int i = 0; i < pages; i++) ref_dpi_stage_page(i, 64'h1_0000_0000 + 64'(i) * 4096);
@@ -529,17 +534,17 @@ task automatic drive_rx();
       d[`CFX_RXOP_LENGTH]   = 12'(op.f.length);
       d[`CFX_RXOP_CRC_GOOD] = op.f.crc_good;
       d[`CFX_RXOP_OVERSIZE] = op.f.oversize;
-    end
-    s_op_valid  = 1'b1;
+    end    s_op_valid  = 1'b1;
     s_op_data   = d;
     s_op_login  = lkl;
     s_op_lookup = xlu;
+    if (!op.header) end_present_cycle = cycle;
     // a reset in mid-handshake drops the operation
     do begin
       @(posedge clk);
       if (rst) break;
-    end while (!s_op_ready);
-    if (!rst) ops_driven++;
+    end while (!s_op_ready);    if (!rst) ops_driven++;
+    if (!rst && op.header) header_accept_cycle = cycle;
     #1;
     s_op_valid = 1'b0;
     if (!rst && op.header && op.f.window > 0) repeat (op.f.window) @(negedge clk);
@@ -655,8 +660,8 @@ task automatic wait_idle(int quiet = 40);
   int still;
   still = 0;
   while (still < quiet) begin
-    @(posedge clk);
-    if (rx_queue.size() != 0 || host_queue.size() != 0 || s_op_valid || s_host_valid ||
+    @(posedge clk);    if (rx_queue.size() != 0 || host_queue.size() != 0 || s_op_valid || s_host_valid ||
+        check_queue.size() != 0 || term_queue.size() != 0 || s_check_valid || s_term_valid ||
         busy || m_plop_valid)
       still = 0;
     else still++;
@@ -842,11 +847,192 @@ function automatic void expect_quiet();
   free_log.delete();
 endfunction
 
+// ---- Timer wheel and reclaim ports ---------------------------------------------------------------
+// Arm, disarm and map requests are logged; checks and terminations are
+// driven from queues, as the wheel and the reclaim unit would send them.
+typedef struct {
+  bit set;
+  int ssb;
+  int slot;
+} wheel_request_t;
+
+typedef struct {
+  bit set;
+  int esb;
+  int slot;
+} map_request_t;
+
+typedef struct {
+  int ssb;
+  int slot;
+} check_t;
+
+wheel_request_t wheel_log[$];
+bit             wheel_bits[int][int];  // slot, SSB: bits the wheel holds
+int             end_present_cycle;
+int             check_present_cycle;
+int             header_accept_cycle;
+map_request_t   map_log  [$];
+check_t         check_queue[$];
+int             term_queue[$];
+int             wheel_ready_percent;
+int             checks_done;
+int             terms_done;
+
+// Backpressure comes from a local LFSR, so that the random traffic of the
+// other tests draws the same numbers as it did without these ports.
+logic [15:0] ready_lfsr = 16'hACE1;
+
+always @(negedge clk) begin
+  ready_lfsr  <= {ready_lfsr[14:0], ready_lfsr[15] ^ ready_lfsr[13] ^ ready_lfsr[12] ^ ready_lfsr[10]};
+  m_arm_ready <= (int'(ready_lfsr[6:0]) % 100) < wheel_ready_percent;
+  m_map_ready <= (int'(ready_lfsr[14:8]) % 100) < wheel_ready_percent;
+end
+
+always @(posedge clk) begin
+  if (!rst && m_arm_valid && m_arm_ready) begin
+    wheel_request_t r;
+    r.set  = m_arm_set;
+    r.ssb  = int'(m_arm_ssb);
+    r.slot = int'(m_arm_slot);    wheel_log.push_back(r);
+    if (r.set) wheel_bits[r.slot][r.ssb] = 1'b1;
+    else if (wheel_bits.exists(r.slot) && wheel_bits[r.slot].exists(r.ssb))
+      wheel_bits[r.slot].delete(r.ssb);
+if (trace) $display("  [%0d] wheel set %0d ssb %0d slot %0d", cycle, r.set, r.ssb, r.slot);
+  end
+  if (!rst && m_map_valid && m_map_ready) begin
+    map_request_t r;
+    r.set  = m_map_set;
+    r.esb  = int'(m_map_esb);
+    r.slot = int'(m_map_slot);
+    map_log.push_back(r);
+  end
+end
+
+task automatic drive_check();
+  check_t c;
+  forever begin
+    @(negedge clk);
+    s_check_valid = 1'b0;
+    if (rst || check_queue.size() == 0) continue;
+    c = check_queue.pop_front();    s_check_valid = 1'b1;
+    s_check_ssb   = 10'(c.ssb);
+    s_check_slot  = 6'(c.slot);
+    check_present_cycle = cycle;
+    do begin
+      @(posedge clk);
+      if (rst) break;
+    end while (!s_check_ready);
+    if (!rst) checks_done++;
+    #1;
+    s_check_valid = 1'b0;
+  end
+endtask
+
+task automatic drive_term();
+  int esb;
+  forever begin
+    @(negedge clk);
+    s_term_valid = 1'b0;
+    if (rst || term_queue.size() == 0) continue;
+    esb = term_queue.pop_front();
+    s_term_valid = 1'b1;
+    s_term_esb   = 12'(esb);
+    do begin
+      @(posedge clk);
+      if (rst) break;
+    end while (!s_term_ready);
+    if (!rst) terms_done++;
+    #1;
+    s_term_valid = 1'b0;
+  end
+endtask
+
+initial begin
+  s_check_valid = 1'b0;
+  s_term_valid  = 1'b0;  if (!$value$plusargs("wheel_ready=%d", wheel_ready_percent)) wheel_ready_percent = 80;
+  fork
+    drive_check();
+    drive_term();
+  join_none
+end
+
+// The wheel clears a due slot's bit as it sends the check.
+function automatic void send_check(int ssb, int slot);
+  check_t c;
+  if (wheel_bits.exists(slot) && wheel_bits[slot].exists(ssb)) wheel_bits[slot].delete(ssb);
+  c.ssb  = ssb;
+  c.slot = slot;
+  check_queue.push_back(c);
+endfunction
+
+// The next wheel request; returns its SSB.
+function automatic int expect_wheel(bit set, int ssb = ANY, int slot = ANY);
+  wheel_request_t r;
+  checks++;
+  if (wheel_log.size() == 0) begin
+    fail($sformatf("missing wheel request set %0d ssb %0d slot %0d", set, ssb, slot));
+    return -1;
+  end
+  r = wheel_log.pop_front();
+  if (r.set != set || (ssb != ANY && r.ssb != ssb) || (slot != ANY && r.slot != slot))
+    fail($sformatf(
+         "wheel request set %0d ssb %0d slot %0d, expected set %0d ssb %0d slot %0d",
+         r.set,
+         r.ssb,
+         r.slot,
+         set,
+         ssb,
+         slot
+         ));
+  return r.ssb;
+endfunction
+
+function automatic void expect_map(bit set, int esb, int slot = ANY);
+  map_request_t r;
+  checks++;
+  if (map_log.size() == 0) begin
+    fail($sformatf("missing map request set %0d esb %0d", set, esb));
+    return;
+  end
+  r = map_log.pop_front();
+  if (r.set != set || r.esb != esb || (slot != ANY && r.slot != slot))
+    fail($sformatf(
+         "map request set %0d esb %0d slot %0d, expected set %0d esb %0d slot %0d",
+         r.set,
+         r.esb,
+         r.slot,
+         set,
+         esb,
+         slot
+         ));
+endfunction
+
+function automatic void expect_wheel_empty();
+  checks++;
+  foreach (wheel_bits[slot])
+  foreach (wheel_bits[slot][ssb]) fail($sformatf("wheel bit left set: slot %0d SSB %0d", slot, ssb));
+endfunction
+
+function automatic void expect_no_wheel();
+  checks++;
+  if (wheel_log.size() != 0)
+    fail($sformatf(
+         "%0d unexpected wheel requests, first set %0d ssb %0d slot %0d",
+         wheel_log.size(),
+         wheel_log[0].set,
+         wheel_log[0].ssb,
+         wheel_log[0].slot
+         ));
+  wheel_log.delete();
+endfunction
+
 // ---- Test framing ------------------------------------------------------------------------------
-task automatic reset_dut(int cycles = 4);
-  rst = 1'b1;
+task automatic reset_dut(int cycles = 4);  rst = 1'b1;
   rx_queue.delete();
   host_queue.delete();
+  check_queue.delete();
+  term_queue.delete();
   repeat (cycles) @(posedge clk);
   #1;
   rst = 1'b0;
@@ -854,8 +1040,9 @@ task automatic reset_dut(int cycles = 4);
   plop_log.delete();
   drop_log.delete();
   commit_log.delete();
-  delete_log.delete();
-  free_log.delete();
+  delete_log.delete();  free_log.delete();  wheel_log.delete();
+  wheel_bits.delete();
+  map_log.delete();
   access_count.delete();
   for (int i = 0; i < LOGINS; i++) begin
     login_valid[i] = 1'b0;

@@ -1163,6 +1163,281 @@ task automatic test_ce_p5();
   end_test();
 endtask
 
+// ---- Timer checks ------------------------------------------------------------------------------
+// E_D_TOV is 10 ticks and the time is set by the test. A sequence whose last
+// frame passed at tick T is armed for slot (T + 11) mod 64 and expires at a
+// check made at tick T + 11 or later (interface specification, section 9.3).
+localparam int E_D_TOV = 10;
+localparam int T_OPEN = 100;
+localparam int SLOT_OPEN = (T_OPEN + E_D_TOV + 1) % 64;
+
+task automatic timer_begin(string name, int policy, output int esb, input bit [15:0] ox_id);
+  begin_test(name);
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b0, E_D_TOV));
+  open_exchange(esb, ox_id, policy);
+  expect_map(1'b1, esb, SLOT_A);
+endtask
+
+task automatic timer_end();
+  manual_time = 1'b0;
+  expect_wheel_empty();
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+  end_test();
+endtask
+
+// Opens sequence seq_id with two of its frames at tick T_OPEN; returns its SSB.
+function automatic int open_sequence_frames(int esb, bit [15:0] ox_id, int seq_id, ref int n[2]);
+  n[0] = send(seq_frame(SID_A, ox_id, esb, 8'(seq_id), 0, 0, 1, 0));
+  n[1] = send(seq_frame(SID_A, ox_id, esb, 8'(seq_id), 1, 1, 0, 0));
+  return 0;
+endfunction
+
+task automatic open_two_frames(input int esb, input bit [15:0] ox_id, input int seq_id,
+                               output int ssb);
+  int n[2];
+  void'(open_sequence_frames(esb, ox_id, seq_id, n));
+  wait_idle();
+  for (int i = 0; i < 2; i++) begin
+    expect_frame(n[i], `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 64 * i);
+    expect_verdict(n[i], 1'b1);
+    expect_outcome(0);
+  end
+  ssb = expect_wheel(1'b1, ANY, SLOT_OPEN);
+  expect_no_wheel();
+endtask
+
+// Expiry under each policy, a check before the deadline, a stale bit, and a
+// late frame after the timeout.
+task automatic test_timeout(int policy);
+  int esb;
+  int ssb;
+  int n;
+  int rearm;
+  timer_begin($sformatf("timeout, policy %0d", policy), policy, esb, 16'h2100);
+  open_two_frames(esb, 16'h2100, 2, ssb);
+
+  // one tick before the deadline: re-armed two ticks ahead, nothing reported
+  manual_now = 16'(T_OPEN + E_D_TOV);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  rearm = (T_OPEN + E_D_TOV + 2) % 64;
+  void'(expect_wheel(1'b1, ssb, rearm));
+  expect_quiet();
+
+  // the bit of the old slot is stale
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  expect_no_wheel();
+  expect_quiet();
+
+  // at the deadline the sequence times out under its policy
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  send_check(ssb, rearm);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_TIMEOUT, 2, 2, 2, ANY, 0, 0, esb));
+  if (policy == `CFX_POLICY_PROCESS)
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 1, 128, F_LOSS, F_LOSS, esb));
+  else void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, 2, ANY, ANY, ANY, 0, 0, esb));
+  void'(expect_wheel(1'b0, ssb, rearm));
+  expect_no_wheel();
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+
+  // a late frame of the timed-out sequence is stale; under Discard Exchange
+  // the exchange is discarding
+  n = send(seq_frame(SID_A, 16'h2100, esb, 8'd2, 2, 2, 0, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DROP);
+  expect_verdict(n, 1'b0);
+  expect_outcome(policy == `CFX_POLICY_DISCARD_EXCH ? `CFX_DROP_DISCARD : `CFX_DROP_STALE);
+
+  // the next sequence
+  n = send(seq_frame(SID_A, 16'h2100, esb, 8'd3, 0, 4, 1, 1));
+  wait_idle();
+  if (policy == `CFX_POLICY_DISCARD_EXCH) begin
+    expect_frame(n, `CFX_DEST_DROP);
+    expect_verdict(n, 1'b0);
+    expect_outcome(`CFX_DROP_DISCARD);
+  end else begin
+    expect_frame(n, `CFX_DEST_DATA, ANY, esb, 256);
+    expect_verdict(n, 1'b1);
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 0, 0, 64, F_LOSS, 0, esb));
+    expect_outcome(0);
+  end
+  expect_no_wheel();
+  close_exchange(esb);
+  expect_map(1'b0, esb, SLOT_A);
+  timer_end();
+endtask
+
+// A sequence completes while an older one is open under Discard Exchange;
+// the older one times out, and the held one is discarded with it.
+task automatic test_timeout_held();
+  int esb;
+  int ssb;
+  int n;
+  timer_begin("timeout with a held delivery", `CFX_POLICY_DISCARD_EXCH, esb, 16'h2200);
+  open_two_frames(esb, 16'h2200, 2, ssb);
+  n = send(seq_frame(SID_A, 16'h2200, esb, 8'd3, 0, 4, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 256);
+  expect_verdict(n, 1'b1);
+  expect_outcome(0);
+  expect_quiet();
+  expect_no_wheel();
+  if (seq_count[SLOT_A] != 2) fail($sformatf("login count %0d, expected 2", seq_count[SLOT_A]));
+
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_TIMEOUT, 2, ANY, ANY, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, 2, ANY, ANY, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, 3, ANY, ANY, ANY, 0, 0, esb));
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+  close_exchange(esb);
+  expect_map(1'b0, esb, SLOT_A);
+  timer_end();
+endtask
+
+int window_rearms;
+int window_after_end;
+
+// The last frame of a sequence is between its passes for 12 cycles long
+// after the deadline; a check presented `offset` cycles after its end pass
+// never times the sequence out, whichever operation the pipeline takes first.
+task automatic test_timeout_window(int offset);
+  int esb;
+  int ssb;
+  int n;
+  int aim;
+  frame_t f;
+  timer_begin($sformatf("check against the last frame, offset %0d", offset), `CFX_POLICY_PROCESS,
+              esb, 16'h2300);
+  n = send(seq_frame(SID_A, 16'h2300, esb, 8'd2, 0, 0, 1, 0));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 0);
+  expect_verdict(n, 1'b1);
+  expect_outcome(0);
+  ssb = expect_wheel(1'b1, ANY, SLOT_OPEN);
+
+  manual_now = 16'(T_OPEN + 5 * E_D_TOV);
+  rx_gap_percent = 0;
+  f = seq_frame(SID_A, 16'h2300, esb, 8'd2, 1, 1, 0, 1);
+  f.window = 12;
+  header_accept_cycle = -1;
+  end_present_cycle = -1;
+  n = send(f);
+  while (header_accept_cycle < 0) @(posedge clk);
+  // the end pass is presented 12 cycles after the header is accepted
+  aim = header_accept_cycle + 12 + offset;
+  while (cycle < aim) @(posedge clk);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  if (check_present_cycle - end_present_cycle != offset)
+    fail($sformatf(
+         "check presented %0d cycles after the end pass, aimed at %0d",
+         check_present_cycle - end_present_cycle,
+         offset
+         ));
+  expect_frame(n, `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 64);
+  expect_verdict(n, 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 1, 128, F_LOSS, 0, esb));
+  expect_outcome(0);
+  // a check that saw the frame re-arms before the completion disarms
+  if (wheel_log.size() > 1) window_rearms++;
+  else window_after_end++;
+  while (wheel_log.size() > 1) void'(expect_wheel(1'b1, ssb));
+  void'(expect_wheel(1'b0, ssb));
+  rx_gap_percent = 20;
+  close_exchange(esb);
+  expect_map(1'b0, esb, SLOT_A);
+  timer_end();
+endtask
+
+// Checks that reach a sequence already ended: completed and freed, aborted,
+// or closed. None reports anything or arms the wheel.
+task automatic test_timeout_ended(int how);
+  int esb;
+  int ssb;
+  int n;
+  timer_begin($sformatf("check after the sequence ended, case %0d", how), `CFX_POLICY_PROCESS, esb,
+              16'h2400);
+  open_two_frames(esb, 16'h2400, 2, ssb);
+  if (how == 0) begin
+    n = send(seq_frame(SID_A, 16'h2400, esb, 8'd2, 2, 2, 0, 1));
+    wait_idle();
+    expect_frame(n, `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 128);
+    expect_verdict(n, 1'b1);
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 2, 192, F_LOSS, 0, esb));
+    expect_outcome(0);
+  end else if (how == 1) begin
+    host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'h2401);
+    wait_idle();
+    void'(expect_event(`CFX_CPL_ABORTED, ANY, ANY, ANY, ANY, ANY, 0, 0, esb));
+    void'(expect_event(`CFX_CPL_COMMAND_DONE, ANY, ANY, ANY, ANY, ANY, 0, 0, esb));
+    expect_delete(esb);
+  end else begin
+    host_op(`CFX_CMD_CLOSE_EXCHANGE, esb, 32'h2402);
+    wait_idle();
+    void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_TIMEOUT, 2));
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 1, 128, F_LOSS, F_LOSS));
+    void'(expect_event(`CFX_CPL_COMMAND_DONE));
+    expect_delete(esb);
+    expect_free(esb);
+    expect_map(1'b0, esb, SLOT_A);
+  end
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  expect_quiet();
+  expect_no_wheel();
+  if (how != 2) close_exchange(esb, how == 1);
+  if (how != 2) expect_map(1'b0, esb, SLOT_A);
+  timer_end();
+endtask
+
+// ---- Reclaim terminations ------------------------------------------------------------------------
+task automatic test_reclaim();
+  int esb;
+  int ssb;
+  int n;
+  timer_begin("reclaim terminations", `CFX_POLICY_PROCESS, esb, 16'h2500);
+  open_two_frames(esb, 16'h2500, 2, ssb);
+
+  // the login is live: nothing happens
+  term_queue.push_back(esb);
+  wait_idle();
+  expect_quiet();
+  expect_no_wheel();
+
+  // the login is removed: the exchange is terminated once
+  remove_login(SLOT_A);
+  term_queue.push_back(esb);
+  term_queue.push_back(esb);
+  term_queue.push_back((esb + 1) % EXCHANGES);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_TERMINATED, ANY, ANY, ANY, ANY, ANY, 0, 0, esb));
+  expect_delete(esb);
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+  expect_no_wheel();
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+  n = send(seq_frame(SID_A, 16'h2500, esb, 8'd2, 2, 2, 0, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DROP);
+  expect_verdict(n, 1'b0);
+  expect_outcome(`CFX_DROP_NO_LOGIN);
+
+  // the index is freed by the host's close
+  close_exchange(esb, 1'b1);
+  expect_map(1'b0, esb, SLOT_A);
+  term_queue.push_back(esb);
+  wait_idle();
+  expect_quiet();
+  timer_end();
+endtask
+
 // ---- Random traffic with invariants --------------------------------------------------------------
 // Several exchanges with interleaved sequences, faults, host operations and
 // reset in mid-traffic. Checks the record stream structure, one outcome per
@@ -1321,7 +1596,7 @@ initial begin
   if (!$value$plusargs("test=%s", only)) only = "all";
   rst = 1'b1;
 
-  if (only == "all" || only == "directed") begin
+  if (only == "all" || only == "directed" || only == "full") begin
     test_access_table();
     for (int p = 0; p < 3; p++) for (int lost = 0; lost < 4; lost++) test_loss(p, lost);
     test_frame_errors();
@@ -1342,7 +1617,7 @@ initial begin
     test_stale();
     test_back_to_back();
   end
-  if (only == "all" || only == "directed" || only == "model") begin
+  if (only == "all" || only == "directed" || only == "full" || only == "model") begin
     test_ce_s1(1'b0);
     test_ce_s1(1'b1);
     test_ce_s4();
@@ -1352,6 +1627,17 @@ initial begin
     test_ce_s11();
     for (int gap = 0; gap < 3; gap++) test_ce_p4(gap);
     test_ce_p5();
+  end
+  if (only == "all" || only == "timer" || only == "full") begin
+    for (int p = 0; p < 3; p++) test_timeout(p);
+    test_timeout_held();
+    // from both passes inside the frame's window to both after its end pass
+    for (int offset = -9; offset <= 2; offset++) test_timeout_window(offset);
+    $display("  checks against the last frame: %0d found it in its window, %0d after its end pass",
+             window_rearms, window_after_end);
+    if (window_rearms == 0 || window_after_end == 0) fail("check offsets missed a case");
+    for (int how = 0; how < 3; how++) test_timeout_ended(how);
+    test_reclaim();
   end
   if (only == "all" || only == "wrap") test_seqcnt_wrap();
   if (only == "all" || only == "random") begin

@@ -14,11 +14,15 @@ tracker_full_TOP     := tb_cfx_seq_tracker
 tracker_full_SOURCES := $(tracker_SOURCES)
 tracker_full_FLAGS   := -Idv/unit/tracker -GEXCH_LOG2=12 -GLOGIN_LOG2=9
 
-TESTS += tracker_directed tracker_wrap tracker_random tracker_random_seed2 tracker_reference \
+TESTS += tracker_directed tracker_timer tracker_wrap tracker_random tracker_random_seed2 tracker_reference \
          tracker_full
 
 tracker_directed_MODEL := tracker
 tracker_directed_ARGS  := +test=directed
+
+# Timer checks, reclaim terminations and the wheel and map requests
+tracker_timer_MODEL := tracker
+tracker_timer_ARGS  := +test=timer
 
 tracker_wrap_MODEL := tracker
 tracker_wrap_ARGS  := +test=wrap
@@ -34,4 +38,4 @@ tracker_random_seed2_SEED  := 2
 tracker_reference_MODEL := tracker
 tracker_reference_ARGS  := +test=reference
 
-tracker_full_ARGS := +test=directed
+tracker_full_ARGS := +test=full
