@@ -44,6 +44,7 @@ tracker/cfx_tracker_header.v
 tracker/cfx_tracker_host.v
 tracker/cfx_tracker_issue.v
 tracker/cfx_tracker_operands.v
+tracker/cfx_tracker_store.v
 tracker/cfx_tracker_terminate.v
 tracker/cfx_tracker_timer.v
 

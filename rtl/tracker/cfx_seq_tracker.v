@@ -93,19 +93,6 @@ module cfx_seq_tracker #(
   localparam OPR_W = `CFX_OPR_W;
   localparam REC_W = `CFX_REC_COUNT * `CFX_PLOP_W;
 
-  // ---- Initialisation -----------------------------------------------------------------
-  // Clears every ESB row once after reset, so that valid bits start low.
-  reg  [EXCH_LOG2:0] init_index_reg;
-  wire               init_running;
-
-  assign init_running = !init_index_reg[EXCH_LOG2];
-  assign init_done    = !init_running;
-
-  always @(posedge clk) begin
-    if (rst) init_index_reg <= {(EXCH_LOG2 + 1) {1'b0}};
-    else if (init_running) init_index_reg <= init_index_reg + 1'b1;
-  end
-
   // ---- Pipeline registers ---------------------------------------------------------------
   reg                           e_valid_reg;
   reg                           e_first_reg;
@@ -134,14 +121,14 @@ module cfx_seq_tracker #(
   reg  [                   7:0] d_count_reg;
 
   // write buffers
-  reg                           esb_wb_valid_reg;
-  reg  [        `CFX_ESB_W-1:0] esb_wb_index_reg;
-  reg  [         ESB_ROW_W-1:0] esb_wb_row_reg;
-  reg  [                  15:0] esb_wb_frame_reg;
-  reg                           ssb_wb_valid_reg;
-  reg  [        `CFX_SSB_W-1:0] ssb_wb_index_reg;
-  reg  [         SSB_ROW_W-1:0] ssb_wb_row_reg;
-  reg  [                  15:0] ssb_wb_frame_reg;
+  wire                          esb_wb_valid_reg;
+  wire [        `CFX_ESB_W-1:0] esb_wb_index_reg;
+  wire [         ESB_ROW_W-1:0] esb_wb_row_reg;
+  wire [                  15:0] esb_wb_frame_reg;
+  wire                          ssb_wb_valid_reg;
+  wire [        `CFX_SSB_W-1:0] ssb_wb_index_reg;
+  wire [         SSB_ROW_W-1:0] ssb_wb_row_reg;
+  wire [                  15:0] ssb_wb_frame_reg;
 
   // held frame
   reg                           held_valid_reg;
@@ -169,40 +156,16 @@ module cfx_seq_tracker #(
                       held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_ABTS || held_named);
 
   // ---- RAMs -------------------------------------------------------------------------------
-  reg                  esb_en;
-  reg                  esb_ram_we;
-  reg  [EXCH_LOG2-1:0] esb_addr;
-  reg  [ESB_ROW_W-1:0] esb_wdata;
+  wire                 init_running;
+  wire                 esb_en;
+  wire                 esb_ram_we;
   wire [ESB_ROW_W-1:0] esb_rdata;
-  reg                  ssb_en;
-  reg                  ssb_ram_we;
-  reg  [ SSB_LOG2-1:0] ssb_addr;
-  reg  [SSB_ROW_W-1:0] ssb_wdata;
+  wire                 ssb_en;
+  wire                 ssb_ram_we;
   wire [SSB_ROW_W-1:0] ssb_rdata;
 
-  cfx_ram_sp #(
-      .DEPTH(EXCHANGES),
-      .WIDTH(ESB_ROW_W)
-  ) esb_ram (
-      .clk  (clk),
-      .en   (esb_en),
-      .we   (esb_ram_we),
-      .addr (esb_addr),
-      .wdata(esb_wdata),
-      .rdata(esb_rdata)
-  );
+  assign init_done = !init_running;
 
-  cfx_ram_sp #(
-      .DEPTH(SEQUENCES),
-      .WIDTH(SSB_ROW_W)
-  ) ssb_ram (
-      .clk  (clk),
-      .en   (ssb_en),
-      .we   (ssb_ram_we),
-      .addr (ssb_addr),
-      .wdata(ssb_wdata),
-      .rdata(ssb_rdata)
-  );
 
   // ---- SSB free list -------------------------------------------------------------------------
   wire                free_available;
@@ -433,6 +396,42 @@ module cfx_seq_tracker #(
       .s_seq_query_count (s_seq_query_count)
   );
 
+  // ---- Context RAMs -------------------------------------------------------------------------------
+  cfx_tracker_store #(
+      .EXCH_LOG2(EXCH_LOG2),
+      .SSB_LOG2 (SSB_LOG2)
+  ) store (
+      .clk             (clk),
+      .rst             (rst),
+      .init_running    (init_running),
+      .esb_read        (esb_port_read),
+      .esb_read_index  (issue_esb),
+      .esb_rdata       (esb_rdata),
+      .ssb_read        (e_reads_ssb),
+      .ssb_read_index  (e_select[`CFX_SSB_W-1:0]),
+      .ssb_rdata       (ssb_rdata),
+      .w_retire        (w_retire),
+      .w_esb_we        (w_esb_we),
+      .w_esb_index     (w_esb_index),
+      .w_esb_row       (w_esb_row),
+      .w_ssb_we        (w_ssb_we),
+      .w_ssb_index     (w_ssb_index),
+      .w_ssb_row       (w_ssb_row),
+      .w_frame         (w_frame),
+      .esb_wb_valid_reg(esb_wb_valid_reg),
+      .esb_wb_index_reg(esb_wb_index_reg),
+      .esb_wb_row_reg  (esb_wb_row_reg),
+      .esb_wb_frame_reg(esb_wb_frame_reg),
+      .ssb_wb_valid_reg(ssb_wb_valid_reg),
+      .ssb_wb_index_reg(ssb_wb_index_reg),
+      .ssb_wb_row_reg  (ssb_wb_row_reg),
+      .ssb_wb_frame_reg(ssb_wb_frame_reg),
+      .esb_en          (esb_en),
+      .esb_ram_we      (esb_ram_we),
+      .ssb_en          (ssb_en),
+      .ssb_ram_we      (ssb_ram_we)
+  );
+
   // ---- Decision -------------------------------------------------------------------------------------
   // decision
   wire [                `CFX_PLAN_W-1:0] dec_plan;
@@ -642,39 +641,6 @@ module cfx_seq_tracker #(
   assign free_pop = d_valid_reg && advance && dec_ssb_pop && free_available;
   assign m_uns_reserve_valid = d_valid_reg && advance && dec_uns_probe;
 
-  // ---- RAM ports -------------------------------------------------------------------------------------
-  // Reads win the port; a write buffer drains in a cycle without a read.
-  always @(*) begin
-    esb_en     = 1'b0;
-    esb_ram_we = 1'b0;
-    esb_addr   = issue_esb[EXCH_LOG2-1:0];
-    esb_wdata  = esb_wb_row_reg;
-    if (init_running) begin
-      esb_en     = 1'b1;
-      esb_ram_we = 1'b1;
-      esb_addr   = init_index_reg[EXCH_LOG2-1:0];
-      esb_wdata  = {ESB_ROW_W{1'b0}};
-    end else if (esb_port_read) begin
-      esb_en = 1'b1;
-    end else if (esb_wb_valid_reg) begin
-      esb_en     = 1'b1;
-      esb_ram_we = 1'b1;
-      esb_addr   = esb_wb_index_reg[EXCH_LOG2-1:0];
-    end
-
-    ssb_en     = 1'b0;
-    ssb_ram_we = 1'b0;
-    ssb_addr   = e_select[SSB_LOG2-1:0];
-    ssb_wdata  = ssb_wb_row_reg;
-    if (e_reads_ssb) begin
-      ssb_en = 1'b1;
-    end else if (ssb_wb_valid_reg) begin
-      ssb_en     = 1'b1;
-      ssb_ram_we = 1'b1;
-      ssb_addr   = ssb_wb_index_reg[SSB_LOG2-1:0];
-    end
-  end
-
   // ---- Monitor ------------------------------------------------------------------------------------------
   // One lane per RAM (0 ESB, 1 SSB, 2 login), because the three RAMs can be
   // accessed in one cycle.
@@ -696,35 +662,14 @@ module cfx_seq_tracker #(
 
   always @(posedge clk) begin
     if (rst) begin
-      e_valid_reg      <= 1'b0;
-      s_valid_reg      <= 1'b0;
-      d_valid_reg      <= 1'b0;
-      held_valid_reg   <= 1'b0;
-      esb_wb_valid_reg <= 1'b0;
-      ssb_wb_valid_reg <= 1'b0;
-      e_first_reg      <= 1'b0;
-      s_first_reg      <= 1'b0;
-      d_first_reg      <= 1'b0;
+      e_valid_reg    <= 1'b0;
+      s_valid_reg    <= 1'b0;
+      d_valid_reg    <= 1'b0;
+      held_valid_reg <= 1'b0;
+      e_first_reg    <= 1'b0;
+      s_first_reg    <= 1'b0;
+      d_first_reg    <= 1'b0;
     end else begin
-      // write buffers drain on a free port
-      if (esb_wb_valid_reg && !esb_port_read && !init_running) esb_wb_valid_reg <= 1'b0;
-      if (ssb_wb_valid_reg && !e_reads_ssb) ssb_wb_valid_reg <= 1'b0;
-
-      if (w_retire) begin
-        if (w_esb_we) begin
-          esb_wb_valid_reg <= 1'b1;
-          esb_wb_index_reg <= w_esb_index;
-          esb_wb_row_reg   <= w_esb_row;
-          esb_wb_frame_reg <= w_frame;
-        end
-        if (w_ssb_we) begin
-          ssb_wb_valid_reg <= 1'b1;
-          ssb_wb_index_reg <= w_ssb_index;
-          ssb_wb_row_reg   <= w_ssb_row;
-          ssb_wb_frame_reg <= w_frame;
-        end
-      end
-
       if (advance) begin
         // held register
         if (d_valid_reg) begin

@@ -54,7 +54,6 @@ module cfx_tracker_end (
 
   // ---- Helpers -------------------------------------------------------------------
   `include "cfx_tracker_functions.vh"
-  `include "cfx_tracker_actions.vh"
 
   // ---- Working state ---------------------------------------------------------------
   reg [`CFX_ESB_ROW_W-1:0] esb;
@@ -91,6 +90,9 @@ module cfx_tracker_end (
   reg                      abts_named;
   reg                      missing_first;
   reg [     `CFX_SQ_W-1:0] opened;
+
+  // ---- Entries and releases on the working state ---------------------------------
+  `include "cfx_tracker_actions.vh"
 
   // ---- Decision ------------------------------------------------------------------------
   always @(*) begin

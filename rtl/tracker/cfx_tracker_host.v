@@ -34,7 +34,6 @@ module cfx_tracker_host (
 
   // ---- Helpers -------------------------------------------------------------------
   `include "cfx_tracker_functions.vh"
-  `include "cfx_tracker_actions.vh"
 
   // ---- Working state ---------------------------------------------------------------
   reg [`CFX_ESB_ROW_W-1:0] esb;
@@ -47,6 +46,9 @@ module cfx_tracker_host (
   reg [               1:0] decrements;
   reg [    `CFX_CPL_W-1:0] command;
   reg [               1:0] closing;
+
+  // ---- Entries and releases on the working state ---------------------------------
+  `include "cfx_tracker_actions.vh"
 
   // ---- Decision ------------------------------------------------------------------------
   always @(*) begin

@@ -30,7 +30,6 @@ module cfx_tracker_terminate (
 
   // ---- Helpers -------------------------------------------------------------------
   `include "cfx_tracker_functions.vh"
-  `include "cfx_tracker_actions.vh"
 
   // ---- Working state ---------------------------------------------------------------
   reg [`CFX_ESB_ROW_W-1:0] esb;
@@ -41,6 +40,9 @@ module cfx_tracker_terminate (
   reg [    `CFX_CPL_W-1:0] entry;
   reg [               1:0] policy;
   reg [               1:0] decrements;
+
+  // ---- Entries and releases on the working state ---------------------------------
+  `include "cfx_tracker_actions.vh"
 
   // ---- Decision ------------------------------------------------------------------------
   always @(*) begin

@@ -36,14 +36,13 @@ module cfx_tracker_timer (
 
   // ---- Helpers -------------------------------------------------------------------
   `include "cfx_tracker_functions.vh"
-  `include "cfx_tracker_actions.vh"
 
   // ---- Working state ---------------------------------------------------------------
   reg [`CFX_ESB_ROW_W-1:0] esb;
   reg [`CFX_SSB_ROW_W-1:0] lost_ssb;
   reg [     `CFX_SQ_W-1:0] slot0;
   reg [     `CFX_SQ_W-1:0] slot1;
-  reg [     `CFX_SQ_W-1:0] slot_record;
+  reg [     `CFX_SQ_W-1:0] owner_record;
   reg [    `CFX_CPL_W-1:0] entry_base;
   reg [    `CFX_CPL_W-1:0] entry;
   reg [               1:0] policy;
@@ -52,6 +51,9 @@ module cfx_tracker_timer (
   reg                      current;
   reg                      has_ssb;
   reg                      delete_valid;
+  // ---- Entries and releases on the working state ---------------------------------
+  `include "cfx_tracker_actions.vh"
+
   // ---- Decision ------------------------------------------------------------------------
   always @(*) begin
     second_valid = 1'b0;
@@ -77,9 +79,9 @@ module cfx_tracker_timer (
     // The check is current when the exchange still holds the sequence open
     // and the bit came from the slot of its latest arm.
     owner = operand_slot(esb_row, 1'b1, ssb_index);
-    slot_record = owner[0] ? slot1 : slot0;
+    owner_record = owner[0] ? slot1 : slot0;
     current = op_index_ok && esb_row[`CFX_ESB_VALID] && owner[1] &&
-              slot_record[`CFX_SQ_WHEEL] == op_check_slot;
+              owner_record[`CFX_SQ_WHEEL] == op_check_slot;
 
     if (!op_second_pass) begin
       second_valid = ssb_row[`CFX_SSB_VALID];
@@ -90,9 +92,9 @@ module cfx_tracker_timer (
         // re-arm at the deadline of the last frame
         arm_valid = 1'b1;
         arm_slot = wheel_slot(ssb_row[`CFX_SSB_TIME], esb_row[`CFX_ESB_E_D_TOV], timer_now);
-        slot_record[`CFX_SQ_WHEEL] = arm_slot;
-        if (owner[0]) esb[`CFX_ESB_SLOT1] = slot_record;
-        else esb[`CFX_ESB_SLOT0] = slot_record;
+        owner_record[`CFX_SQ_WHEEL] = arm_slot;
+        if (owner[0]) esb[`CFX_ESB_SLOT1] = owner_record;
+        else esb[`CFX_ESB_SLOT0] = owner_record;
         esb_we = 1'b1;
       end else begin
         // timeout: the loss, then the policy

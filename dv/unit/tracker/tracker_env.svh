@@ -467,9 +467,9 @@ end
 int trace_esb;
 initial if (!$value$plusargs("trace_esb=%d", trace_esb)) trace_esb = -1;
 always @(posedge clk)
-  if (!rst && trace_esb >= 0 && dut.esb_en && dut.esb_ram_we && int'(dut.esb_addr) == trace_esb)
+  if (!rst && trace_esb >= 0 && dut.esb_en && dut.esb_ram_we && int'(dut.store.esb_addr) == trace_esb)
     $display("  [%0d] ESB %0d written: valid %0d state %0d ox %h frame %0d", cycle, trace_esb,
-             dut.esb_wdata[0], dut.esb_wdata[3:1], dut.esb_wdata[43:28], dut.esb_wb_frame_reg);
+             dut.store.esb_wdata[0], dut.store.esb_wdata[3:1], dut.store.esb_wdata[43:28], dut.esb_wb_frame_reg);
 
 // ---- RX driver ---------------------------------------------------------------------------
 rxop_t rx_queue[$];
