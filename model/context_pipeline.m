@@ -33,8 +33,7 @@ type
   Gen      : 0..1;
   OpCount  : 0..OP_LIMIT;
 
-  EsbState  : enum { E_FREE, E_OPEN, E_ENDED, E_ABORT, E_TERM };
-  OpKind    : enum { HEADER, END_PASS, TIMER, POST, CLOSE, ABORT, RECLAIM };
+  EsbState  : enum { E_FREE, E_OPEN, E_ENDED, E_ABORT, E_TERM };  OpKind    : enum { HEADER, END_PASS, TIMER_FIRST, TIMER, POST, CLOSE, ABORT, RECLAIM };
   FrameKind : enum { F_OPEN, F_MIDDLE, F_END_SEQ, F_END_EXCH };
 
   EsbRow : record
@@ -125,7 +124,11 @@ var
   ssb_free : array [SsbIndex] of boolean;
 
   -- frame stream
-  in_window    : boolean;
+  in_window    : boolean;  -- timer check between its passes (one at a time)
+  check_busy    : boolean;
+  check_pending : boolean;
+  check_ssb     : SsbIndex;
+  check_owner   : Index;
 
   -- login liveness
   login_gen     : Gen;
@@ -260,12 +263,12 @@ end;
 
 function NeedsEsb(op : Op) : boolean;
 begin
-  return op.kind != END_PASS & !(op.kind = HEADER & op.frame = F_OPEN);
+  return op.kind != END_PASS & op.kind != TIMER_FIRST & !(op.kind = HEADER & op.frame = F_OPEN);
 end;
 
 function NeedsSsb(op : Op) : boolean;
 begin
-  if op.kind = TIMER then
+  if op.kind = TIMER | op.kind = TIMER_FIRST then
     return true;
   end;
   return (op.kind = HEADER | op.kind = CLOSE | op.kind = RECLAIM)
@@ -274,7 +277,7 @@ end;
 
 function SsbOf(op : Op) : SsbIndex;
 begin
-  if op.kind = TIMER then
+  if op.kind = TIMER | op.kind = TIMER_FIRST then
     return op.ssb_index;
   end;
   return op.esb.ssb;
@@ -593,9 +596,17 @@ begin
     undefine held_old_index;
     undefine held_tag;
     undefine held_key;
-    undefine held_gen;
+    undefine held_gen;  -- ---- timer check, first pass: the owner of an open SSB
+  case TIMER_FIRST:
+    if op.ssb.open then
+      check_pending := true;
+      check_owner   := op.ssb.owner;
+    else
+      check_busy := false;
+      undefine check_ssb;
+    end;
 
-  -- ---- timer check (second pass, owner known)
+  -- ---- timer check, second pass
   case TIMER:
     if ref_ssb[op.ssb_index].open & ref_ssb[op.ssb_index].owner = op.index then
       if ref_ssb[op.ssb_index].activity
@@ -891,8 +902,11 @@ startstate "reset"
   undefine held_old_index;
   undefine held_tag;
   undefine held_key;
-  undefine held_gen;
-  in_window := false;
+  undefine held_gen;  in_window := false;
+  check_busy := false;
+  check_pending := false;
+  undefine check_ssb;
+  undefine check_owner;
   login_gen := 0;
   issued := 0;
   waited := 0;
@@ -951,19 +965,36 @@ ruleset good : boolean do
     end;
 end;
 
--- timer check: the first pass read the owner from the SSB
+-- timer check: the first pass reads the SSB for its owner, the second pass
+-- reads ESB and SSB and decides
 ruleset j : SsbIndex do
-  rule "timer check"
-    CanIssue() & ref_ssb[j].open
+  rule "timer check, first pass"
+    CanIssue() & !check_busy & ref_ssb[j].open
   ==>
     var op : Op;
     begin
-      op := NewOp(TIMER);
+      op := NewOp(TIMER_FIRST);
       op.ssb_index := j;
-      op.index := ref_ssb[j].owner;
+      check_busy := true;
+      check_ssb  := j;
       Issue(op);
     end;
 end;
+
+rule "timer check, second pass"
+  CanIssue() & check_pending
+==>
+  var op : Op;
+  begin
+    op := NewOp(TIMER);
+    op.ssb_index := check_ssb;
+    op.index := check_owner;
+    check_pending := false;
+    check_busy := false;
+    undefine check_ssb;
+    undefine check_owner;
+    Issue(op);
+  end;
 
 ruleset i : Index do
   rule "host post buffer"
