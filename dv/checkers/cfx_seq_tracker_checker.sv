@@ -84,7 +84,9 @@ module cfx_seq_tracker_checker #(
 
   a_verdict_after_frame :
   assert property (@(posedge clk) disable iff (rst)
-      m_plop_valid && m_plop_data[`CFX_PLOP_KIND] == `CFX_PL_VERDICT |-> frame_open_reg);  // ---- Wheel and login map requests -----------------------------------------------------
+      m_plop_valid && m_plop_data[`CFX_PLOP_KIND] == `CFX_PL_VERDICT |-> frame_open_reg);
+
+  // ---- Wheel and login map requests -----------------------------------------------------
   a_arm_held :
   assert property (@(posedge clk) disable iff (rst)
       m_arm_valid && !m_arm_ready |=> m_arm_valid && $stable(

@@ -61,7 +61,8 @@ module cfx_seq_tracker #(
     // frame outcomes
     output wire                          m_drop_valid,
     output wire [       `CFX_DROP_W-1:0] m_drop_reason,
-    output wire                          m_accept_valid,       // timer wheel
+    output wire                          m_accept_valid,
+    // timer wheel
     input  wire [                  15:0] timer_now,
     input  wire                          s_check_valid,
     output wire                          s_check_ready,
@@ -143,7 +144,9 @@ module cfx_seq_tracker #(
   wire                          held_named;
   wire [        `CFX_ESB_W-1:0] held_esb_index;
 
-  assign held_esb_index = held_plan_reg[`CFX_PLAN_ESB];  // A frame dropped at its header pass for the state of its exchange or
+  assign held_esb_index = held_plan_reg[`CFX_PLAN_ESB];
+
+  // A frame dropped at its header pass for the state of its exchange or
   // sequence keeps a live copy too, so that a close, abort or login removal
   // in its window decides its drop reason at the end pass.
   assign held_named = held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_DROP &&

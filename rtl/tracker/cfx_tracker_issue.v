@@ -75,7 +75,9 @@ module cfx_tracker_issue #(
   // A close is issued twice, back to back: the first pass ends the older
   // open sequence, the second the younger one, and takes the command.
   reg close_pass_reg;
-  wire host_close;  // A timer check is two passes. The first reads the SSB for its owner, the
+  wire host_close;
+
+  // A timer check is two passes. The first reads the SSB for its owner, the
   // second reads ESB and SSB and decides; one check is between them at a time.
   reg check_busy_reg;
   reg second_pending_reg;
@@ -96,7 +98,9 @@ module cfx_tracker_issue #(
   assign rx_wait = rx_reads_esb && end_ahead && held_moves &&
                    held_esb_index == s_op_lookup[`CFX_XLU_ESB];
 
-  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;  // Other sources share one issue slot in four under RX traffic: the second
+  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
+
+  // Other sources share one issue slot in four under RX traffic: the second
   // pass of a close, the second pass of a check, terminations of replaced
   // exchanges, new checks, host commands, and last the reclaim pass.
   assign other_waiting = bg_valid || s_host_valid || second_pending_reg ||

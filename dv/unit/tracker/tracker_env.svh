@@ -543,7 +543,8 @@ task automatic drive_rx();
     do begin
       @(posedge clk);
       if (rst) break;
-    end while (!s_op_ready);    if (!rst) ops_driven++;
+    end while (!s_op_ready);
+    if (!rst) ops_driven++;
     if (!rst && op.header) header_accept_cycle = cycle;
     #1;
     s_op_valid = 1'b0;
@@ -660,7 +661,8 @@ task automatic wait_idle(int quiet = 40);
   int still;
   still = 0;
   while (still < quiet) begin
-    @(posedge clk);    if (rx_queue.size() != 0 || host_queue.size() != 0 || s_op_valid || s_host_valid ||
+    @(posedge clk);
+    if (rx_queue.size() != 0 || host_queue.size() != 0 || s_op_valid || s_host_valid ||
         check_queue.size() != 0 || term_queue.size() != 0 || s_check_valid || s_term_valid ||
         busy || m_plop_valid)
       still = 0;
@@ -950,7 +952,8 @@ endtask
 
 initial begin
   s_check_valid = 1'b0;
-  s_term_valid  = 1'b0;  if (!$value$plusargs("wheel_ready=%d", wheel_ready_percent)) wheel_ready_percent = 80;
+  s_term_valid  = 1'b0;
+  if (!$value$plusargs("wheel_ready=%d", wheel_ready_percent)) wheel_ready_percent = 80;
   fork
     drive_check();
     drive_term();
