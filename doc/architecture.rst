@@ -261,10 +261,56 @@ deletes wait in a write buffer that later lookups read first.
 3.4 Sequence tracker
 --------------------
 
-The sequence tracker receives the records with both results, host operations
-and the unsolicited slot reservation. It drives the placement records, the
-lookup commits, deletes and frees, the login RAM reads and sequence counter
-updates, and the drop events. Its ports are listed in the table of section 3.7.
+The sequence tracker receives the records with both results, host operations,
+timer checks from the wheel, terminations from the reclaim unit and the
+unsolicited slot reservation. It drives the placement records, the lookup
+commits, deletes and frees, the login RAM reads and sequence counter updates,
+the wheel arms and disarms, the login map updates and the drop events. Its
+ports are listed in the table of section 3.7.
+
+The context pipeline issues one operation per cycle through the stages E (ESB
+read), S (SSB read), D (decide) and W (write and side effects). Its modules
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``cfx_seq_tracker``
+     - stage registers, held register of the frame between its passes, free list and queues
+   * - ``cfx_tracker_issue``
+     - operation sources and the issue choice
+   * - ``cfx_tracker_operands``
+     - read network: held register, write leaving W, write buffers, RAM; refresh of read operands up to D
+   * - ``cfx_tracker_store``
+     - ESB and SSB RAMs, their one-entry write buffers, ESB clearing after reset
+   * - ``cfx_tracker_decide``
+     - decision stage; picks the result of the module for the operation
+   * - ``cfx_tracker_header``, ``cfx_tracker_end``
+     - header pass plan and end pass decision of a received frame
+   * - ``cfx_tracker_host``, ``cfx_tracker_terminate``, ``cfx_tracker_timer``
+     - host commands, terminations, timer checks
+   * - ``cfx_tracker_events``
+     - stage W: placement records in entry order, free-list returns, counter updates, wheel and map requests
+   * - ``cfx_tracker_free_list``
+     - SSB free list
+
+RX operations have priority. The other sources share one issue slot in four
+while RX operations wait, in this order: the second pass of a close, the
+second pass of a timer check, terminations of replaced exchanges, new timer
+checks, host commands and reclaim terminations. A close is issued as two
+back-to-back passes. One timer check at a time is between its passes, and
+its second pass is issued once its first pass has left D with the exchange
+found in the SSB.
+
+The wheel slot of an open sequence is kept in its sequence place of the ESB,
+in the bits that hold the next SEQ_CNT of an ended sequence, so that a
+decision that releases both sequences of an exchange knows both slots. The
+decide stage turns every SSB it returns to the free list into a disarm when
+the SSB was open in the row before the operation, and the end pass that opens
+a sequence and a check that finds it alive each add one arm. W sends them in
+that order, at most three per operation.
 
 3.5 Placement engine
 --------------------
@@ -377,7 +423,23 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
    * - ``timer_now``
      - in
      - 16
-     - current timer tick, kept in the SSB as the time of the last frame (zero until the timer wheel is built)
+     - current timer tick, kept in the SSB as the time of the last frame
+   * - ``s_check_valid``, ``s_check_ready``, ``s_check_ssb``, ``s_check_slot``
+     - in/out/in/in
+     - 1, 1, 10, 6
+     - a set bit of a due wheel slot; the check is acted on only when the slot equals the sequence's latest arm
+   * - ``m_arm_valid``, ``m_arm_ready``, ``m_arm_set``, ``m_arm_ssb``, ``m_arm_slot``
+     - out/in/out/out/out
+     - 1, 1, 1, 10, 6
+     - arm (set 1) or disarm (set 0) of an SSB's bit in a wheel slot, in decision order
+   * - ``s_term_valid``, ``s_term_ready``, ``s_term_esb``
+     - in/out/in
+     - 1, 1, 12
+     - termination of an exchange if its login is stale, from the reclaim pass
+   * - ``m_map_valid``, ``m_map_ready``, ``m_map_esb``, ``m_map_slot``, ``m_map_set``
+     - out/in/out/out/out
+     - 1, 1, 12, 9, 1
+     - login map update: set 1 when an opening end pass commits, set 0 when an ESB index is freed
    * - ``m_plop_valid``, ``m_plop_ready``, ``m_plop_data``
      - out
      - 

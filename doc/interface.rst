@@ -378,7 +378,7 @@ staged parameter record. The parameter record is listed below.
      - 1 = continuously increasing SEQ_CNT, 0 = normal
    * - 47:32
      - ``E_D_TOV``
-     - error detect timeout in ticks, 1 to 65,535
+     - error detect timeout in ticks, 1 to 32,767; bit 47 is ignored
    * - 31:29, 63:48
      - reserved
      - written as zero
@@ -524,7 +524,11 @@ status block is free. When the frame would also open its exchange, the
 exchange is refused (``REFUSED``, reason ``NO_SEQUENCE``).
 
 Every frame that would open a sequence is checked against these limits,
-single-frame sequences and unsolicited commands included. A refused sequence
+single-frame sequences and unsolicited commands included. The check is made
+at the frame's header pass, against the sequences open when the header pass
+enters the context pipeline. A sequence that ends while the frame is between
+its header and end pass (a close, an abort or a timeout of another exchange
+of the login) does not lift a limit that the frame has already met. A refused sequence
 is a loss. Its frame advances the exchange's next SEQ_CNT
 as a received frame would, the policy applies (under Discard Exchange the
 exchange is discarded), and the gap check against the exchange's next SEQ_CNT
@@ -551,9 +555,17 @@ counted (``STALE``), unless it carries the start flag. In continuously
 increasing mode a frame behind the exchange's next SEQ_CNT that matches no
 open sequence is also stale.
 
+The exchange's next SEQ_CNT is one more than the highest SEQ_CNT counted as
+received on the exchange: accepted frames, frames dropped because their
+sequence is discarding, and frames refused at a limit. A refused frame
+therefore moves it even while another sequence of the exchange is open, and a
+later frame of another SEQ_ID behind it is stale.
+
 An exchange also keeps one refused SEQ_ID (section 8.1). A later frame of that
-SEQ_ID opens the sequence with its loss already counted and reported, and a
-flagged frame of that SEQ_ID clears the record.
+SEQ_ID without the start flag belongs to the refused sequence. It is never
+stale, it opens the sequence with its loss already counted and reported when
+the limits allow, and otherwise it is refused again without a second
+``LIMIT`` entry. A flagged frame of that SEQ_ID clears the record.
 
 8.3 SEQ_CNT
 -----------
@@ -690,17 +702,57 @@ exchange is discarded at the loss and no ``LIMIT`` is written.
 9.3 Timeout
 -----------
 
-Every open sequence has a deadline of ``E_D_TOV`` ticks after its last accepted
-frame. A tick is ``TICK_PERIOD`` cycles. When the deadline passes, the
-sequence has a loss (``TIMEOUT``) and the policy applies. A frame of the
-sequence that is between its header and its end pass counts as activity, so a
-sequence never times out under a frame that is arriving. A timer check is
-made in two passes through the context pipeline, so that a frame arriving
-between them is seen. Under Process a timed-out sequence is delivered with the
-``LOSS`` flag. An exchange with no open sequence has no timer, so an exchange
-whose last sequence is lost whole ends only by an abort or a close. The timer
-wheel is not built in this release (section 17), so sequences do not time out
-yet.
+Every open sequence has a deadline of ``E_D_TOV`` ticks after the end pass of
+its last accepted frame. A tick is ``TICK_PERIOD`` cycles, and ``E_D_TOV`` is
+taken from bits 46:32 of the login parameters (1 to 32,767). Accepted frames
+and frames dropped because their sequence is discarding move the deadline. A
+duplicate, a stale frame or a frame with a bad CRC does not.
+
+A sequence times out at the first timer check that finds
+``(now - last) mod 65536`` above ``E_D_TOV``, where ``now`` is the tick count
+and ``last`` the tick of that end pass. It never times out before ``E_D_TOV``
+full ticks have passed since that end pass. With ``TICK_PERIOD`` of 64 or
+more, its ``LOSS`` entry is written no later than
+``(E_D_TOV + 2) x TICK_PERIOD + 64 + 8 x n`` cycles after that end pass,
+where ``n`` is the number of checks due in the same tick ahead of it. Below
+64 cycles per tick the bound grows by up to 64 ticks.
+
+A timed-out sequence ends as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Policy
+     - Entries, in order
+     - Exchange afterwards
+   * - Process
+     - ``LOSS`` (reason 4), then ``SEQ_DELIVERED`` with the ``LOSS`` flag and the SEQ_CNT range from its first frame to the last one received
+     - open
+   * - Discard Sequence
+     - ``LOSS`` (reason 4), then ``SEQ_DISCARDED``; a sequence already discarding gets only the ``SEQ_DISCARDED``
+     - open
+   * - Discard Exchange
+     - ``LOSS`` (reason 4), ``SEQ_DISCARDED``, then ``SEQ_DISCARDED`` for the other open sequence and for a held delivery
+     - discarding
+
+The ``LOSS`` entry of a timeout, as of a close (section 9.2), gives the
+sequence's next expected SEQ_CNT as its first and last SEQ_CNT. The sequence
+leaves the login's open-sequence count, and its place in the exchange keeps
+the ended record (section 8.2), so that a late frame of it is dropped
+(``STALE``). In continuously increasing mode the exchange's next SEQ_CNT moves
+past the timed-out sequence, and the gap before the next flagged frame is not
+reported again.
+
+A timer check is made in two passes through the context pipeline. The first
+pass reads the sequence status block to find its exchange, and the second
+reads the exchange and the sequence and decides, so a frame that arrives
+between them is seen. A check finds a frame of the sequence that is between
+its header and end pass, and then it counts as activity: the sequence is not
+timed out, and it is checked again at the deadline that the frame's end pass
+sets, or two ticks later if that has passed. A check of a sequence that has
+already ended (by completion, discard, abort, close or termination) does
+nothing. An exchange with no open sequence has no timer, so an exchange whose
+last sequence is lost whole ends only by an abort or a close.
 
 9.4 Abort
 ---------
@@ -720,9 +772,16 @@ unsolicited ring.
 
 An exchange is terminated when its login becomes stale or when a first-sequence
 frame replaces its tag. A terminated exchange is quiesced as for an abort, then
-reported once in a ``TERMINATED`` entry. Its ESB index stays reserved until the
-host's ``CLOSE_EXCHANGE`` for it is read, so a command queued for the old
-exchange never acts on a new one.
+reported once in a ``TERMINATED`` entry. Its open and held sequences are
+released without entries of their own, and its tag is deleted. Its ESB index
+stays reserved until the host's ``CLOSE_EXCHANGE`` for it is read, so a
+command queued for the old exchange never acts on a new one.
+
+The reclaim pass visits the exchanges of a stale login after the login
+command. A visit terminates the exchange only when, at that moment, the ESB
+is valid, not already terminated, and its login slot is stale. A visit that
+finds the index free or reused by a live login, or the exchange already
+terminated, does nothing, so one exchange is never reported twice.
 
 10 Placement
 ============
@@ -1201,6 +1260,14 @@ arrival at the pipeline, and each outcome below follows from that order.
      - a frame whose header pass comes after the close is dropped (``RX_ID`` or ``NO_EXCHANGE``); a frame in its window when the close arrives is dropped at its end pass and counted the same way
    * - timer check and the last frame of a sequence
      - a frame between its header and end pass counts as activity, so the sequence completes and is not timed out
+   * - timer check and another frame of the exchange
+     - only a frame of the sequence itself counts as activity; a frame of another sequence of the exchange does not delay its timeout
+   * - timer check and an abort, close or termination of its exchange
+     - whichever reaches the pipeline first ends the sequence; a check that comes later does nothing
+   * - two timer checks of one sequence
+     - only the check from the wheel slot of the sequence's latest arm acts; the other does nothing
+   * - reclaim visit and a frame or command on its exchange
+     - applied in pipeline order; a frame in its window when the exchange is terminated is dropped at its end pass (``ABORTING``)
    * - ABTS or ``ABORT_EXCHANGE`` and frames in flight
      - a frame whose end pass precedes the abort is placed; a frame in its window when the abort arrives is dropped at its end pass (``ABORTING``), and so is every later one; ``ABORTED`` follows every accepted byte
    * - two opens in one tag set
@@ -1276,6 +1343,11 @@ The frame classes below make exactly the accesses listed.
      - 1
      - 1
      - 3
+
+Timer checks, host commands and terminations make context accesses of their
+own, which are not counted for any frame. A timer check reads the SSB in its
+first pass, reads the ESB and the SSB in its second, and writes the ESB when
+it re-arms or times the sequence out.
 
 15 Performance
 ==============

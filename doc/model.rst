@@ -83,10 +83,13 @@ header pass comes only after it. A frame either opens an exchange (first
 frame, looked up by key), continues a sequence, ends a sequence or ends the
 exchange (looked up by RX_ID). The end pass brings the CRC result.
 
-Other sources enter in any free cycle: a timer check of an SSB (second pass,
-with the owner found by a first pass), host post buffer and close, ABTS,
-reclaim of an exchange after a login removal, and the login removal itself
-(a change of the liveness flops, not a pipeline operation). The model stops
+Other sources enter in any free cycle: a timer check of an open SSB, host
+post buffer and close, ABTS, reclaim of an exchange after a login removal,
+and the login removal itself (a change of the liveness flops, not a pipeline
+operation). A timer check is two pipeline operations, as in the RTL. The
+first reads the SSB at S and, at D, records its owner. The second is issued
+later from that record, reads the owner's ESB and the SSB, and decides. One
+check at a time is between its passes. The model stops
 issuing after seven operations plus the end pass of the frame in its window.
 
 Reads search, newest first, the held register, the write leaving W, the
@@ -174,7 +177,14 @@ The parts of the design that neither model covers are listed below.
        used by the transmit side
    * - Timer wheel slots and ticks
      - A timeout is an event allowed once the sequence's frames are all
-       delivered or lost
+       delivered or lost (sequence rules model). In the pipeline model a
+       check times out a sequence that had no frame since the check before,
+       and the wheel slot of the latest arm, which makes a late check act
+       or do nothing, is left to the unit tests
+   * - The rule that a frame between its passes counts as activity
+     - A specification rule, not a safety property: with it removed the
+       pipeline model still finds no error, because the end pass merges into
+       the copy that the timeout updated. The unit tests cover it
    * - The per-login counter and free SSBs across exchanges (sequence rules
        model)
      - One flag that other exchanges raise and drop
@@ -479,10 +489,11 @@ threads and with the verifier limited to two threads (``--threads 2``).
      - 62 s
    * - Context pipeline
      - No error
-     - 5,129,579
-     - 13,571,078
-     - 50 s
-     - 73 s
+     - 4,753,854
+     - 12,468,057
+     - not run
+     - 49 s
 
-Each verifier uses about 480 MB. Setting one fix switch to false reproduces
+The context pipeline figures are for the model with the timer check as two
+pipeline passes. Each verifier uses about 480 MB. Setting one fix switch to false reproduces
 its counterexample in under 30 s.
