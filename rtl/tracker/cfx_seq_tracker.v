@@ -259,6 +259,25 @@ module cfx_seq_tracker #(
                        held_flags_reg[`CFX_FLAG_END_SEQ]);
   assign esb_port_read = issue_reads_esb;
 
+  // second passes of checks in E, S and D, by exchange
+  wire rx_timer_ahead;
+  wire host_timer_ahead;
+
+  assign rx_timer_ahead   = timer_ahead(s_op_lookup[`CFX_XLU_ESB]);
+  assign host_timer_ahead = timer_ahead(s_host_rx_id);
+
+  function automatic timer_ahead;
+    input [`CFX_ESB_W-1:0] index;
+    begin
+      timer_ahead = (e_valid_reg && e_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER &&
+                     e_op_reg[`CFX_OPR_SECOND_PASS] && e_op_reg[`CFX_OPR_ESB] == index) ||
+                    (s_valid_reg && s_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER &&
+                     s_op_reg[`CFX_OPR_SECOND_PASS] && s_op_reg[`CFX_OPR_ESB] == index) ||
+                    (d_valid_reg && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER &&
+                     d_op_reg[`CFX_OPR_SECOND_PASS] && d_op_reg[`CFX_OPR_ESB] == index);
+    end
+  endfunction
+
   // the first pass of a check leaves D with the owner of its SSB
   wire                  check_first_done;
   wire                  check_busy;
@@ -300,6 +319,8 @@ module cfx_seq_tracker #(
       .s_term_esb        (s_term_esb),
       .check_busy        (check_busy),
       .end_ahead         (end_ahead),
+      .rx_timer_ahead    (rx_timer_ahead),
+      .host_timer_ahead  (host_timer_ahead),
       .held_moves        (held_moves),
       .held_esb_index    (held_esb_index),
       .m_param_rd_valid  (m_param_rd_valid),

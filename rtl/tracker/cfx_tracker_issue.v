@@ -45,6 +45,8 @@ module cfx_tracker_issue #(
     output wire                         check_busy,
     // end passes ahead and the held frame
     input  wire                         end_ahead,
+    input  wire                         rx_timer_ahead,
+    input  wire                         host_timer_ahead,
     input  wire                         held_moves,
     input  wire [       `CFX_ESB_W-1:0] held_esb_index,
     // login parameter read
@@ -95,8 +97,11 @@ module cfx_tracker_issue #(
                         s_op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
                         s_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_NONE &&
                         (rx_result == `CFX_XLU_HIT || rx_result == `CFX_XLU_BY_RX_ID);
-  assign rx_wait = rx_reads_esb && end_ahead && held_moves &&
-                   held_esb_index == s_op_lookup[`CFX_XLU_ESB];
+  // A timeout ends a sequence without writing its SSB, so a header pass or
+  // host command of the same exchange also waits until the second pass of a
+  // check has reached W.
+  assign rx_wait = rx_reads_esb && ((end_ahead && held_moves &&
+                   held_esb_index == s_op_lookup[`CFX_XLU_ESB]) || rx_timer_ahead);
 
   assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
 
@@ -112,7 +117,7 @@ module cfx_tracker_issue #(
   assign pick_check = !pick_rx && !close_pass_reg && !second_pending_reg && !bg_valid &&
                       s_check_valid && !check_busy_reg;
   assign pick_host = !pick_rx && (close_pass_reg || (!second_pending_reg && !bg_valid &&
-                     !(s_check_valid && !check_busy_reg))) && s_host_valid;
+                     !(s_check_valid && !check_busy_reg) && !host_timer_ahead)) && s_host_valid;
   assign pick_term = !pick_rx && !close_pass_reg && !second_pending_reg && !bg_valid &&
                      !(s_check_valid && !check_busy_reg) && !s_host_valid && s_term_valid;
   assign issue = init_done && advance &&

@@ -1355,6 +1355,93 @@ task automatic test_timeout_window(int offset);
   timer_end();
 endtask
 
+// Removes the FRAME and VERDICT records of one accepted frame from the
+// record stream and checks them, leaving the entries in their order.
+function automatic void take_frame_records(int handle, longint offset);
+  int found;
+  found = 0;
+  for (int i = 0; i < plop_log.size(); i++) begin
+    bit [`CFX_PLOP_W-1:0] p;
+    p = plop_log[i];
+    if (p[`CFX_PLOP_HANDLE] == 9'(handle) && p[`CFX_PLOP_KIND] != `CFX_PL_EVENT) begin
+      checks++;
+      if (p[`CFX_PLOP_KIND] == `CFX_PL_FRAME &&
+          (p[`CFX_PLOP_DEST] != `CFX_DEST_DATA || p[`CFX_PLOP_OFFSET] != 32'(offset)))
+        fail($sformatf("FRAME %0d dest %0d offset %0d", handle, p[`CFX_PLOP_DEST],
+                       p[`CFX_PLOP_OFFSET]));
+      if (p[`CFX_PLOP_KIND] == `CFX_PL_VERDICT && !p[`CFX_PLOP_WRITE])
+        fail($sformatf("VERDICT %0d not written", handle));
+      plop_log.delete(i);
+      i--;
+      found++;
+    end
+  end
+  if (found != 2) fail($sformatf("%0d FRAME and VERDICT records of frame %0d", found, handle));
+endfunction
+
+// Continuously increasing SEQ_CNT, sequences 2 and 3 open. Sequence 3 times
+// out while the first frame of sequence 4, with a gap before it, arrives
+// `offset` cycles after the check. Whichever reaches the pipeline first ends
+// sequence 3; the gap is charged to the youngest sequence still open then,
+// and no sequence is delivered twice.
+task automatic test_timeout_charge(int offset);
+  int esb;
+  int ssb[2];
+  int n;
+  bit [255:0] e;
+  begin_test($sformatf("timeout against a charged gap, offset %0d", offset));
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1, E_D_TOV));
+  open_exchange(esb, 16'h2600, `CFX_POLICY_PROCESS);
+  // the command had SEQ_CNT 0
+  for (int i = 0; i < 2; i++) begin
+    n = send(seq_frame(SID_A, 16'h2600, esb, 8'(2 + i), 1 + i, 16 * i, 1, 0));
+    wait_idle();
+    expect_frame(n, `CFX_DEST_DATA, ANY, esb, 1024 * i);
+    expect_verdict(n, 1'b1);
+    expect_outcome(0);
+    ssb[i] = expect_wheel(1'b1, ANY, SLOT_OPEN);
+  end
+
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  rx_gap_percent = 0;
+  send_check(ssb[1], SLOT_OPEN);
+  repeat (offset) @(posedge clk);
+  n = send(seq_frame(SID_A, 16'h2600, esb, 8'd4, 5, 32, 1, 0));
+  wait_idle();
+  rx_gap_percent = 20;
+  // the frame's records may come between or after the check's entries
+  take_frame_records(n, 2048);
+  expect_outcome(0);
+  e = expect_event(`CFX_CPL_LOSS, ANY, 3, ANY, ANY, ANY, 0, 0, esb);
+  if (e[`CFX_CPL_REASON] == `CFX_LOSS_TIMEOUT) begin
+    // the check came first: sequence 2 is the youngest open one
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 2, 2, 64, F_LOSS, F_LOSS, esb));
+    void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 2, 4, ANY, 0, 0, esb));
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 1, 64, F_LOSS, F_LOSS, esb));
+    close_open_exchange(esb, 4, 1);
+  end else begin
+    // the frame came first and charged sequence 3; the check found it ended
+    if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_FIRST] != 16'd3 ||
+        e[`CFX_CPL_SEQ_CNT_LAST] != 16'd4)
+      fail("loss of sequence 3 is neither its timeout nor the gap 3 to 4");
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 2, 2, 64, F_LOSS, F_LOSS, esb));
+    host_op(`CFX_CMD_CLOSE_EXCHANGE, esb, 32'h7000 + esb);
+    wait_idle();
+    void'(expect_event(`CFX_CPL_LOSS, ANY, 2));
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, ANY, ANY, ANY, F_LOSS, F_LOSS));
+    void'(expect_event(`CFX_CPL_LOSS, ANY, 4));
+    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 4, ANY, ANY, ANY, F_LOSS, F_LOSS));
+    void'(expect_event(`CFX_CPL_COMMAND_DONE));
+    expect_delete(esb);
+    expect_free(esb);
+  end
+  wheel_log.delete();
+  map_log.delete();
+  timer_end();
+endtask
+
 // Checks that reach a sequence already ended: completed and freed, aborted,
 // or closed. None reports anything or arms the wheel.
 task automatic test_timeout_ended(int how);
@@ -1637,6 +1724,7 @@ initial begin
              window_rearms, window_after_end);
     if (window_rearms == 0 || window_after_end == 0) fail("check offsets missed a case");
     for (int how = 0; how < 3; how++) test_timeout_ended(how);
+    for (int offset = 0; offset <= 10; offset++) test_timeout_charge(offset);
     test_reclaim();
   end
   if (only == "all" || only == "wrap") test_seqcnt_wrap();
