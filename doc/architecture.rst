@@ -304,6 +304,13 @@ back-to-back passes. One timer check at a time is between its passes, and
 its second pass is issued once its first pass has left D with the exchange
 found in the SSB.
 
+A header pass waits at issue while the end pass of the frame before it, which
+moves the sequence pointers of the same exchange, is in E, S or D. A header
+pass or a host command of an exchange also waits while the second pass of a
+check of that exchange is in E, S or D, because a timeout ends a sequence
+without writing its SSB, so the refresh of a later operation's operands could
+not bring the row of the sequence that becomes the youngest.
+
 The wheel slot of an open sequence is kept in its sequence place of the ESB,
 in the bits that hold the next SEQ_CNT of an ended sequence, so that a
 decision that releases both sequences of an exchange knows both slots. The

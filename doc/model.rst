@@ -181,6 +181,11 @@ The parts of the design that neither model covers are listed below.
        check times out a sequence that had no frame since the check before,
        and the wheel slot of the latest arm, which makes a late check act
        or do nothing, is left to the unit tests
+   * - Two open sequences per exchange in the pipeline model
+     - The model's ESB points to one SSB. The case where a timeout makes the
+       older open sequence the youngest one, behind which the RTL holds
+       header passes and host commands of the exchange, is covered by a unit
+       test of the sequence tracker
    * - The rule that a frame between its passes counts as activity
      - A specification rule, not a safety property: with it removed the
        pipeline model still finds no error, because the end pass merges into

@@ -51,6 +51,8 @@ module cfx_tracker_header #(
   reg  [              31:0] parameter_value;
   reg  [              15:0] next_seq_cnt;
   reg                       refused_match;
+  reg                       after_timeout;
+  reg  [     `CFX_SQ_W-1:0] recent_record;
   reg                       any_open;
   reg                       found;
   reg                       found_slot;
@@ -85,6 +87,8 @@ module cfx_tracker_header #(
     parameter_value = op_hdr[`CFX_HDR_PARAMETER];
     next_seq_cnt = 16'd0;
     refused_match = 1'b0;
+    after_timeout = 1'b0;
+    recent_record = {`CFX_SQ_W{1'b0}};
     any_open = 1'b0;
     found = 1'b0;
     found_slot = 1'b0;
@@ -204,6 +208,13 @@ module cfx_tracker_header #(
       else next_seq_cnt = esb[`CFX_ESB_NEXT_SEQ_CNT];
       refused_match = !op_flags[`CFX_FLAG_SOF_INIT] && esb[`CFX_ESB_REFUSED_VALID] &&
                       esb[`CFX_ESB_REFUSED_SEQ_ID] == seq_id;
+      // The latest sequence to end timed out at the exchange's next SEQ_CNT,
+      // and its timeout reported the gap up to the next flagged frame.
+      recent_record = esb[`CFX_ESB_RECENT] ? slot1 : slot0;
+      after_timeout = recent_record[`CFX_SQ_ENDED] &&
+                      recent_record[`CFX_SQ_CAUSE] == `CFX_END_TIMEOUT &&
+                      recent_record[`CFX_SQ_NEXT] == esb[`CFX_ESB_NEXT_SEQ_CNT] &&
+                      seq_cnt != next_seq_cnt;
       plan[`CFX_PLAN_SSB] = ssb_index;
 
       if (found) begin
@@ -264,7 +275,7 @@ module cfx_tracker_header #(
                 plan[`CFX_PLAN_LOSS_FIRST]  = ssb_row[`CFX_SSB_EXPECTED];
                 plan[`CFX_PLAN_CHARGE]      = 1'b1;
                 plan[`CFX_PLAN_CHARGE_SLOT] = youngest;
-              end else begin
+              end else if (!after_timeout) begin
                 plan[`CFX_PLAN_CHARGE_NONE] = 1'b1;
               end
             end else if (!esb[`CFX_ESB_SEQCNT_CI] && seq_cnt != 16'd0) begin
@@ -308,7 +319,8 @@ module cfx_tracker_header #(
             ring = !esb[`CFX_ESB_BUFD_VALID];
             plan[`CFX_PLAN_OFFSET] = op_flags[`CFX_FLAG_REL_OFF] ? parameter_value : 32'd0;
             cut = !loss && op_flags[`CFX_FLAG_SOF_INIT] && !plan[`CFX_PLAN_CHARGE] &&
-                  !plan[`CFX_PLAN_CHARGE_NONE] && !any_open && !esb[`CFX_ESB_RANDOM_OFFSET] &&
+                  !plan[`CFX_PLAN_CHARGE_NONE] && !after_timeout && !any_open &&
+                  !esb[`CFX_ESB_RANDOM_OFFSET] &&
                   (op_flags[`CFX_FLAG_REL_OFF] ? parameter_value == esb[`CFX_ESB_NEXT_OFFSET] :
                                                  esb[`CFX_ESB_NEXT_OFFSET] == 32'd0);
           end

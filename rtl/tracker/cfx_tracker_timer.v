@@ -51,6 +51,7 @@ module cfx_tracker_timer (
   reg                      current;
   reg                      has_ssb;
   reg                      delete_valid;
+
   // ---- Entries and releases on the working state ---------------------------------
   `include "cfx_tracker_actions.vh"
 
@@ -76,6 +77,7 @@ module cfx_tracker_timer (
     decrements = 2'd0;
     has_ssb = 1'b1;
     delete_valid = 1'b0;
+
     // The check is current when the exchange still holds the sequence open
     // and the bit came from the slot of its latest arm.
     owner = operand_slot(esb_row, 1'b1, ssb_index);

@@ -1355,6 +1355,47 @@ task automatic test_timeout_window(int offset);
   timer_end();
 endtask
 
+// Continuously increasing SEQ_CNT: after a timeout, the gap up to the next
+// flagged frame is not reported again.
+task automatic test_timeout_ci();
+  int esb;
+  int ssb;
+  int n[2];
+  begin_test("timeout, continuously increasing SEQ_CNT");
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1, E_D_TOV));
+  open_exchange(esb, 16'h2700, `CFX_POLICY_PROCESS);
+  expect_map(1'b1, esb, SLOT_A);
+  n[0] = send(seq_frame(SID_A, 16'h2700, esb, 8'd2, 1, 0, 1, 0));
+  n[1] = send(seq_frame(SID_A, 16'h2700, esb, 8'd2, 2, 1, 0, 0));
+  wait_idle();
+  for (int i = 0; i < 2; i++) begin
+    expect_frame(n[i], `CFX_DEST_DATA, ANY, esb, 64 * i);
+    expect_verdict(n[i], 1'b1);
+    expect_outcome(0);
+  end
+  ssb = expect_wheel(1'b1, ANY, SLOT_OPEN);
+
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_TIMEOUT, 2, 3, 3, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 2, 128, F_LOSS, F_LOSS, esb));
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+
+  // SEQ_CNT 3 to 5 went with the timed-out tail
+  n[0] = send(seq_frame(SID_A, 16'h2700, esb, 8'd3, 6, 4, 1, 1));
+  wait_idle();
+  expect_frame(n[0], `CFX_DEST_DATA, ANY, esb, 256);
+  expect_verdict(n[0], 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 6, 6, 64, F_LOSS, 0, esb));
+  expect_outcome(0);
+  close_exchange(esb);
+  expect_map(1'b0, esb, SLOT_A);
+  timer_end();
+endtask
+
 // Removes the FRAME and VERDICT records of one accepted frame from the
 // record stream and checks them, leaving the entries in their order.
 function automatic void take_frame_records(int handle, longint offset);
@@ -1725,6 +1766,7 @@ initial begin
     if (window_rearms == 0 || window_after_end == 0) fail("check offsets missed a case");
     for (int how = 0; how < 3; how++) test_timeout_ended(how);
     for (int offset = 0; offset <= 10; offset++) test_timeout_charge(offset);
+    test_timeout_ci();
     test_reclaim();
   end
   if (only == "all" || only == "wrap") test_seqcnt_wrap();
