@@ -130,6 +130,17 @@ module cfx_top #(
   wire [                   23:0] cfg_port_id;
   wire [                    7:0] cfg_fcp_type;
   wire [                   23:0] cfg_tick_period;
+  wire                           timer_tick;
+  wire [   `CFX_TIMER_NOW_W-1:0] timer_now;
+  wire                           timer_arm_valid;
+  wire                           timer_arm_ready;
+  wire                           timer_arm_set;
+  wire [         `CFX_SSB_W-1:0] timer_arm_ssb;
+  wire [  `CFX_WHEEL_SLOT_W-1:0] timer_arm_slot;
+  wire                           timer_check_valid;
+  wire                           timer_check_ready;
+  wire [         `CFX_SSB_W-1:0] timer_check_ssb;
+  wire [  `CFX_WHEEL_SLOT_W-1:0] timer_check_slot;
   wire [    `CFX_AXI_ADDR_W-1:0] cfg_cmd_base;
   wire [                    3:0] cfg_cmd_size;
   wire [                   11:0] cfg_cmd_producer;
@@ -325,7 +336,7 @@ module cfx_top #(
   assign unit_clock_enable[UNIT_LOOKUP] = rst | unit_busy[UNIT_LOOKUP] | login_op_valid |
       commit_valid | delete_valid | free_valid;
   assign unit_clock_enable[UNIT_TRACKER] = rst | unit_busy[UNIT_TRACKER] | lookup_op_valid |
-      host_valid;
+      host_valid | timer_check_valid | term_valid;
   assign unit_clock_enable[UNIT_PLACE] = rst | unit_busy[UNIT_PLACE] | plop_valid | load_valid |
       pbuf_rd_data_valid | dw_b_valid | rw_b_valid | sr_r_valid;
   assign unit_clock_enable[UNIT_AXI] = rst | unit_busy[UNIT_AXI] | dw_aw_valid | dw_w_valid |
@@ -335,15 +346,44 @@ module cfx_top #(
       uns_reserve_valid | uns_filled_valid | load_done | cr_r_valid | cw_b_valid;
   assign unit_clock_enable[UNIT_REGS] = rst | unit_busy[UNIT_REGS] | s_apb_psel | rx_drop_valid |
       tracker_drop_valid | tracker_accept_valid | login_cmd_done | event_completion |
-      event_unsolicited | event_axi_error;
+      event_unsolicited | event_axi_error | timer_check_valid;
 
   assign unit_clock_enable[UNIT_RECLAIM] = rst | unit_busy[UNIT_RECLAIM] | stale_valid | map_valid;
 
-  // Timer wheel and transmit sequencer are not built; their enables stay low.
-  assign unit_clock_enable[UNIT_TIMER] = 1'b0;
+  assign unit_clock_enable[UNIT_TIMER] = rst | unit_busy[UNIT_TIMER] | timer_tick | timer_arm_valid;
+
+  // The transmit sequencer is not built; its enable stays low.
   assign unit_clock_enable[UNIT_TX] = 1'b0;
-  assign unit_busy[UNIT_TIMER] = 1'b0;
   assign unit_busy[UNIT_TX] = 1'b0;
+
+  // ---- Timer wheel ------------------------------------------------------------------
+  // The prescaler is the only logic on the ungated clock.
+  cfx_timer_tick u_timer_tick (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_tick_period(cfg_tick_period),
+      .tick           (timer_tick)
+  );
+
+  cfx_timer_wheel #(
+      .SSB_LOG2((EXCH_LOG2 - 2 < 6) ? 6 : EXCH_LOG2 - 2)
+  ) u_timer (
+      .clk          (unit_clock[UNIT_TIMER]),
+      .rst          (rst),
+      .tick         (timer_tick),
+      .timer_now    (timer_now),
+      .s_arm_valid  (timer_arm_valid),
+      .s_arm_ready  (timer_arm_ready),
+      .s_arm_set    (timer_arm_set),
+      .s_arm_ssb    (timer_arm_ssb),
+      .s_arm_slot   (timer_arm_slot),
+      .m_check_valid(timer_check_valid),
+      .m_check_ready(timer_check_ready),
+      .m_check_ssb  (timer_check_ssb),
+      .m_check_slot (timer_check_slot),
+      .busy         (unit_busy[UNIT_TIMER])
+  );
+
 
   genvar unit;
   generate
@@ -518,7 +558,24 @@ module cfx_top #(
       .m_uns_reserve_valid(uns_reserve_valid),
       .s_uns_reserve_ready(uns_reserve_ready),
       .s_uns_slot         (uns_reserve_slot),
-      .timer_now          (16'd0),
+      .timer_now          (timer_now),
+      .s_check_valid      (timer_check_valid),
+      .s_check_ready      (timer_check_ready),
+      .s_check_ssb        (timer_check_ssb),
+      .s_check_slot       (timer_check_slot),
+      .m_arm_valid        (timer_arm_valid),
+      .m_arm_ready        (timer_arm_ready),
+      .m_arm_set          (timer_arm_set),
+      .m_arm_ssb          (timer_arm_ssb),
+      .m_arm_slot         (timer_arm_slot),
+      .s_term_valid       (term_valid),
+      .s_term_ready       (term_ready),
+      .s_term_esb         (term_esb),
+      .m_map_valid        (map_valid),
+      .m_map_ready        (map_ready),
+      .m_map_esb          (map_esb),
+      .m_map_slot         (map_slot),
+      .m_map_set          (map_set),
       .m_plop_valid       (plop_valid),
       .m_plop_ready       (plop_ready),
       .m_plop_data        (plop_data),
@@ -810,6 +867,8 @@ module cfx_top #(
       .s_tracker_drop_valid  (tracker_drop_valid),
       .s_tracker_drop_reason (tracker_drop_reason),
       .s_tracker_accept_valid(tracker_accept_valid),
+      .timer_now             (timer_now),
+      .s_timer_check_valid   (timer_check_valid && timer_check_ready),
       .m_cmd_valid           (login_cmd_valid),
       .m_cmd_ready           (login_cmd_ready),
       .m_cmd_op              (login_cmd_op),
@@ -829,10 +888,6 @@ module cfx_top #(
   wire unused_inputs = &{
     1'b0,
     m_tx_ready,
-    cfg_tick_period,
-    map_ready,
-    term_valid,
-    term_esb,
     tr_ar_ready,
     tr_r_valid,
     tr_r_data,
@@ -842,11 +897,6 @@ module cfx_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Login reclaim ---------------------------------------------------------------------
-  assign map_valid  = 1'b0;
-  assign map_esb    = {`CFX_ESB_W{1'b0}};
-  assign map_slot   = {`CFX_SLOT_W{1'b0}};
-  assign map_set    = 1'b0;
-  assign term_ready = 1'b1;
 
   cfx_reclaim #(
       .EXCH_LOG2 (EXCH_LOG2),

@@ -94,10 +94,7 @@
 `define CFX_SSB_ROW_W           149
 
 // ---- Timer wheel ---------------------------------------------------------------
-`define CFX_WHEEL_SLOT_W        6
-`define CFX_WHEEL_SLOTS         64
-
-// Arm or disarm request to the wheel
+// Arm or disarm request to the wheel; slot widths are in cfx_defs.vh
 `define CFX_WREQ_SET            0
 `define CFX_WREQ_SSB            10:1
 `define CFX_WREQ_SLOT           16:11
