@@ -659,9 +659,12 @@ module cfx_seq_tracker #(
       .m_map_set      (m_map_set)
   );
 
-  // A header pass that opens a sequence waits while a returned SSB is still
-  // on its way into the list.
-  assign d_stall = d_valid_reg && dec_ssb_pop && !free_available && (free_count != 0);
+  // A header pass waits while a returned SSB is still on its way into the
+  // list. The wait does not ask whether the pass opens a sequence, because the
+  // stall drives every stage enable and RAM port and must not hang off the
+  // decision.
+  assign d_stall = d_valid_reg && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER &&
+                   !free_available && (free_count != 0);
   assign free_pop = d_valid_reg && advance && dec_ssb_pop && free_available;
   assign m_uns_reserve_valid = d_valid_reg && advance && dec_uns_probe;
 
