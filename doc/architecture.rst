@@ -355,8 +355,13 @@ every frame gets an index, the number of frames planned before it. An event
 leaves once every frame with a lower index has completed planning, every data
 burst of those frames has its response applied to the marks, and every ring
 slot of those frames is filled. Indexes are 10 bits wide and compared as
-wrapped differences, which holds only while no two indexes still in use are
-512 or more apart.
+wrapped differences, which is exact only while every index in use lies less
+than 512 behind the next index to be given. The intake therefore holds
+verdicts while the oldest frame in planning, data burst owner, event or ring
+slot is 508 or more behind. The hold is registered and the next index grows by
+at most one a cycle, so the distance never exceeds 509. Older work never waits
+for a newer verdict, so the hold always ends once the oldest write responses
+return.
 
 The storage of the default build is listed below. Tables of 4,096 bits or
 more are RAM macros through ``cfx_ram_sp``, and the rest are flops.

@@ -8,7 +8,8 @@ module cfx_place_checker #(
     parameter int MAX_BEATS = 16,
     parameter int PAGE_BYTES = 4096,
     parameter int BEAT_BYTES = 32,
-    parameter int BUFFER_ROWS = 256
+    parameter int BUFFER_ROWS = 256,
+    parameter int INDEX_W = 10
 ) (
     input logic clk,
     input logic rst,
@@ -69,7 +70,18 @@ module cfx_place_checker #(
     input logic       window_active,
     input logic [7:0] window_low_beat,
     input logic [7:0] window_need_low,
-    input logic [7:0] window_popped
+    input logic [7:0] window_popped,
+
+    input logic [INDEX_W-1:0] next_index,
+    input logic [INDEX_W-1:0] frames_completed,
+    input logic               owner_push,
+    input logic [INDEX_W-1:0] owner_frame,
+    input logic               owner_apply,
+    input logic               event_push,
+    input logic [INDEX_W-1:0] event_tag,
+    input logic               event_pop,
+    input logic               slot_pending,
+    input logic [INDEX_W-1:0] slot_frame
 );
 
   // ---- Previous cycle --------------------------------------------------------
@@ -313,5 +325,50 @@ module cfx_place_checker #(
       window_low_beat, window_need_low
   ) >= 2 * (int'(window_popped) - 2))
   else $error("source beat %0d left the window (%0d rows taken)", window_low_beat, window_popped);
+
+  // ---- Frame indexes ---------------------------------------------------------
+  // Every index still in use lies less than half the index range behind the
+  // next index to be given, so wrapped differences order every pair. The
+  // checker keeps its own copy of the burst owner and event queues.
+  localparam int HALF_RANGE = 1 << (INDEX_W - 1);
+
+  logic [INDEX_W-1:0] owner_frames[$];
+  logic [INDEX_W-1:0] event_tags  [$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      owner_frames.delete();
+      event_tags.delete();
+    end else begin
+      if (owner_apply && owner_frames.size() != 0) void'(owner_frames.pop_front());
+      if (owner_push) owner_frames.push_back(owner_frame);
+      if (event_pop && event_tags.size() != 0) void'(event_tags.pop_front());
+      if (event_push) event_tags.push_back(event_tag);
+    end
+  end
+
+  function automatic int behind(logic [INDEX_W-1:0] index);
+    return int'(INDEX_W'(next_index - index));
+  endfunction
+
+  function automatic bit span_ok();
+    if (behind(frames_completed) >= HALF_RANGE) return 1'b0;
+    if (slot_pending && behind(slot_frame) >= HALF_RANGE) return 1'b0;
+    if (owner_frames.size() != 0 && behind(owner_frames[0]) >= HALF_RANGE) return 1'b0;
+    if (event_tags.size() != 0 && behind(event_tags[0]) >= HALF_RANGE) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  a_index_span :
+  assert property (@(posedge clk) disable iff (rst) span_ok())
+  else
+    $error(
+        "index in use %0d or more behind next index %0d (planned %0d, burst %0d, event %0d)",
+        HALF_RANGE,
+        next_index,
+        frames_completed,
+        (owner_frames.size() != 0) ? int'(owner_frames[0]) : -1,
+        (event_tags.size() != 0) ? int'(event_tags[0]) : -1
+    );
 
 endmodule

@@ -98,6 +98,7 @@ module cfx_place #(
   wire                           event_valid;
   wire                           event_ready;
   wire [            INDEX_W-1:0] event_tag;
+  wire                           verdict_hold;
   wire                           verdict_valid;
   wire                           verdict_ready;
   wire                           verdict_write;
@@ -138,6 +139,7 @@ module cfx_place #(
       .pbuf_write_frame(pbuf_write_frame),
       .write_row(write_row),
       .write_frame(write_frame),
+      .verdict_hold(verdict_hold),
       .run(run),
       .busy(intake_busy)
   );
@@ -591,6 +593,8 @@ module cfx_place #(
       .frames_completed  (frames_completed),
       .slot_pending      (slot_pending),
       .slot_frame        (slot_frame),
+      .next_index        (event_tag),
+      .verdict_hold      (verdict_hold),
       .m_event_valid     (m_event_valid),
       .m_event_ready     (m_event_ready),
       .m_event_data      (m_event_data),

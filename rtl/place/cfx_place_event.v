@@ -28,9 +28,11 @@ module cfx_place_event #(
     input wire [1:0] data_response_code,
 
     // ---- Progress ----------------------------------------------------------
-    input wire [INDEX_W-1:0] frames_completed,
-    input wire               slot_pending,
-    input wire [INDEX_W-1:0] slot_frame,
+    input  wire [INDEX_W-1:0] frames_completed,
+    input  wire               slot_pending,
+    input  wire [INDEX_W-1:0] slot_frame,
+    input  wire [INDEX_W-1:0] next_index,
+    output wire               verdict_hold,
 
     // ---- Completion entries ------------------------------------------------
     output wire                  m_event_valid,
@@ -319,6 +321,65 @@ module cfx_place_event #(
   };
 
   assign busy = (state_reg != ST_IDLE) || apply_pending || head_valid;
+
+  // ---- Index span ------------------------------------------------------------
+  // Verdicts are held while an index in use lies HOLD_SPAN or more behind the
+  // next one, so every compared pair stays within half the index range. The
+  // hold is registered and the span grows by at most one index per cycle, so
+  // the span never passes HOLD_SPAN + 1. While a RAM head is being read, its
+  // floor keeps the previous head, which is never newer.
+  localparam [INDEX_W-1:0] HOLD_SPAN = (1 << (INDEX_W - 1)) - 4;
+
+  function behind;
+    input [INDEX_W-1:0] newest;
+    input [INDEX_W-1:0] index;
+    reg [INDEX_W-1:0] span;
+    begin
+      span   = newest - index;
+      behind = (span >= HOLD_SPAN);
+    end
+  endfunction
+
+  reg  [INDEX_W-1:0] burst_floor_reg;
+  reg  [INDEX_W-1:0] event_floor_reg;
+  reg                hold_reg;
+
+  wire [INDEX_W-1:0] burst_floor;
+  wire [INDEX_W-1:0] event_floor;
+  wire               frames_behind;
+  wire               bursts_behind;
+  wire               events_behind;
+  wire               slots_behind;
+  wire               hold_next;
+
+  assign burst_floor = apply_loaded_reg ? apply_frame : burst_floor_reg;
+  assign event_floor = head_loaded_reg ? head_tag : event_floor_reg;
+  assign frames_behind = behind(next_index, frames_completed);
+  assign bursts_behind = apply_pending && behind(next_index, burst_floor);
+  assign events_behind = head_valid && behind(next_index, event_floor);
+  assign slots_behind = slot_pending && behind(next_index, slot_frame);
+  assign hold_next = frames_behind || bursts_behind || events_behind || slots_behind;
+  assign verdict_hold = hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      burst_floor_reg <= {INDEX_W{1'b0}};
+      event_floor_reg <= {INDEX_W{1'b0}};
+      hold_reg        <= 1'b0;
+    end else begin
+      if (apply_loaded_reg) begin
+        burst_floor_reg <= apply_frame;
+      end else if (!apply_pending) begin
+        burst_floor_reg <= s_owner_frame;
+      end
+      if (head_loaded_reg) begin
+        event_floor_reg <= head_tag;
+      end else if (!head_valid) begin
+        event_floor_reg <= next_index;
+      end
+      hold_reg <= hold_next;
+    end
+  end
 
   wire unused_rx_id;
 

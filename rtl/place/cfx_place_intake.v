@@ -39,6 +39,9 @@ module cfx_place_intake #(
     output wire [      `CFX_HANDLE_W-1:0] write_row,
     output wire [`CFX_FRAME_NUMBER_W-1:0] write_frame,
 
+    // ---- Index span --------------------------------------------------------
+    input wire verdict_hold,
+
     output wire run,
     output wire busy
 );
@@ -105,6 +108,7 @@ module cfx_place_intake #(
   wire                      is_verdict;
   wire                      is_event;
   wire                      verdict_in_ready;
+  wire                      verdict_open;
   wire                      record_known;
   wire                      record_taken;
 
@@ -115,9 +119,10 @@ module cfx_place_intake #(
 
   assign m_frame_valid = record_valid && is_frame;
   assign m_event_valid = record_valid && is_event;
+  assign verdict_open = verdict_in_ready && !verdict_hold;
 
   assign record_known = is_frame || is_verdict || is_event;
-  assign record_taken = (is_frame && m_frame_ready) || (is_verdict && verdict_in_ready) ||
+  assign record_taken = (is_frame && m_frame_ready) || (is_verdict && verdict_open) ||
     (is_event && m_event_ready);
 
   // a record of an unknown kind is dropped
@@ -146,7 +151,7 @@ module cfx_place_intake #(
   ) verdict_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(record_valid && is_verdict),
+      .s_valid(record_valid && is_verdict && !verdict_hold),
       .s_ready(verdict_in_ready),
       .s_data({
         record[`CFX_PLOP_WRITE],

@@ -888,6 +888,7 @@ module tb_cfx_place;
       void'(grant_order.pop_front());
       burst.error = (burst.bytes != 0) && chance(b_error_percent);
       burst.due   = cycle + longint'(b_latency_min + rnd(b_latency_max - b_latency_min + 1));
+      if (burst.frame >= 0 && burst.frame == held_frame) burst.due = cycle + longint'(held_cycles);
       if (burst.due < last_response_time[req]) burst.due = last_response_time[req];
       last_response_time[req] = burst.due;
       response_queue[req].push_back(burst);
@@ -897,6 +898,10 @@ module tb_cfx_place;
   task automatic take_response(int req);
     wburst_t burst;
     burst = response_queue[req].pop_front();
+    if (burst.frame >= 0 && burst.frame == held_frame) begin
+      held_response_cycle = cycle;
+      held_frames_passed  = numbered_frames - frames[held_frame].index - 1;
+    end
     if (req == DATA_REQ) outstanding_now--;
     if (burst.frame >= 0) begin
       if (!burst.descriptor) frames[burst.frame].acked += burst.bytes;
@@ -1272,6 +1277,12 @@ module tb_cfx_place;
     end
   end
 
+  // ---- Held data response -----------------------------------------------------
+  int held_frame = -1;
+  int held_cycles;
+  longint held_response_cycle;
+  int held_frames_passed;
+
   // ---- Phases ----------------------------------------------------------------
   task automatic settings_default();
     generate_on       = 0;
@@ -1411,6 +1422,96 @@ module tb_cfx_place;
     end
   endtask
 
+  // The data response of one frame is held for 8,000 cycles while 600 frames
+  // with no data bursts follow it, then a second data frame and a
+  // SEQ_DELIVERED entry of the first frame's exchange. The entry must wait for
+  // the write responses of both data frames.
+  task automatic index_span();
+    int first;
+    int second;
+    int guard;
+    event_t e;
+    settings_default();
+    size_mode         = 2;
+    weight_hold       = 0;
+    weight_ring       = 0;
+    weight_drop       = 0;
+    discard_percent   = 0;
+    limit_cut_percent = 0;
+    event_rate        = 0;
+    aw_rate           = 100;
+    w_rate            = 100;
+    mac_rate          = 100;
+    plop_rate         = 100;
+    read_rate         = 100;
+    ensure_buffers();
+
+    // first data frame, its response held
+    @(negedge clk);
+    generate_frame();
+    first = frames.size() - 1;
+    if (frames[first].dest != `CFX_DEST_DATA || frames[first].expected == 0)
+      fail("first frame of the span test places no data");
+    held_frame      = first;
+    held_cycles     = 8000;
+
+    // dropped, discarded and ring frames
+    weight_cut      = 0;
+    weight_hold     = 2;
+    weight_ring     = 1;
+    weight_drop     = 3;
+    discard_percent = 100;
+    for (int i = 0; i < 600; i++) generate_frame();
+    for (int i = first + 1; i < frames.size(); i++) begin
+      if (frames[i].dest == `CFX_DEST_DATA && frames[i].write) fail("data frame among the spacers");
+    end
+
+    // second data frame, then the completion
+    weight_cut      = 1;
+    weight_hold     = 0;
+    weight_ring     = 0;
+    weight_drop     = 0;
+    discard_percent = 0;
+    generate_frame();
+    second = frames.size() - 1;
+    if (frames[second].dest != `CFX_DEST_DATA || frames[second].expected == 0)
+      fail("second frame of the span test places no data");
+    guard = 0;
+    while (verdicts_pushed < frames.size() - reset_base && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    e.esb = frames[first].esb;
+    e.data = random_event(e.esb);
+    e.data[`CFX_CPL_TYPE] = `CFX_CPL_SEQ_DELIVERED;
+    e.tag = verdicts_pushed;
+    expected_events.push_back(e);
+    push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, cycle + VERDICT_DELAY);
+
+    // the completion leaves after both responses
+    guard = 0;
+    while (expected_events.size() != 0 && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (expected_events.size() != 0) begin
+      fail("completion after the held response never released");
+    end else begin
+      if (!frame_done(first) || !frame_done(second))
+        fail("completion released before the data responses of its sequence");
+      if (held_response_cycle == 0 || cycle < held_response_cycle)
+        fail($sformatf("completion at cycle %0d, held response at %0d", cycle, held_response_cycle
+             ));
+    end
+    if (held_frames_passed < 512)
+      fail($sformatf("only %0d frames passed while the response was held", held_frames_passed));
+    $display(
+        "INFO tb_cfx_place: %0d frames passed a response held until cycle %0d, completion at cycle %0d",
+        held_frames_passed, held_response_cycle, cycle);
+    held_frame = -1;
+    drain("index span");
+  endtask
+
   int phase_first;
   int seed;
 
@@ -1437,6 +1538,16 @@ module tb_cfx_place;
     fill_buffers(ACTIVE_BUFFERS);
     new_buffer(1'b1);
     wait_loads();
+
+    if ($test$plusargs("index_span")) begin
+      index_span();
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: index span, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
 
     // every host alignment against the payload, short frames at both ends
     settings_default();
@@ -1685,7 +1796,17 @@ bind cfx_place cfx_place_checker place_checker (
     .window_active     (writer.produce),
     .window_low_beat   (writer.beat_low),
     .window_need_low   (writer.need_low_reg),
-    .window_popped     (writer.popped_after)
+    .window_popped     (writer.popped_after),
+    .next_index        (events.next_index),
+    .frames_completed  (events.frames_completed),
+    .owner_push        (events.owner_push),
+    .owner_frame       (events.s_owner_frame),
+    .owner_apply       (events.apply_step),
+    .event_push        (events.event_write),
+    .event_tag         (events.s_event_tag),
+    .event_pop         (events.out_accept),
+    .slot_pending      (events.slot_pending),
+    .slot_frame        (events.slot_frame)
 );
 
 bind cfx_fifo cfx_fifo_checker #(

@@ -19,7 +19,11 @@ place_asap7_SOURCES := $(place_default_SOURCES)
 place_asap7_LISTS   := $(TOP_LIST) $(MACRO_LIST)
 place_asap7_FLAGS   := +define+CFX_ASAP7
 
-TESTS += place_default place_default_seed2 place_small place_asap7
+TESTS += place_default place_default_seed2 place_small place_asap7 place_span
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
+
+# One data response held while more frames than half the index range pass
+place_span_MODEL := place_default
+place_span_ARGS  := +index_span
