@@ -343,8 +343,12 @@ always @(posedge clk) begin
       e = ref_expect.pop_front();
       ref_done.push_back(e);
       // A frame looked up before a close deleted its tag is dropped RX_ID by
-      // the tracker; the specification allows RX_ID or NO_EXCHANGE there.
-      if (e.drop != got && !(e.drop == `CFX_DROP_NO_EXCHANGE && got == `CFX_DROP_RX_ID)) begin
+      // the tracker; the specification allows RX_ID or NO_EXCHANGE there. The
+      // lookup model answers by key when the frame is driven, so a frame
+      // looked up before an abort deleted its tag is dropped ABORTING.
+      if (e.drop != got && !(e.drop == `CFX_DROP_NO_EXCHANGE && got == `CFX_DROP_RX_ID) &&
+          !(e.drop == `CFX_DROP_NO_EXCHANGE && got == `CFX_DROP_ABORTING &&
+            e.hdr[`CFX_HDR_RX_ID] == 16'hFFFF)) begin
         ref_mismatches++;
         fail($sformatf(
              "frame %0d outcome %0d, reference model %0d (S_ID %h OX_ID %h RX_ID %h SEQ_ID %0d SEQ_CNT %0d flags %h)",

@@ -15,7 +15,7 @@ tracker_full_SOURCES := $(tracker_SOURCES)
 tracker_full_FLAGS   := -Idv/unit/tracker -GEXCH_LOG2=12 -GLOGIN_LOG2=9
 
 TESTS += tracker_directed tracker_timer tracker_wrap tracker_random tracker_random_seed2 tracker_reference \
-         tracker_full
+         tracker_reference_seed3 tracker_full
 
 tracker_directed_MODEL := tracker
 tracker_directed_ARGS  := +test=directed
@@ -37,5 +37,9 @@ tracker_random_seed2_SEED  := 2
 # Random traffic checked frame by frame against the C reference model
 tracker_reference_MODEL := tracker
 tracker_reference_ARGS  := +test=reference
+
+tracker_reference_seed3_MODEL := tracker
+tracker_reference_seed3_ARGS  := +test=reference
+tracker_reference_seed3_SEED  := 3
 
 tracker_full_ARGS := +test=full
