@@ -1573,7 +1573,6 @@ class TestLib;
     int paused;
     int rx_sizes[3] = '{512, 1024, 2112};
     env.mac.gap_percent = 10;
-    env.timer_built = gaps;
     if (gaps) env.timing_slack = 4000;
     env.start(.cmd_log2(8), .cpl_log2(13), .uns_log2(12));
     if (gaps) env.set_tick(64);
@@ -1589,7 +1588,10 @@ class TestLib;
           .random($urandom_range(1)),
           .ci($urandom_range(1))
       );
+      // Without gaps no sequence may time out within the run, so E_D_TOV is
+      // the longest the specification allows.
       if (gaps) p[`CFX_LP_E_D_TOV] = 16'($urandom_range(600, 300));
+      else p[`CFX_LP_E_D_TOV] = 16'd32767;
       env.install(i, s_id, p, one);
       l.push_back(one);
     end
