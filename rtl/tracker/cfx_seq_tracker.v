@@ -266,6 +266,20 @@ module cfx_seq_tracker #(
   assign rx_timer_ahead   = timer_ahead(s_op_lookup[`CFX_XLU_ESB]);
   assign host_timer_ahead = timer_ahead(s_host_rx_id);
 
+  // A header pass of the same exchange still in E, S or D has not yet loaded
+  // the held register, so held_moves cannot tell whether its end pass, which
+  // follows it closely for a frame without payload, moves the sequence
+  // pointers. The next header pass of that exchange waits until it has.
+  wire rx_header_ahead;
+
+  assign rx_header_ahead =
+      (e_valid_reg && e_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER &&
+       e_op_reg[`CFX_OPR_ESB] == s_op_lookup[`CFX_XLU_ESB]) ||
+      (s_valid_reg && s_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER &&
+       s_op_reg[`CFX_OPR_ESB] == s_op_lookup[`CFX_XLU_ESB]) ||
+      (d_valid_reg && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER &&
+       d_op_reg[`CFX_OPR_ESB] == s_op_lookup[`CFX_XLU_ESB]);
+
   function automatic timer_ahead;
     input [`CFX_ESB_W-1:0] index;
     begin
@@ -320,6 +334,7 @@ module cfx_seq_tracker #(
       .check_busy        (check_busy),
       .end_ahead         (end_ahead),
       .rx_timer_ahead    (rx_timer_ahead),
+      .rx_header_ahead   (rx_header_ahead),
       .host_timer_ahead  (host_timer_ahead),
       .held_moves        (held_moves),
       .held_esb_index    (held_esb_index),

@@ -46,6 +46,7 @@ module cfx_tracker_issue #(
     // end passes ahead and the held frame
     input  wire                         end_ahead,
     input  wire                         rx_timer_ahead,
+    input  wire                         rx_header_ahead,
     input  wire                         host_timer_ahead,
     input  wire                         held_moves,
     input  wire [       `CFX_ESB_W-1:0] held_esb_index,
@@ -101,7 +102,8 @@ module cfx_tracker_issue #(
   // host command of the same exchange also waits until the second pass of a
   // check has reached W.
   assign rx_wait = rx_reads_esb && ((end_ahead && held_moves &&
-                   held_esb_index == s_op_lookup[`CFX_XLU_ESB]) || rx_timer_ahead);
+                   held_esb_index == s_op_lookup[`CFX_XLU_ESB]) || rx_header_ahead ||
+                   rx_timer_ahead);
 
   assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
 
