@@ -1524,6 +1524,5 @@ by the protocol model.
 17 Not Built in This Release
 ============================
 
-The following parts of the specification are not built yet: the timer wheel
-(sequences do not time out) and the transmit sequencer (``m_tx_valid`` is held
-low, ``SEND_SEQUENCE`` and ``SEND_FRAME`` fail).
+The transmit sequencer is not built yet: ``m_tx_valid`` is held low, and
+``SEND_SEQUENCE`` and ``SEND_FRAME`` fail with ``OPCODE``.
