@@ -20,6 +20,7 @@ UNIT_NAMES = {
     "u_host": "host queues",
     "u_regs": "registers",
     "u_timer": "timer wheel",
+    "u_timer_tick": "timer tick",
     "u_reclaim": "login reclaim",
     "u_tx": "transmit sequencer",
     "top": "top and clock gates",
