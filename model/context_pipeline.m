@@ -25,6 +25,13 @@ const
   FIX_PROVISIONAL_APART : true;
   FIX_END_LOGIN_CHECK   : true;
 
+-- A frame that starts a sequence while another is open (continuously
+-- increasing mode) ends the open one, which it read, and parks the new
+-- sequence's state in the ESB under the SSB index of the ended one. The next
+-- frame of the new sequence writes its SSB row. Setting this false restores
+-- the SSB write at the opening frame and its fourth context access.
+  FIX_PARKED_OPEN       : true;
+
 type
   Key      : 0..KEYS-1;
   Index    : 0..EXCHANGES-1;
@@ -35,7 +42,7 @@ type
 
   EsbState  : enum { E_FREE, E_OPEN, E_ENDED, E_ABORT, E_TERM };
   OpKind    : enum { HEADER, END_PASS, TIMER, POST, CLOSE, ABORT, RECLAIM };
-  FrameKind : enum { F_OPEN, F_MIDDLE, F_END_SEQ, F_END_EXCH };
+  FrameKind : enum { F_OPEN, F_MIDDLE, F_END_SEQ, F_END_EXCH, F_NEW_SEQ };
 
   EsbRow : record
     state    : EsbState;
@@ -44,6 +51,9 @@ type
     buffer   : boolean;
     seq      : boolean;
     ssb      : SsbIndex;
+    parked   : boolean;
+    pcount   : 0..1;
+    pactive  : boolean;
   end;
 
   SsbRow : record
@@ -81,6 +91,7 @@ type
     write_esb  : boolean;
     write_ssb  : boolean;
     write_tag  : boolean;
+    reads      : 0..2;
   end;
 
 var
@@ -112,6 +123,8 @@ var
   held_ssb_new  : boolean;
   held_ssb_index : SsbIndex;
   held_ssb      : SsbRow;
+  held_parked   : boolean;
+  held_reads    : 0..2;
   held_opens    : boolean;
   held_way      : Way;
   held_old_valid : boolean;
@@ -173,8 +186,26 @@ begin
   if a.state = E_FREE then
     return true;
   end;
-  return a.key = b.key & a.gen = b.gen & a.buffer = b.buffer & a.seq = b.seq
-         & (!a.seq | a.ssb = b.ssb);
+  if a.key != b.key | a.gen != b.gen | a.buffer != b.buffer | a.seq != b.seq then
+    return false;
+  end;
+  if !a.seq then
+    return true;
+  end;
+  if a.ssb != b.ssb | a.parked != b.parked then
+    return false;
+  end;
+  return !a.parked | (a.pcount = b.pcount & a.pactive = b.pactive);
+end;
+
+-- Ends the sequence of an ESB row.
+procedure EndSeq(var row : EsbRow);
+begin
+  row.seq := false;
+  undefine row.ssb;
+  row.parked := false;
+  undefine row.pcount;
+  undefine row.pactive;
 end;
 
 function SsbEqual(a : SsbRow; b : SsbRow) : boolean;
@@ -269,7 +300,7 @@ begin
     return true;
   end;
   return (op.kind = HEADER | op.kind = CLOSE | op.kind = RECLAIM)
-         & op.has_esb & op.esb.state != E_FREE & op.esb.seq;
+         & op.has_esb & op.esb.state != E_FREE & op.esb.seq & !op.esb.parked;
 end;
 
 function SsbOf(op : Op) : SsbIndex;
@@ -375,6 +406,59 @@ begin
   end;
 end;
 
+-- The sequence of SSB j is parked in ESB i.
+function ParkedAt(i : Index; j : SsbIndex) : boolean;
+begin
+  if ref_esb[i].state = E_FREE then
+    return false;
+  end;
+  if !ref_esb[i].seq then
+    return false;
+  end;
+  return ref_esb[i].ssb = j & ref_esb[i].parked;
+end;
+
+-- A frame of ESB i that reads or charges the sequence of SSB j is between its
+-- header and end pass, which counts as activity of that sequence.
+function InWindow(i : Index; j : SsbIndex) : boolean;
+begin
+  if !held_valid | held_dropped then
+    return false;
+  end;
+  if held_has_ssb & held_ssb_index = j then
+    return true;
+  end;
+  if held_opens | held_index != i then
+    return false;
+  end;
+  if !held_esb.seq then
+    return false;
+  end;
+  return held_esb.ssb = j;
+end;
+
+-- A header pass of ESB i is behind the operation at D. It may have read the
+-- sequence's SSB already, so the frame counts as activity from its issue.
+function HeaderBehind(i : Index) : boolean;
+begin
+  if stage_s.valid & stage_s.kind = HEADER & stage_s.frame != F_OPEN then
+    if stage_s.index = i then
+      return true;
+    end;
+  end;
+  if stage_e.valid & stage_e.kind = HEADER & stage_e.frame != F_OPEN then
+    if stage_e.index = i then
+      return true;
+    end;
+  end;
+  if stage_l.valid & stage_l.kind = HEADER & stage_l.frame != F_OPEN then
+    if stage_l.index = i then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 -- ---- Stage D ---------------------------------------------------------------
 -- Checks the operands against the reference rows, then applies the
 -- operation to the reference and forms the writes.
@@ -385,7 +469,9 @@ var
   i        : 0..EXCHANGES;
   j     : 0..SEQUENCES;
   live  : boolean;
+  writes : 0..2;
 begin
+  writes := 0;
   -- data check
   if op.has_esb then
     assert EsbEqual(op.esb, ref_esb[op.index]) "stale ESB operand at decide";
@@ -418,6 +504,8 @@ begin
     undefine held_esb;
     undefine held_ssb_index;
     undefine held_ssb;
+    held_parked := false;
+    held_reads  := op.reads;
     undefine held_way;
     undefine held_tag;
     if op.frame = F_OPEN then
@@ -459,11 +547,14 @@ begin
         held_key     := op.key;
         held_gen     := login_gen;
         held_esb     := op.esb;
-        if op.esb.seq then
+        if op.esb.seq & op.esb.parked then
+          held_parked    := true;
+          held_ssb_index := op.esb.ssb;
+        elsif op.esb.seq then
           held_has_ssb   := true;
           held_ssb_index := op.ssb_index;
           held_ssb       := op.ssb;
-        elsif op.frame = F_MIDDLE then
+        elsif op.frame = F_MIDDLE | op.frame = F_NEW_SEQ then
           j := FreeSsb();
           if j != SEQUENCES then
             ssb_free[j]    := false;
@@ -485,6 +576,9 @@ begin
       op.index := held_index;
       op.esb   := held_esb;
       assert EsbEqual(held_esb, ref_esb[held_index]) "held ESB copy lost an update";
+      if held_parked then
+        op.ssb_index := held_ssb_index;
+      end;
       if held_has_ssb then
         op.ssb_index := held_ssb_index;
         op.ssb       := held_ssb;
@@ -496,6 +590,8 @@ begin
         live := false;
       elsif held_has_ssb & !held_ssb_new & !held_ssb.open then
         -- sequence timed out in the window
+        live := false;
+      elsif held_parked & !held_esb.seq then
         live := false;
       else
         live := true;
@@ -519,6 +615,7 @@ begin
           ref_esb[held_index].buffer := false;
           ref_esb[held_index].seq    := true;
           ref_esb[held_index].ssb    := held_ssb_index;
+          ref_esb[held_index].parked := false;
           ref_ssb[held_ssb_index].open     := true;
           ref_ssb[held_ssb_index].owner    := held_index;
           ref_ssb[held_ssb_index].count    := 1;
@@ -530,6 +627,8 @@ begin
           op.write_esb := true;
           op.write_ssb := true;
           op.write_tag := true;
+          -- login read, ESB write, SSB write
+          assert held_reads + 3 <= 3 "frame made more than three context accesses";
         else
           esb_free[held_index] := true;
           ssb_free[held_ssb_index] := true;
@@ -542,23 +641,61 @@ begin
             ref_ssb[held_ssb_index].owner    := held_index;
             ref_ssb[held_ssb_index].count    := 1;
             ref_ssb[held_ssb_index].activity := true;
-            ref_esb[held_index].seq := true;
-            ref_esb[held_index].ssb := held_ssb_index;
+            ref_esb[held_index].seq    := true;
+            ref_esb[held_index].ssb    := held_ssb_index;
+            ref_esb[held_index].parked := false;
             op.write_esb := true;
             op.write_ssb := true;
+            writes := 2;
+          elsif held_frame = F_NEW_SEQ & (held_has_ssb | held_parked) then
+            -- the open sequence ends with its loss, and the new one is
+            -- parked under its SSB index, whose row still names this ESB
+            if FIX_PARKED_OPEN then
+              writes := 1;
+            else
+              writes := 2;
+            end;
+            ref_esb[held_index].parked  := true;
+            ref_esb[held_index].pcount  := 1;
+            ref_esb[held_index].pactive := true;
+            op.write_esb := true;
+          elsif held_parked then
+            switch held_frame
+            case F_MIDDLE:
+              -- the parked state moves into the SSB row
+              ref_ssb[held_ssb_index].open     := true;
+              ref_ssb[held_ssb_index].owner    := held_index;
+              ref_ssb[held_ssb_index].count    := 1 - ref_esb[held_index].pcount;
+              ref_ssb[held_ssb_index].activity := true;
+              ref_esb[held_index].parked := false;
+              undefine ref_esb[held_index].pcount;
+              undefine ref_esb[held_index].pactive;
+              op.write_esb := true;
+              op.write_ssb := true;
+              writes := 2;
+            else
+              -- the model clears a freed row, which the design leaves alone
+              ClearSsb(ref_ssb[held_ssb_index]);
+              ssb_free[held_ssb_index] := true;
+              EndSeq(ref_esb[held_index]);
+              op.write_ssb := true;
+              op.write_esb := true;
+              writes := 1;
+            end;
           elsif held_has_ssb then
             switch held_frame
             case F_MIDDLE:
               ref_ssb[held_ssb_index].count    := 1 - ref_ssb[held_ssb_index].count;
               ref_ssb[held_ssb_index].activity := true;
               op.write_ssb := true;
+              writes := 1;
             else
               ClearSsb(ref_ssb[held_ssb_index]);
               ssb_free[held_ssb_index] := true;
-              ref_esb[held_index].seq := false;
-              undefine ref_esb[held_index].ssb;
+              EndSeq(ref_esb[held_index]);
               op.write_ssb := true;
               op.write_esb := true;
+              writes := 1;
             end;
           end;
           if held_frame = F_END_EXCH then
@@ -566,19 +703,25 @@ begin
             ref_esb[held_index].state := E_ENDED;
             DeleteTag(ref_tag, ref_esb[held_index].key, held_index);
             op.tag := ref_tag;
+            if !op.write_esb then
+              writes := writes + 1;
+            end;
             op.write_esb := true;
             op.write_tag := true;
           end;
+          assert held_reads + writes <= 3 "frame made more than three context accesses";
         elsif held_ssb_new then
           ssb_free[held_ssb_index] := true;
         end;
       end;
       op.esb := ref_esb[held_index];
-      if held_has_ssb then
+      if held_has_ssb | held_parked then
         op.ssb := ref_ssb[held_ssb_index];
       end;
     end;
     held_valid := false;
+    held_parked := false;
+    undefine held_reads;
     held_dropped := false;
     undefine held_frame;
     undefine held_index;
@@ -597,18 +740,32 @@ begin
 
   -- ---- timer check (second pass, owner known)
   case TIMER:
-    if ref_ssb[op.ssb_index].open & ref_ssb[op.ssb_index].owner = op.index then
-      if ref_ssb[op.ssb_index].activity
-         | (held_valid & !held_dropped & held_has_ssb & held_ssb_index = op.ssb_index) then
+    if ParkedAt(op.index, op.ssb_index) then
+      -- the state of a parked sequence is in its ESB
+      if ref_esb[op.index].pactive | InWindow(op.index, op.ssb_index)
+         | HeaderBehind(op.index) then
+        ref_esb[op.index].pactive := false;
+      else
+        ClearSsb(ref_ssb[op.ssb_index]);
+        ssb_free[op.ssb_index] := true;
+        EndSeq(ref_esb[op.index]);
+        op.write_ssb := true;
+      end;
+      op.write_esb := true;
+    elsif ref_ssb[op.ssb_index].open & ref_ssb[op.ssb_index].owner = op.index then
+      if ref_ssb[op.ssb_index].activity | InWindow(op.index, op.ssb_index)
+         | HeaderBehind(op.index) then
         ref_ssb[op.ssb_index].activity := false;
       else
         ClearSsb(ref_ssb[op.ssb_index]);
         ssb_free[op.ssb_index] := true;
-        if ref_esb[op.index].state != E_FREE & ref_esb[op.index].seq
-           & ref_esb[op.index].ssb = op.ssb_index then
-          ref_esb[op.index].seq := false;
-          undefine ref_esb[op.index].ssb;
-          op.write_esb := true;
+        if ref_esb[op.index].state != E_FREE then
+          if ref_esb[op.index].seq then
+            if ref_esb[op.index].ssb = op.ssb_index then
+              EndSeq(ref_esb[op.index]);
+              op.write_esb := true;
+            end;
+          end;
         end;
       end;
       op.write_ssb := true;
@@ -660,8 +817,7 @@ begin
         ClearSsb(ref_ssb[op.ssb_index]);
         ssb_free[op.ssb_index] := true;
         op.write_ssb := true;
-        ref_esb[op.index].seq := false;
-        undefine ref_esb[op.index].ssb;
+        EndSeq(ref_esb[op.index]);
       end;
       DeleteTag(ref_tag, ref_esb[op.index].key, op.index);
       ref_esb[op.index].state := E_TERM;
@@ -761,12 +917,18 @@ begin
     stage_e.esb := ReadEsb(stage_e.index);
     stage_e.has_esb := true;
     esb_port_busy := true;
+    if stage_e.kind = HEADER then
+      stage_e.reads := stage_e.reads + 1;
+    end;
   end;
   if stage_s.valid & NeedsSsb(stage_s) then
     stage_s.ssb_index := SsbOf(stage_s);
     stage_s.ssb := ReadSsb(stage_s.ssb_index);
     stage_s.has_ssb := true;
     ssb_port_busy := true;
+    if stage_s.kind = HEADER then
+      stage_s.reads := stage_s.reads + 1;
+    end;
   end;
 
   -- W retires into the write buffers and the tag RAM
@@ -824,7 +986,59 @@ begin
   op.write_esb := false;
   op.write_ssb := false;
   op.write_tag := false;
+  if kind = HEADER then
+    op.reads := 0;
+  end;
   return op;
+end;
+
+-- The header pass of a frame of ESB i, not yet past D, whose end pass will
+-- move the sequence pointer. A frame that opens a sequence is known by the
+-- ESB row it read.
+function HeaderMoves(op : Op; i : Index) : boolean;
+begin
+  if !op.valid | op.kind != HEADER | op.frame = F_OPEN then
+    return false;
+  end;
+  if op.index != i then
+    return false;
+  end;
+  if op.frame = F_MIDDLE then
+    if !op.has_esb then
+      return true;
+    end;
+    if op.esb.state = E_FREE then
+      return false;
+    end;
+    return !op.esb.seq;
+  end;
+  return true;
+end;
+
+-- A header pass waits while the end pass of the frame before it, which moves
+-- the sequence pointer of the same exchange, is still ahead of D, so that its
+-- SSB read follows the pointer it will find at D. The plan of the frame
+-- before is taken from its header pass while that is still in the pipeline.
+function EndPassMoves(i : Index) : boolean;
+var ahead : boolean;
+begin
+  ahead := (stage_l.valid & stage_l.kind = END_PASS)
+           | (stage_e.valid & stage_e.kind = END_PASS)
+           | (stage_s.valid & stage_s.kind = END_PASS);
+  if !ahead then
+    return false;
+  end;
+  if HeaderMoves(stage_e, i) | HeaderMoves(stage_s, i) | HeaderMoves(stage_d, i) then
+    return true;
+  end;
+  if !held_valid | held_dropped then
+    return false;
+  end;
+  if held_index != i then
+    return false;
+  end;
+  return held_ssb_new | held_frame = F_END_SEQ | held_frame = F_END_EXCH
+         | held_frame = F_NEW_SEQ;
 end;
 
 function CanIssue() : boolean;
@@ -885,6 +1099,8 @@ startstate "reset"
   held_ssb_new := false;
   undefine held_ssb_index;
   undefine held_ssb;
+  held_parked := false;
+  undefine held_reads;
   held_opens := false;
   undefine held_way;
   held_old_valid := false;
@@ -926,6 +1142,7 @@ end;
 ruleset i : Index; f : FrameKind do
   rule "header pass, frame of an open exchange"
     CanIssue() & !in_window & f != F_OPEN & ref_esb[i].state != E_FREE
+    & !EndPassMoves(i)
   ==>
     var op : Op;
     begin

@@ -28,6 +28,13 @@ const
   FIX_REFUSED_RECORD   : true;
   FIX_DE_NORMAL_MODE   : true;
 
+-- A frame that starts a sequence in continuously increasing mode while
+-- another is open ends the open one with the loss before it, flagged or not,
+-- so that an exchange has one open sequence at most and the new one can take
+-- its SSB. Setting it false restores the rule that left the open sequence
+-- alone after an unflagged frame, and a state with two open sequences.
+  RULE_CI_START_ENDS   : true;
+
 type
   SeqIndex   : 0..SEQUENCES-1;
   SeqTotal   : 0..SEQUENCES;
@@ -510,6 +517,10 @@ begin
     if IsBehind(c, ssb[x].expected) then
       return;
     end;
+    -- in normal mode every first frame has SEQ_CNT 0, so this is a copy
+    if flagged & mode = NORMAL & RULE_CI_START_ENDS then
+      return;
+    end;
     if flagged then
       -- the open sequence lost its tail
       if mode = CONTINUOUS & c != ssb[x].expected then
@@ -559,9 +570,23 @@ begin
     return;
   end;
 
+  if mode = CONTINUOUS & !flagged & RULE_CI_START_ENDS & policy != DISCARD_EXCHANGE
+     & (ssb[0].valid | ssb[1].valid) then
+    -- the open sequence lost its tail and this sequence its first frames
+    if ssb[0].valid & ssb[1].valid then
+      y := 1 - older;
+    elsif ssb[0].valid then
+      y := 0;
+    else
+      y := 1;
+    end;
+    EndWithLoss(y, END_DISCARD);
+  end;
+
   if flagged then
     assert mode = CONTINUOUS | c = 0 "normal-mode start not at zero";
-    if mode = CONTINUOUS & c != x_next then
+    if mode = CONTINUOUS
+       & (c != x_next | (RULE_CI_START_ENDS & (ssb[0].valid | ssb[1].valid))) then
       -- gap before a flagged frame goes to the youngest open sequence
       found := ssb[0].valid | ssb[1].valid;
       if ssb[0].valid & ssb[1].valid then
@@ -894,6 +919,9 @@ invariant "every lost sequence is reported in continuously increasing mode"
 
 invariant "open sequences within the limits"
   OpenCount() <= open_limit;
+
+invariant "one open sequence in continuously increasing mode"
+  mode = CONTINUOUS -> OpenCount() <= 1;
 
 invariant "one held delivery, behind an open sequence"
   held_valid -> (policy = DISCARD_EXCHANGE & (ssb[0].valid | ssb[1].valid) & !x_discarding);
