@@ -458,3 +458,435 @@ number in ``monitor_ram[2i+1:2i]`` and the frame number of the operation in
 received frame. A bound
 monitor counts them per frame. Every ``cfx_ram_sp`` instance can be observed by
 a bound monitor for the accesses of the other RAMs.
+
+6 Sequence Tracker Context
+==========================
+
+The sequence tracker keeps one ESB row per exchange and one SSB row per open
+sequence. Each ESB row has two sequence slots. A slot holds an open sequence
+(its SEQ_ID and SSB index) or the record of the sequence that ended in it. A
+received frame reads its ESB at the header pass, reads the SSB that the ESB
+points to when it needs one, and writes at the end pass what it changed. The
+interface specification allows three of these accesses per received data
+frame (section 14 of the interface specification).
+
+6.1 Parked Opening
+------------------
+
+In continuously increasing mode a frame that starts a sequence while another
+sequence of its exchange is open must read the open sequence's SSB, because
+that row holds the expected SEQ_CNT of the start check and the byte count of
+the open sequence's delivery. The frame then ends the open sequence, so it
+also writes the ESB. A new sequence that continues would need its own SSB
+write as a fourth access.
+
+The new sequence is therefore parked. Its state after the opening frame is
+kept in the ESB write that the frame makes anyway, and it takes the SSB index
+of the sequence that the frame ended, without an SSB write. The next frame of
+the parked sequence reads only the ESB, and its end pass writes the SSB row
+and clears the park, which is three accesses. Only the ESB knows the state of
+a parked sequence, so every operation takes it from there.
+
+The inherited index is what lets the timer find a parked sequence. The row
+under that index was last written by a sequence of the same exchange, so its
+valid bit is set and its ESB field names the right exchange. The first pass of
+a timer check (interface specification, section 9.3) therefore finds the
+owner as for any SSB. An SSB taken from the free list would hold another
+exchange's stale row and could not be parked.
+
+The scheme rests on three rules of the specification. The first two also
+hold the parked record to one per exchange.
+
+- In continuously increasing mode a frame that starts a sequence ends the open
+  sequence, also when it arrives without the start flag and when no SEQ_CNT is
+  missing. An exchange in this mode therefore has one open sequence at most.
+  Under Discard Exchange the start never opens a sequence while another is
+  open, because the loss discards the exchange, so nothing is parked.
+- In normal mode a flagged frame whose SEQ_ID is open is a copy (DUPLICATE).
+  Normal mode can have two open sequences and never parks.
+- A frame counts as activity of the sequence it continues or ends from the
+  issue of its header pass, so a timer check cannot end a sequence whose SSB a
+  frame behind it has already read.
+
+6.2 ESB and SSB Rows
+--------------------
+
+The ESB row grows from 446 to 462 bits. The RAM wrapper builds the 4,096-row
+ESB RAM from two banks of twelve 2048 x 39 macros (468 bits), so the row fits
+the same 24 macros. The SSB row (155 bits) does not change. The fields that
+change are listed below, bit 0 first as in ``cfx_tracker_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - ``CFX_SQ_PARKED``
+     - 36 of a slot
+     - 1
+     - the open sequence of the slot is parked; shares the cause bit of an ended record, read only with ``CFX_SQ_OPEN``
+   * - ``CFX_ESB_PARK_EXPECTED``
+     - 249:234
+     - 16
+     - expected SEQ_CNT
+   * - ``CFX_ESB_PARK_OFFSET``
+     - 281:250
+     - 32
+     - expected relative offset
+   * - ``CFX_ESB_PARK_BYTES``
+     - 293:282
+     - 12
+     - bytes written, at most one frame
+   * - ``CFX_ESB_PARK_UNS_SLOT``
+     - 305:294
+     - 12
+     - unsolicited slot of the last frame
+   * - ``CFX_ESB_PARK_RING``
+     - 306
+     - 1
+     - the sequence goes to the unsolicited ring
+   * - ``CFX_ESB_PARK_LOSS``
+     - 307
+     - 1
+     - the sequence has a loss
+   * - ``CFX_ESB_PARK_DISCARDING``
+     - 308
+     - 1
+     - Discard Sequence has marked the sequence discarding
+   * - ``CFX_ESB_PARK_OFFSET_UNKNOWN``
+     - 309
+     - 1
+     - the next offset is not known (saturated oversize length)
+   * - ``CFX_ESB_PARK_FIRST_BACK``
+     - 310
+     - 1
+     - first SEQ_CNT is ``EXPECTED - 2`` (opened without the flag) instead of ``EXPECTED - 1``
+   * - ``CFX_ESB_PARK_WHEEL``
+     - 316:311
+     - 6
+     - wheel slot of the latest arm
+   * - ``CFX_ESB_PARK_TIME``
+     - 461:446
+     - 16
+     - tick of the last accepted frame
+   * - ``CFX_ESB_ROW_W``
+     - 
+     - 462
+     - was 446
+
+The parked record shares bits 320:234 with the held delivery. The held
+delivery exists only under Discard Exchange and a parked sequence only under
+Process and Discard Sequence, and the policy of an exchange never changes.
+``CFX_ESB_HELD_VALID`` (bit 233) stays clear under Process and Discard
+Sequence. Bits 320:317 are spare. Field by field, a parked sequence's SSB row
+is rebuilt as valid, SEQ_ID from its slot, ESB index from the operation, first
+SEQ_CNT from ``EXPECTED`` and ``FIRST_BACK``, and the other fields from the
+record.
+
+6.3 Operations
+--------------
+
+The accesses of each operation are listed below. A read of the SSB that a
+parked slot points to is never made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Reads
+     - Writes
+     - Decision
+   * - header pass, frame of an open, unparked sequence
+     - ESB, its SSB
+     - 
+     - the checks of the interface specification, sections 8.2 to 8.5
+   * - header pass, frame of a parked sequence
+     - ESB
+     - 
+     - the same checks on the parked record
+   * - header pass, frame that starts a sequence while another is open (continuously increasing)
+     - ESB, the open sequence's SSB unless parked
+     - 
+     - stale check, then the loss of the open sequence; the new sequence takes a slot as today and is planned parked on the open sequence's SSB index, unless it ends in the same frame or is refused
+   * - header pass, any other context frame
+     - ESB
+     - 
+     - as the specification gives; an exchange-opening frame reads the login row instead
+   * - end pass, middle frame of an unparked sequence
+     - 
+     - SSB
+     - 
+   * - end pass, middle frame of a parked sequence
+     - 
+     - SSB, ESB
+     - the SSB row is built from the record and the frame; the slot's park bit is cleared
+   * - end pass, frame that ends a sequence (parked or not)
+     - 
+     - ESB
+     - result from the SSB read at the header pass or from the record; the SSB index returns to the free list
+   * - end pass, frame that starts a sequence while another is open
+     - 
+     - ESB
+     - loss and result of the ended sequence; the new sequence's slot gets the SSB index, the park bit and the record; the wheel disarms the ended sequence's slot and arms the new one under the same index; no free list pop or push
+   * - end pass, frame that opens a sequence with no other open
+     - 
+     - ESB, SSB
+     - unchanged, SSB from the free list
+   * - end pass, dropped frame (CRC, stale, duplicate, window checks)
+     - 
+     - 
+     - nothing changes
+   * - timer check, pass 1
+     - SSB
+     - 
+     - owner ESB from the row; a row whose valid bit is clear ends the check
+   * - timer check, pass 2
+     - ESB, SSB
+     - ESB or SSB
+     - when the slot that points to the SSB is parked, expiry and wheel slot come from the record, a timeout writes the ESB only, and a re-arm writes ``PARK_WHEEL``; otherwise unchanged
+   * - ``CLOSE_EXCHANGE``, each pass
+     - ESB, the SSB of the pass unless parked
+     - ESB
+     - the loss entry of a parked sequence takes ``PARK_EXPECTED``
+   * - ABTS, ``ABORT_EXCHANGE``
+     - ESB, the youngest SSB unless parked
+     - ESB
+     - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence
+   * - terminate
+     - ESB
+     - ESB
+     - unchanged; a parked SSB index returns to the free list and its wheel slot is disarmed with ``PARK_WHEEL``
+   * - ``POST_BUFFER``
+     - ESB
+     - ESB
+     - unchanged; the parked record is carried along
+
+A frame of a parked sequence that does not end it is written through to the
+SSB, including a dropped frame of a discarding sequence that advances the
+expected SEQ_CNT. A parked sequence therefore never sees two frames in the
+ESB.
+
+6.4 Accesses per Frame Class
+----------------------------
+
+Every frame class of a received data frame and its accesses are listed below.
+A frame that changes no state makes at most two (ESB read and SSB read). A
+dropped frame of a discarding sequence, which advances the expected SEQ_CNT,
+makes the accesses of the class it would have without the drop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame class
+     - ESB r
+     - ESB w
+     - SSB r
+     - SSB w
+     - Login r
+     - Total
+   * - middle of a sequence
+     - 1
+     - 0
+     - 1
+     - 1
+     - 0
+     - 3
+   * - opens a sequence that continues (no other open, or normal mode)
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 3
+   * - opens a sequence while another is open (continuously increasing), continues or not
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 3
+   * - the same, the open sequence parked
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+   * - middle frame of a parked sequence
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 3
+   * - closes a sequence
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 3
+   * - closes a parked sequence
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+   * - single-frame sequence (no other open, or normal mode)
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+   * - opens an exchange, single frame
+     - 0
+     - 1
+     - 0
+     - 0
+     - 1
+     - 2
+   * - opens an exchange, sequence continues
+     - 0
+     - 1
+     - 0
+     - 1
+     - 1
+     - 3
+
+A frame that finds a loss under Discard Exchange writes the ESB and no SSB,
+so it stays within the row of its class. A frame refused at a limit writes the
+ESB only.
+
+6.5 Pipeline Hazards
+--------------------
+
+Two waits keep a header pass from reading an SSB that its own decision will
+not use. Such a read would be a fourth access of a frame that then opens a
+sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hazard
+     - Rule
+   * - The end pass of the frame before, which moves a sequence pointer of the same exchange (opens, ends or parks a sequence), is ahead of the header pass in the pipeline.
+     - The header pass waits at issue. While the header pass of the frame before is still at D, its plan is taken from the decision at D, because the held register has not been loaded yet (a frame without payload gives its end pass the cycle after its header pass).
+   * - A timer check at D ends a sequence while a header pass of its exchange is at E or S.
+     - The check counts that frame as activity and re-arms, as for a frame in its window.
+
+The end pass of a parked sequence's middle frame writes the ESB and the SSB
+row in one W stage, so an operation behind it that read the parked ESB takes
+the row from that write (the rule that a changed pointer comes with its row).
+
+6.6 Worked Cases
+----------------
+
+The cases below use one exchange in continuously increasing mode under
+Process, with sequence A (SEQ_ID 1, SEQ_CNT 0 to 3, frame 3 ends it),
+sequence B (SEQ_ID 2, SEQ_CNT 4 to 6) and sequence C (SEQ_ID 3, SEQ_CNT 7 to
+8). Frames 0 to 2 have arrived, so A is open in slot 0 with SSB index k and
+expected SEQ_CNT 3, and slot 1 is unused. Accesses are given as ESB read,
+ESB write, SSB read, SSB write.
+
+6.6.1 Last frame of A lost
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Frame 3 is lost and frame 4 (flagged) arrives. The header pass reads the ESB
+and SSB k, finds 4 ahead of 3, and plans the loss of A and a parked B. The end
+pass writes ``LOSS`` (gap, SEQ_ID 1, 3 to 3) and ``SEQ_DELIVERED`` (SEQ_ID 1,
+0 to 2, flag ``LOSS``), and writes the ESB with slot 0 as the ended record of
+A, slot 1 open and parked with SSB index k, ``PARK_EXPECTED`` 5 and
+``FIRST_BACK`` clear. The wheel disarms k at A's slot and arms k at B's slot.
+Frame 4 made 1, 1, 1, 0.
+
+Frame 5 reads the ESB only, finds 5 equal to ``PARK_EXPECTED``, and its end
+pass writes SSB k (expected 6, first 4) and the ESB with the park bit clear
+(1, 1, 0, 1). Frame 6 reads the ESB and SSB k and delivers B, 4 to 6
+(1, 1, 1, 0). The entries are those of the interface specification today.
+
+6.6.2 Frames 3 and 4 lost
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Frame 5 arrives without the start flag and SEQ_ID 2 is not open. The header
+pass reads the ESB and SSB k (expected 3). Because 5 is ahead of 3 the split
+point is 4, so A's ``LOSS`` names 3 to 3 and B's ``FIRST_MISSING`` loss names
+4 to 4. The end pass writes ``LOSS`` (gap, 1, 3 to 3), ``SEQ_DELIVERED`` (1,
+0 to 2, ``LOSS``), ``LOSS`` (first missing, 2, 4 to 4), and parks B with
+``PARK_EXPECTED`` 6, ``FIRST_BACK`` set and ``PARK_LOSS`` set (1, 1, 1, 0).
+Under Discard Sequence A's result is ``SEQ_DISCARDED``, and B is parked
+discarding with frame 5 dropped. Under Discard Exchange nothing is parked.
+The frame writes ``LOSS`` (first missing, 2, 3 to 4), ``SEQ_DISCARDED`` for 2
+and for 1, and the exchange is discarding, which is 1, 1, 1, 0 as before.
+
+The specification gave, under Process, one ``FIRST_MISSING`` loss 3 to 4 for
+B at frame 5, kept A open, and reported A later by its timeout (``LOSS``
+3 to 3 with reason timeout). The new entries cover every lost SEQ_CNT once.
+
+6.6.3 Timeout of a parked sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After case 6.6.1, frames 5 and 6 are lost. The check for k at B's deadline
+reads SSB k in pass 1. The row is A's last row, valid and naming this ESB. Pass
+2 reads the ESB and SSB k, sees slot 1 parked on k, and takes expiry from
+``PARK_TIME``. The timeout writes ``LOSS`` (timeout, 2, 5 to 5) and
+``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``), ends slot 1 with next SEQ_CNT 5,
+returns k to the free list and writes the ESB. A check that finds B not expired re-arms and writes ``PARK_WHEEL`` to the
+ESB.
+
+No loss is pending at any time in this scheme. A sequence that has lost its
+tail is ended by the frame that reveals the loss, as the specification gave.
+A check of A that reaches D while frame 4's header pass is at E or S re-arms
+(section 6.5), and frame 4 then ends A with the gap loss 3 to 3.
+
+6.6.4 Discard Exchange with a held delivery
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A held delivery needs two open sequences, which continuously increasing mode
+no longer has, so the case is in normal mode. Sequence A (SEQ_ID 1, SEQ_CNT 0
+to 2) has lost frame 2 and is open with expected SEQ_CNT 2. Sequence B (SEQ_ID
+2, 0 to 1) opens with an SSB from the free list (1, 1, 0, 1) and completes
+while A is older and open, so B is held in the ESB (1, 1, 1, 0). The held
+record and the parked record share bits, which is safe because nothing is
+parked under Discard Exchange. At A's timeout the check writes ``LOSS``
+(timeout, 1, 2 to 2), ``SEQ_DISCARDED`` for 1 and then for 2, and the exchange
+is discarding. A first frame of C before that timeout would find A and the
+held B at the limit of two and be refused, which under Discard Exchange
+discards the exchange after the ``LIMIT`` entry. None of this changes.
+
+In continuously increasing mode under Discard Exchange, B's first frame (4)
+reads SSB k, finds the gap 3 to 3, and discards the exchange at once with
+``LOSS`` (gap, 1, 3 to 3) and ``SEQ_DISCARDED`` for 1 (1, 1, 1, 0).
+
+6.6.5 Close that finds a parked sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After case 6.6.1 the host closes the exchange while B is parked. The first
+pass reads the ESB, finds B as the only open sequence and parked, and reads no
+SSB. It writes ``LOSS`` (timeout, 2, 5 to 5) from ``PARK_EXPECTED`` and
+``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``), returns k to the free list, disarms
+k at ``PARK_WHEEL`` and writes the ESB. The second pass finds no open sequence,
+frees the ESB index and writes ``COMMAND_DONE``.
+
+6.6.6 CRC-bad frame in the middle
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After case 6.6.1, frame 5 arrives with a bad CRC. Its header pass reads the
+ESB (1, 0, 0, 0) and its end pass changes nothing, so B stays parked. Frame 6
+(end of sequence) reads the ESB, finds 6 ahead of ``PARK_EXPECTED`` 5, and
+under Process writes ``LOSS`` (gap, 2, 5 to 5) and ``SEQ_DELIVERED`` (2, 4 to
+6, ``LOSS``) from the record, returns k and writes the ESB (1, 1, 0, 0). Under
+Discard Sequence frame 6 is dropped, and B gets the same ``LOSS`` entry and
+then ``SEQ_DISCARDED``.
+
+6.6.7 Second boundary loss while parked
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After case 6.6.1, frames 5 and 6 are lost and frame 7 (C, flagged) arrives.
+The header pass reads the ESB only, because B is parked, and finds 7 ahead of
+``PARK_EXPECTED`` 5. The end pass writes ``LOSS`` (gap, 2, 5 to 6) and
+``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``) from the record and parks C on the
+same index k with ``PARK_EXPECTED`` 8 (1, 1, 0, 0).
