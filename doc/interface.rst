@@ -537,11 +537,13 @@ it.
 A frame with ``s_rx_sof_initiate`` set starts a new sequence. When its SEQ_ID
 is already open and its SEQ_CNT is behind the expected value of that
 sequence, it is a copy of that sequence's first frame and is dropped
-(``DUPLICATE``). Otherwise the open sequence of that SEQ_ID has lost its tail,
-gets the loss and ends under its policy, and the frame starts the new
-sequence. A frame of a SEQ_ID that has no open sequence and that arrives
-without the flag opens the sequence, with its first frames counted as lost
-(reason ``FIRST_MISSING``).
+(``DUPLICATE``). In normal mode, where every first frame has SEQ_CNT 0, a
+flagged frame of an open SEQ_ID is always such a copy. Otherwise the open
+sequence of that SEQ_ID has lost its tail, gets the loss and ends under its
+policy, and the frame starts the new sequence. A frame of a SEQ_ID that has no
+open sequence and that arrives without the flag opens the sequence, with its
+first frames counted as lost (reason ``FIRST_MISSING``, with the range of
+section 8.3 in continuously increasing mode).
 
 Each of the two sequence places of an exchange keeps the record of the
 sequence that ended in it (its SEQ_ID and next SEQ_CNT) until a new sequence
@@ -577,11 +579,25 @@ wrapping from FFFFh to 0000h, and the first sequence of an exchange starts at 0.
      - duplicate; dropped and counted (``DUPLICATE``), no error
 
 In continuously increasing mode a frame with the start flag is checked against
-the exchange's next SEQ_CNT. A gap before it is charged to the youngest open
-sequence, which ends with the loss. With no open sequence the gap is a whole
-sequence lost, reported once as a gap, and under Discard Exchange it discards
-the exchange. One ``LOSS`` entry names a SEQ_CNT range, so it can cover the
-tail of one sequence and whole sequences after it.
+the exchange's next SEQ_CNT. A frame that starts a sequence while another
+sequence of the exchange is open ends that sequence with a loss, with or
+without the flag. An exchange in this mode therefore has at most one open
+sequence and never holds a delivery (section 9.2). The loss of the open
+sequence runs from its expected SEQ_CNT ``e`` to ``b - 1``. For a flagged
+frame ``b`` is the frame's SEQ_CNT ``c``. For a frame without the flag ``b``
+is ``c - 1`` when ``c`` is ahead of ``e``, and ``c`` otherwise, and the
+frame's own sequence reports the loss from ``b`` to ``c - 1``
+(``FIRST_MISSING``) after the open sequence's loss and result. Under Discard
+Exchange a frame without the flag reports only its own ``FIRST_MISSING`` loss,
+from ``e`` to ``c - 1``, and the open sequence is discarded with the exchange.
+When ``b`` equals ``e``, or ``b`` equals ``c``, that range is empty and its
+last SEQ_CNT is one below its first. This happens only when the initiator
+breaks an assumption of section 16.
+
+With no open sequence a gap before a flagged frame is a whole sequence lost,
+reported once as a gap, and under Discard Exchange it discards the exchange.
+One ``LOSS`` entry names a SEQ_CNT range, so it can cover the tail of one
+sequence and whole sequences after it.
 
 8.4 Relative offset
 -------------------
@@ -693,7 +709,9 @@ exchange is discarded at the loss and no ``LIMIT`` is written.
 Every open sequence has a deadline of ``E_D_TOV`` ticks after its last accepted
 frame. A tick is ``TICK_PERIOD`` cycles. When the deadline passes, the
 sequence has a loss (``TIMEOUT``) and the policy applies. A frame of the
-sequence that is between its header and its end pass counts as activity, so a
+sequence, or a frame that will end it by starting the next sequence (section
+8.3), counts as activity from the cycle its header pass enters the context
+pipeline to its end pass, so a
 sequence never times out under a frame that is arriving. A timer check is
 made in two passes through the context pipeline, so that a frame arriving
 between them is seen. Under Process a timed-out sequence is delivered with the
@@ -1167,8 +1185,9 @@ rejected frame gets its own ``LOSS`` entry.
 Under Process every loss gets its own ``LOSS`` entry, a later timeout or close
 included. A discarding sequence, and an exchange under Discard Exchange,
 report nothing further. An unflagged frame that opens a sequence after a gap in
-continuously increasing mode reports ``FIRST_MISSING`` with the range from the
-exchange's next SEQ_CNT to its own less one, before the limit check. A
+continuously increasing mode reports ``FIRST_MISSING`` before the limit check,
+with the range from the exchange's next SEQ_CNT to its own less one when no
+other sequence is open, and with the range of section 8.3 otherwise. A
 ``LIMIT`` entry carries the refused SEQ_ID. A refused sequence under Discard
 Exchange gets no ``SEQ_DISCARDED`` of its own, while the open and held
 sequences each get one. A rejected end-of-sequence frame still ends its
@@ -1201,6 +1220,8 @@ arrival at the pipeline, and each outcome below follows from that order.
      - a frame whose header pass comes after the close is dropped (``RX_ID`` or ``NO_EXCHANGE``); a frame in its window when the close arrives is dropped at its end pass and counted the same way
    * - timer check and the last frame of a sequence
      - a frame between its header and end pass counts as activity, so the sequence completes and is not timed out
+   * - timer check and a frame that starts the next sequence (continuously increasing)
+     - the frame counts as activity of the open sequence from the cycle its header pass enters the context pipeline, so that sequence ends with the frame's loss (section 8.3) and not by timeout
    * - ABTS or ``ABORT_EXCHANGE`` and frames in flight
      - a frame whose end pass precedes the abort is placed; a frame in its window when the abort arrives is dropped at its end pass (``ABORTING``), and so is every later one; ``ABORTED`` follows every accepted byte
    * - two opens in one tag set
@@ -1222,7 +1243,12 @@ ESB RAM or the SSB RAM. Accesses of the login index, the tag table and their
 CAMs, the free lists, the timer wheel, the scatter table and the payload
 buffers are not context accesses. They are counted and reported beside the
 context figure. A received data frame makes at most three context accesses.
-The frame classes below make exactly the accesses listed.
+
+A frame that opens a sequence and ends another (continuously increasing mode,
+section 8.3) reads the SSB row of the sequence it ends and writes the ESB row.
+The new sequence is kept in the ESB row, under the SSB index of the sequence
+that ended, until its next frame, which writes its SSB row. The frame classes
+below make exactly the accesses listed.
 
 .. list-table::
    :header-rows: 1
@@ -1241,7 +1267,7 @@ The frame classes below make exactly the accesses listed.
      - 1
      - 0
      - 3
-   * - opens a sequence that continues
+   * - opens a sequence that continues, ends no other
      - 1
      - 1
      - 0
@@ -1255,7 +1281,35 @@ The frame classes below make exactly the accesses listed.
      - 0
      - 0
      - 3
-   * - single-frame sequence
+   * - single-frame sequence, ends no other
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+   * - opens a sequence and ends another
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 3
+   * - opens a sequence and ends another that is kept in the ESB
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+   * - next frame of a sequence kept in the ESB, sequence continues
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 3
+   * - next frame of a sequence kept in the ESB, sequence ends
      - 1
      - 1
      - 0
@@ -1323,6 +1377,8 @@ by the protocol model.
      - in normal mode, Discard Exchange can deliver a sequence after a sequence lost whole
    * - A copy of a first-sequence frame does not arrive after its exchange was closed (R_A_TOV).
      - it opens a new exchange, which firmware resolves
+   * - In continuously increasing SEQ_CNT mode an initiator sends the last frame of a sequence before the first frame of the next, and gives every frame of an exchange its own SEQ_CNT.
+     - the next sequence's first frame can end a sequence of which no SEQ_CNT is missing, with a ``LOSS`` entry whose range is empty (section 8.3)
 
 17 Not Built in This Release
 ============================
