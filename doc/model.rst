@@ -37,7 +37,9 @@ slot is open (an SSB pointer with SEQ_ID, expected SEQ_CNT, loss and
 discarding state) or keeps the record of the sequence that ended in it
 (SEQ_ID and next SEQ_CNT). The ESB also holds the exchange's next SEQ_CNT,
 one held Discard Exchange delivery, one refused SEQ_ID, and the exchange
-state (open, ended, discarding, aborting, terminated, closed).
+state (open, ended, discarding, aborting, terminated, closed). In continuously
+increasing mode a frame that starts a sequence ends the open one, with or
+without the start flag (switch ``RULE_CI_START_ENDS``).
 
 The model's actions are listed below.
 
@@ -89,6 +91,17 @@ reclaim of an exchange after a login removal, and the login removal itself
 (a change of the liveness flops, not a pipeline operation). The model stops
 issuing after seven operations plus the end pass of the frame in its window.
 
+A further frame kind starts a sequence while the exchange's sequence is open.
+It ends that sequence and parks the new one in the ESB row under the same SSB
+index, without an SSB write (switch ``FIX_PARKED_OPEN``). The parked state is
+a flag, the data token and the activity bit in the ESB row. The next frame of
+a parked sequence reads no SSB and writes the SSB row and the ESB row. Timer
+checks, closes and reclaims of a parked sequence take its state from the ESB.
+Each header pass counts the ESB and SSB reads it makes, and its end pass adds
+its writes (and the login read of an opening frame). A header pass of an
+exchange waits at issue while the end pass of the frame before it, which
+moves a sequence pointer, is at L, E or S.
+
 Reads search, newest first, the held register, the write leaving W, the
 write buffer and the RAM. A reference copy of every table is updated when an
 operation passes D, in issue order, and is the specification that the
@@ -128,6 +141,9 @@ enabled rule that is not a finished run.
      - Open sequences plus the held delivery never exceed the negotiated
        limit, and at most one delivery is held
    * - Sequence rules
+     - In continuously increasing mode an exchange has one open sequence at
+       most and no held delivery
+   * - Sequence rules
      - The exchange can always reach the closed state (liveness)
    * - Context pipeline
      - Data and order: at D every ESB, SSB and tag set operand equals the
@@ -147,6 +163,10 @@ enabled rule that is not a finished run.
        exchange is opened by a frame of a removed login
    * - Context pipeline
      - With the pipeline empty the RAMs equal the reference
+   * - Context pipeline
+     - Every received frame makes at most three context accesses, counted as
+       ESB and SSB reads of its header pass, ESB and SSB writes of its end pass
+       and the login read of an opening frame
    * - Context pipeline
      - Progress: no stage waits more than four cycles, and no state is stuck
 
@@ -187,6 +207,13 @@ The parts of the design that neither model covers are listed below.
      - Cut for run time. The hazards found need at most seven.
    * - Write buffers deeper than one entry
      - One entry is the worst case for stalls and drains
+   * - Two sequences of one exchange in the pipeline model
+     - The pipeline model keeps one sequence per exchange. Two open sequences
+       occur only in normal mode, which never parks.
+   * - SSB writes that clear a freed row (pipeline model)
+     - The model clears a freed SSB row by a write, where the design only
+       returns the index to the free list. These writes are not counted as
+       accesses.
 
 4 Decisions
 ===========
@@ -260,6 +287,25 @@ model, and each has to go into the specification.
      - Login liveness is checked again at the end pass. A frame whose login
        was removed in its window changes nothing, and an exchange it was
        opening is abandoned.
+   * - D15
+     - In continuously increasing mode a frame that starts a sequence while
+       another is open ends the open one with the loss before it, with or
+       without the start flag and also when no SEQ_CNT is missing. An
+       unflagged frame splits the missing range, the last SEQ_CNT going to its
+       own sequence (``FIRST_MISSING``) and the rest to the open sequence.
+       Under Discard Exchange an unflagged frame keeps the earlier rule.
+   * - D16
+     - In normal mode a flagged frame whose SEQ_ID is open is a copy of that
+       sequence's first frame.
+   * - D17
+     - The sequence opened by a frame that ends another is parked in the ESB
+       under the ended sequence's SSB index, whose row still names the
+       exchange for the timer, and its next frame writes the SSB row.
+   * - D18
+     - A frame counts as activity of the sequence it continues or ends from
+       the issue of its header pass, and a header pass waits behind an end
+       pass of its exchange that moves a sequence pointer, taking the plan of
+       the frame before from D while its header pass is still there.
 
 5 Counterexamples and Rules
 ===========================
@@ -357,6 +403,14 @@ the model and requirements on the initiator or the fabric.
        exchange reusing the OX_ID.
      - The engine relies on the fabric's R_A_TOV. Such a frame is reported
        as a new exchange and firmware resolves it.
+   * - S12
+     - In continuously increasing mode under Process the last frame of
+       sequence 0 and the first frame of sequence 1 are lost. The second
+       frame of sequence 1 opens it without the flag while sequence 0 stays
+       open, so two sequences are open and the frame would need the open
+       sequence's SSB read, its own SSB write and the ESB write.
+     - Decision D15. The frame ends sequence 0, and the exchange keeps one
+       open sequence (switch ``RULE_CI_START_ENDS``).
 
 5.2 Context Pipeline
 --------------------
@@ -410,9 +464,31 @@ passes with the planned stall at L, which the first rule makes unnecessary.
        window. The end pass commits the exchange under the new login
        generation.
      - The end pass checks login liveness again (decision D14).
+   * - P6
+     - A frame starts a sequence while the exchange's sequence is open. It
+       reads the ESB and the open SSB, writes the ESB and writes the new
+       SSB, four accesses.
+     - Decision D17 (switch ``FIX_PARKED_OPEN``).
+   * - P7
+     - A frame of one payload beat ends a sequence, its end pass following
+       its header pass at once, and the next frame opens a sequence. Its
+       header pass issues before the header pass before it has reached D, so
+       the held register has no plan and the wait does not apply. It reads the
+       SSB of the ended sequence and then opens a new one, four accesses.
+     - The wait takes the plan of the frame before from D (decision D18,
+       switch ``FIX_WAIT_PLAN_AT_D``).
+   * - P8
+     - A timer check at D times a sequence out while the header pass of the
+       next frame of its exchange is at S. That frame has read the SSB, finds
+       no sequence at D and opens one, four accesses.
+     - The check counts the frame as activity from its issue (decision D18,
+       switch ``FIX_ACTIVITY_AT_ISSUE``).
 
 5.3 Review Findings
 -------------------
+
+The counterexamples P7 and P8 also apply without parking, to any frame that
+opens a sequence.
 
 The review findings exercised by the models are listed below.
 
@@ -458,8 +534,9 @@ a non-zero status on any error. The options per model are in
    gcc -O2 -mcx16 -o build/model/sequence_rules build/model/sequence_rules.c -lpthread
    build/model/sequence_rules
 
-The results measured on an eight-core machine are given below, with all
-threads and with the verifier limited to two threads (``--threads 2``).
+The results measured on an eight-core machine that was shared with other
+jobs are given below, with all threads and with the verifier limited to two
+threads (``--threads 2``).
 
 .. list-table::
    :header-rows: 1
@@ -473,16 +550,16 @@ threads and with the verifier limited to two threads (``--threads 2``).
      - Time, 2 threads
    * - Sequence rules
      - No error
-     - 7,986,936
-     - 26,295,414
-     - 59 s
-     - 62 s
+     - 7,939,248
+     - 26,151,174
+     - 74 s
+     - 83 s
    * - Context pipeline
      - No error
-     - 5,129,579
-     - 13,571,078
-     - 50 s
-     - 73 s
+     - 6,241,548
+     - 16,336,197
+     - 115 s
+     - 82 s
 
 Each verifier uses about 480 MB. Setting one fix switch to false reproduces
 its counterexample in under 30 s.

@@ -32,6 +32,14 @@ const
 -- the SSB write at the opening frame and its fourth context access.
   FIX_PARKED_OPEN       : true;
 
+-- A header pass waits behind an end pass of its exchange that moves a
+-- sequence pointer, and takes the plan of the frame before from its header
+-- pass while that has not passed D. A timer check counts a frame of its
+-- exchange as activity from the issue of its header pass. Setting either
+-- false restores a header pass that reads an SSB it does not use.
+  FIX_WAIT_PLAN_AT_D    : true;
+  FIX_ACTIVITY_AT_ISSUE : true;
+
 type
   Key      : 0..KEYS-1;
   Index    : 0..EXCHANGES-1;
@@ -743,7 +751,7 @@ begin
     if ParkedAt(op.index, op.ssb_index) then
       -- the state of a parked sequence is in its ESB
       if ref_esb[op.index].pactive | InWindow(op.index, op.ssb_index)
-         | HeaderBehind(op.index) then
+         | (FIX_ACTIVITY_AT_ISSUE & HeaderBehind(op.index)) then
         ref_esb[op.index].pactive := false;
       else
         ClearSsb(ref_ssb[op.ssb_index]);
@@ -754,7 +762,7 @@ begin
       op.write_esb := true;
     elsif ref_ssb[op.ssb_index].open & ref_ssb[op.ssb_index].owner = op.index then
       if ref_ssb[op.ssb_index].activity | InWindow(op.index, op.ssb_index)
-         | HeaderBehind(op.index) then
+         | (FIX_ACTIVITY_AT_ISSUE & HeaderBehind(op.index)) then
         ref_ssb[op.ssb_index].activity := false;
       else
         ClearSsb(ref_ssb[op.ssb_index]);
@@ -1028,7 +1036,8 @@ begin
   if !ahead then
     return false;
   end;
-  if HeaderMoves(stage_e, i) | HeaderMoves(stage_s, i) | HeaderMoves(stage_d, i) then
+  if FIX_WAIT_PLAN_AT_D
+     & (HeaderMoves(stage_e, i) | HeaderMoves(stage_s, i) | HeaderMoves(stage_d, i)) then
     return true;
   end;
   if !held_valid | held_dropped then
