@@ -467,8 +467,8 @@ sequence. Each ESB row has two sequence slots. A slot holds an open sequence
 (its SEQ_ID and SSB index) or the record of the sequence that ended in it. A
 received frame reads its ESB at the header pass, reads the SSB that the ESB
 points to when it needs one, and writes at the end pass what it changed. The
-interface specification allows three of these accesses per received data
-frame (section 14 of the interface specification).
+interface specification (section 14) allows at most three of these accesses
+per received data frame.
 
 6.1 Parked Opening
 ------------------

@@ -542,8 +542,9 @@ flagged frame of an open SEQ_ID is always such a copy. Otherwise the open
 sequence of that SEQ_ID has lost its tail, gets the loss and ends under its
 policy, and the frame starts the new sequence. A frame of a SEQ_ID that has no
 open sequence and that arrives without the flag opens the sequence, with its
-first frames counted as lost (reason ``FIRST_MISSING``, with the range of
-section 8.3 in continuously increasing mode).
+first frames counted as lost (reason ``FIRST_MISSING``). Section 8.3 gives
+the range of that loss when another sequence is open in continuously
+increasing mode.
 
 Each of the two sequence places of an exchange keeps the record of the
 sequence that ended in it (its SEQ_ID and next SEQ_CNT) until a new sequence
