@@ -494,8 +494,8 @@ a timer check (interface specification, section 9.3) therefore finds the
 owner as for any SSB. An SSB taken from the free list would hold another
 exchange's stale row and could not be parked.
 
-The scheme rests on three rules of the specification. The first two also
-hold the parked record to one per exchange.
+The scheme rests on two rules of the specification, which also hold the
+parked record to one per exchange.
 
 - In continuously increasing mode a frame that starts a sequence ends the open
   sequence, also when it arrives without the start flag and when no SEQ_CNT is
@@ -504,9 +504,6 @@ hold the parked record to one per exchange.
   open, because the loss discards the exchange, so nothing is parked.
 - In normal mode a flagged frame whose SEQ_ID is open is a copy (DUPLICATE).
   Normal mode can have two open sequences and never parks.
-- A frame counts as activity of the sequence it continues or ends from the
-  issue of its header pass, so a timer check cannot end a sequence whose SSB a
-  frame behind it has already read.
 
 6.2 ESB and SSB Rows
 --------------------
@@ -775,8 +772,8 @@ sequence.
      - Rule
    * - The end pass of the frame before, which moves a sequence pointer of the same exchange (opens, ends or parks a sequence), is ahead of the header pass in the pipeline.
      - The header pass waits at issue. While the header pass of the frame before is still at D, its plan is taken from the decision at D, because the held register has not been loaded yet (a frame without payload gives its end pass the cycle after its header pass).
-   * - A timer check at D ends a sequence while a header pass of its exchange is at E or S.
-     - The check counts that frame as activity and re-arms, as for a frame in its window.
+   * - The second pass of a timer check of the same exchange is ahead of the header pass, and can time out the sequence whose SSB the header pass reads.
+     - The header pass waits at issue while the check is at E, S or D. A check comes once per arm of a sequence, so the wait is rare and lasts at most three cycles.
 
 The end pass of a parked sequence's middle frame writes the ESB and the SSB
 row in one W stage, so an operation behind it that read the parked ESB takes
@@ -839,8 +836,10 @@ ESB.
 
 No loss is pending at any time in this scheme. A sequence that has lost its
 tail is ended by the frame that reveals the loss, as the specification gave.
-A check of A that reaches D while frame 4's header pass is at E or S re-arms
-(section 6.5), and frame 4 then ends A with the gap loss 3 to 3.
+When A's deadline check and frame 4 meet, their order in the pipeline decides
+as before. Frame 4's header pass waits behind the check (section 6.5), so it
+either finds A open and ends it with the gap loss 3 to 3, or finds A timed out
+and reads no SSB.
 
 6.6.4 Discard Exchange with a held delivery
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -710,9 +710,7 @@ exchange is discarded at the loss and no ``LIMIT`` is written.
 Every open sequence has a deadline of ``E_D_TOV`` ticks after its last accepted
 frame. A tick is ``TICK_PERIOD`` cycles. When the deadline passes, the
 sequence has a loss (``TIMEOUT``) and the policy applies. A frame of the
-sequence, or a frame that will end it by starting the next sequence (section
-8.3), counts as activity from the cycle its header pass enters the context
-pipeline to its end pass, so a
+sequence that is between its header and its end pass counts as activity, so a
 sequence never times out under a frame that is arriving. A timer check is
 made in two passes through the context pipeline, so that a frame arriving
 between them is seen. Under Process a timed-out sequence is delivered with the
@@ -1221,8 +1219,6 @@ arrival at the pipeline, and each outcome below follows from that order.
      - a frame whose header pass comes after the close is dropped (``RX_ID`` or ``NO_EXCHANGE``); a frame in its window when the close arrives is dropped at its end pass and counted the same way
    * - timer check and the last frame of a sequence
      - a frame between its header and end pass counts as activity, so the sequence completes and is not timed out
-   * - timer check and a frame that starts the next sequence (continuously increasing)
-     - the frame counts as activity of the open sequence from the cycle its header pass enters the context pipeline, so that sequence ends with the frame's loss (section 8.3) and not by timeout
    * - ABTS or ``ABORT_EXCHANGE`` and frames in flight
      - a frame whose end pass precedes the abort is placed; a frame in its window when the abort arrives is dropped at its end pass (``ABORTING``), and so is every later one; ``ABORTED`` follows every accepted byte
    * - two opens in one tag set

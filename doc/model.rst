@@ -100,7 +100,8 @@ checks, closes and reclaims of a parked sequence take its state from the ESB.
 Each header pass counts the ESB and SSB reads it makes, and its end pass adds
 its writes (and the login read of an opening frame). A header pass of an
 exchange waits at issue while the end pass of the frame before it, which
-moves a sequence pointer, is at L, E or S.
+moves a sequence pointer, or the second pass of a timer check of the same
+exchange is at L, E or S.
 
 Reads search, newest first, the held register, the write leaving W, the
 write buffer and the RAM. A reference copy of every table is updated when an
@@ -302,10 +303,10 @@ model, and each has to go into the specification.
        under the ended sequence's SSB index, whose row still names the
        exchange for the timer, and its next frame writes the SSB row.
    * - D18
-     - A frame counts as activity of the sequence it continues or ends from
-       the issue of its header pass, and a header pass waits behind an end
-       pass of its exchange that moves a sequence pointer, taking the plan of
-       the frame before from D while its header pass is still there.
+     - A header pass waits behind an end pass of its exchange that moves a
+       sequence pointer, taking the plan of the frame before from D while its
+       header pass is still there, and behind the second pass of a timer
+       check of its exchange.
 
 5 Counterexamples and Rules
 ===========================
@@ -481,8 +482,8 @@ passes with the planned stall at L, which the first rule makes unnecessary.
      - A timer check at D times a sequence out while the header pass of the
        next frame of its exchange is at S. That frame has read the SSB, finds
        no sequence at D and opens one, four accesses.
-     - The check counts the frame as activity from its issue (decision D18,
-       switch ``FIX_ACTIVITY_AT_ISSUE``).
+     - The header pass waits behind the check (decision D18, switch
+       ``FIX_WAIT_BEHIND_TIMER``).
 
 5.3 Review Findings
 -------------------

@@ -34,11 +34,11 @@ const
 
 -- A header pass waits behind an end pass of its exchange that moves a
 -- sequence pointer, and takes the plan of the frame before from its header
--- pass while that has not passed D. A timer check counts a frame of its
--- exchange as activity from the issue of its header pass. Setting either
--- false restores a header pass that reads an SSB it does not use.
+-- pass while that has not passed D. A header pass also waits behind the
+-- second pass of a timer check of its exchange. Setting either false
+-- restores a header pass that reads an SSB it does not use.
   FIX_WAIT_PLAN_AT_D    : true;
-  FIX_ACTIVITY_AT_ISSUE : true;
+  FIX_WAIT_BEHIND_TIMER : true;
 
 type
   Key      : 0..KEYS-1;
@@ -445,28 +445,6 @@ begin
   return held_esb.ssb = j;
 end;
 
--- A header pass of ESB i is behind the operation at D. It may have read the
--- sequence's SSB already, so the frame counts as activity from its issue.
-function HeaderBehind(i : Index) : boolean;
-begin
-  if stage_s.valid & stage_s.kind = HEADER & stage_s.frame != F_OPEN then
-    if stage_s.index = i then
-      return true;
-    end;
-  end;
-  if stage_e.valid & stage_e.kind = HEADER & stage_e.frame != F_OPEN then
-    if stage_e.index = i then
-      return true;
-    end;
-  end;
-  if stage_l.valid & stage_l.kind = HEADER & stage_l.frame != F_OPEN then
-    if stage_l.index = i then
-      return true;
-    end;
-  end;
-  return false;
-end;
-
 -- ---- Stage D ---------------------------------------------------------------
 -- Checks the operands against the reference rows, then applies the
 -- operation to the reference and forms the writes.
@@ -750,8 +728,7 @@ begin
   case TIMER:
     if ParkedAt(op.index, op.ssb_index) then
       -- the state of a parked sequence is in its ESB
-      if ref_esb[op.index].pactive | InWindow(op.index, op.ssb_index)
-         | (FIX_ACTIVITY_AT_ISSUE & HeaderBehind(op.index)) then
+      if ref_esb[op.index].pactive | InWindow(op.index, op.ssb_index) then
         ref_esb[op.index].pactive := false;
       else
         ClearSsb(ref_ssb[op.ssb_index]);
@@ -761,8 +738,7 @@ begin
       end;
       op.write_esb := true;
     elsif ref_ssb[op.ssb_index].open & ref_ssb[op.ssb_index].owner = op.index then
-      if ref_ssb[op.ssb_index].activity | InWindow(op.index, op.ssb_index)
-         | (FIX_ACTIVITY_AT_ISSUE & HeaderBehind(op.index)) then
+      if ref_ssb[op.ssb_index].activity | InWindow(op.index, op.ssb_index) then
         ref_ssb[op.ssb_index].activity := false;
       else
         ClearSsb(ref_ssb[op.ssb_index]);
@@ -1050,6 +1026,31 @@ begin
          | held_frame = F_NEW_SEQ;
 end;
 
+-- A header pass waits while the second pass of a timer check of its exchange
+-- is ahead of D, because a timeout there moves the sequence pointer.
+function TimerAhead(i : Index) : boolean;
+begin
+  if !FIX_WAIT_BEHIND_TIMER then
+    return false;
+  end;
+  if stage_l.valid & stage_l.kind = TIMER then
+    if stage_l.index = i then
+      return true;
+    end;
+  end;
+  if stage_e.valid & stage_e.kind = TIMER then
+    if stage_e.index = i then
+      return true;
+    end;
+  end;
+  if stage_s.valid & stage_s.kind = TIMER then
+    if stage_s.index = i then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 function CanIssue() : boolean;
 begin
   return issued < OP_LIMIT & !WriteStall() & !OpenStall();
@@ -1151,7 +1152,7 @@ end;
 ruleset i : Index; f : FrameKind do
   rule "header pass, frame of an open exchange"
     CanIssue() & !in_window & f != F_OPEN & ref_esb[i].state != E_FREE
-    & !EndPassMoves(i)
+    & !EndPassMoves(i) & !TimerAhead(i)
   ==>
     var op : Op;
     begin
