@@ -754,9 +754,9 @@ makes the accesses of the class it would have without the drop.
      - 1
      - 3
 
-A frame that finds a loss under Discard Exchange writes the ESB and no SSB,
-so it stays within the row of its class. A frame refused at a limit writes the
-ESB only.
+A frame that finds a loss under Discard Exchange writes the ESB instead of
+the SSB, so its total stays at three or below. A frame refused at a limit
+writes the ESB only.
 
 6.5 Pipeline Hazards
 --------------------
