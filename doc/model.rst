@@ -553,14 +553,14 @@ threads (``--threads 2``).
      - No error
      - 7,939,248
      - 26,151,174
-     - 74 s
-     - 83 s
+     - 41 s
+     - 43 s
    * - Context pipeline
      - No error
-     - 6,241,548
-     - 16,336,197
-     - 115 s
-     - 82 s
+     - 5,698,056
+     - 14,740,321
+     - 76 s
+     - 69 s
 
 Each verifier uses about 480 MB. Setting one fix switch to false reproduces
 its counterexample in under 30 s.
