@@ -563,4 +563,5 @@ threads (``--threads 2``).
      - 69 s
 
 Each verifier uses about 480 MB. Setting one fix switch to false reproduces
-its counterexample in under 30 s.
+its counterexample in under 30 s, except ``FIX_WAIT_BEHIND_TIMER``, whose
+counterexample takes about two minutes.
