@@ -510,7 +510,8 @@ parked record to one per exchange.
 
 The ESB row grows from 446 to 462 bits. The RAM wrapper builds the 4,096-row
 ESB RAM from two banks of twelve 2048 x 39 macros (468 bits), so the row fits
-the same 24 macros. The SSB row (155 bits) does not change. The fields that
+the same 24 macros. The smaller builds use rows of 468 or 512 bits and keep
+their macros too. The SSB row (155 bits) does not change. The fields that
 change are listed below, bit 0 first as in ``cfx_tracker_defs.vh``.
 
 .. list-table::
@@ -577,10 +578,10 @@ The parked record shares bits 320:234 with the held delivery. The held
 delivery exists only under Discard Exchange and a parked sequence only under
 Process and Discard Sequence, and the policy of an exchange never changes.
 ``CFX_ESB_HELD_VALID`` (bit 233) stays clear under Process and Discard
-Sequence. Bits 320:317 are spare. Field by field, a parked sequence's SSB row
-is rebuilt as valid, SEQ_ID from its slot, ESB index from the operation, first
-SEQ_CNT from ``EXPECTED`` and ``FIRST_BACK``, and the other fields from the
-record.
+Sequence. Bits 320:317 are spare. Where an operation needs the SSB row of a
+parked sequence, the row is rebuilt with the valid bit set, the SEQ_ID of the
+slot, the ESB index of the operation, the first SEQ_CNT from ``EXPECTED`` and
+``FIRST_BACK``, and every other field from the record of the same name.
 
 6.3 Operations
 --------------
