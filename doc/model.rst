@@ -404,7 +404,7 @@ the model and requirements on the initiator or the fabric.
        exchange reusing the OX_ID.
      - The engine relies on the fabric's R_A_TOV. Such a frame is reported
        as a new exchange and firmware resolves it.
-   * - S12
+   * - S13
      - In continuously increasing mode under Process the last frame of
        sequence 0 and the first frame of sequence 1 are lost. The second
        frame of sequence 1 opens it without the flag while sequence 0 stays
