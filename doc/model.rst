@@ -317,7 +317,9 @@ model, and each has to go into the specification.
 The counterexamples of the sequence rules model are listed below with the
 rule each produced. Cases S1 to S7 changed the engine's rules. Cases S8 to
 S11 show limits that no engine rule removes, and they became assumptions of
-the model and requirements on the initiator or the fabric.
+the model and requirements on the initiator or the fabric. Case S13 changed a
+rule to keep every frame within three context accesses. The directed test
+named after S12 covers SEQ_CNT wrap (decision D1).
 
 .. list-table::
    :header-rows: 1
