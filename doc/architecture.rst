@@ -627,7 +627,7 @@ parked slot points to is never made.
    * - end pass, frame that starts a sequence while another is open
      - 
      - ESB
-     - loss and result of the ended sequence; the new sequence's slot gets the SSB index, the park bit and the record; the wheel disarms the ended sequence's slot and arms the new one under the same index; no free list pop or push
+     - loss and result of the ended sequence; the new sequence's slot gets the SSB index, the park bit and the record; the wheel disarms the ended sequence's slot and arms the new one under the same index; no free list pop or push. When the new sequence ends in the same frame or is refused, or under Discard Exchange, nothing is parked and the index returns to the free list.
    * - end pass, frame that opens a sequence with no other open
      - 
      - ESB, SSB
