@@ -129,7 +129,7 @@ The cases found by the later reading are listed below.
    * - C7
      - The parked opening of a sequence (Coalinga-FC2 Microarchitecture, section 6) and the three outcomes it changes in the Interface Specification (sections 8.2 and 8.3) were reviewed. These cases were worked frame by frame and access by access with SEQ_CNT values: the last frame of A lost, two frames lost across the boundary, A's last frame arriving after B's first, a timeout of A, a timeout of a parked sequence, a timer check in the window of a parked opening, Discard Sequence and Discard Exchange with a held delivery, a close, an abort and a reclaim terminate that find a parked sequence, a CRC-bad middle frame, a rejected next frame (oversize, offset), wrap across FFFFh at the boundary, the per-login count and the SSB free list across park and unpark, and back-to-back frames with a header pass behind an end pass that parks. Every class of the access table (Interface Specification, section 14) was recomputed and holds, and the classes it leaves out (dropped, refused, a Discard Exchange loss, a held release) stay at three or fewer.
      - none
-     - The three changed outcomes are accepted, and each is needed for the access limit. A start in continuously increasing mode that finds no SEQ_CNT missing, and so writes an empty ``LOSS`` range, only follows a broken initiator assumption. An unflagged start that ends the open sequence reports every lost SEQ_CNT once, where the earlier rule reported the open sequence's tail twice (first missing, then timeout). The normal-mode copy rule follows from the SEQ_ID assumption. The scheme can be built once C8 to C10 are fixed. C11 and C12 are document changes.
+     - The three changed outcomes are accepted, and each is needed for the access limit. A start in continuously increasing mode that finds no SEQ_CNT missing, and so writes an empty ``LOSS`` range, only follows a broken initiator assumption. Under Process an unflagged start that ends the open sequence reports every lost SEQ_CNT once, where the earlier rule reported the open sequence's tail twice (first missing, then timeout). C9 gives the exception under Discard Sequence. The normal-mode copy rule follows from the SEQ_ID assumption. The scheme can be built once C8 to C10 are fixed. C11 and C12 are document changes.
      - make model (both models with two threads, no error, state counts as in the Protocol and Pipeline Models document); the worked cases are not yet covered by a test
    * - C8
      - The Interface Specification counts only a frame of the sequence as activity (sections 9.3 and 13). Continuously increasing mode, Process, ``E_D_TOV`` 10 ticks. A (SEQ_ID 1) takes frame 2 at tick 100 and loses frame 3. Frame 4 (flagged, SEQ_ID 2, 2,112 bytes) reads the ESB and A's SSB at its header pass, and A's check reaches the pipeline at tick 111, before frame 4's end pass. By the specification A times out (``LOSS`` timeout, 1, 3 to 3), and frame 4 then opens B with a new SSB, which is four accesses. The context pipeline model counts frame 4 as activity of A because the held frame read A's SSB, so A ends by frame 4's gap loss (reason 1, not 4). The reference model suspends every timeout of an exchange while any frame of it is in its window, so in normal mode a middle frame of B also keeps A from timing out.
