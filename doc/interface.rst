@@ -523,6 +523,13 @@ login already has ``CONCURRENT_SEQ`` open sequences, or when no sequence
 status block is free. When the frame would also open its exchange, the
 exchange is refused (``REFUSED``, reason ``NO_SEQUENCE``).
 
+A sequence that the same frame ends (section 8.3) gives up its place in all
+three limits before the check, so the sequence that the frame opens is never
+refused for the exchange's limit, for ``CONCURRENT_SEQ`` or for want of a free
+sequence status block. When the new sequence continues, it is parked on the
+ended sequence's block (section 14), and the park leaves the login's count of
+open sequences unchanged.
+
 Every frame that would open a sequence is checked against these limits,
 single-frame sequences and unsolicited commands included. A refused sequence
 is a loss. Its frame advances the exchange's next SEQ_CNT
@@ -584,10 +591,12 @@ the exchange's next SEQ_CNT. A frame that starts a sequence while another
 sequence of the exchange is open ends that sequence with a loss, with or
 without the flag. An exchange in this mode therefore has at most one open
 sequence and never holds a delivery (section 9.2). The loss of the open
-sequence runs from its expected SEQ_CNT ``e`` to ``b - 1``. For a flagged
-frame ``b`` is the frame's SEQ_CNT ``c``. For a frame without the flag ``b``
-is ``c - 1`` when ``c`` is ahead of ``e``, and ``c`` otherwise, and the
-frame's own sequence reports the loss from ``b`` to ``c - 1``
+sequence runs from its expected SEQ_CNT ``e`` to ``b - 1``. It is written in a
+``LOSS`` entry with that sequence's SEQ_ID even when the sequence is already
+discarding (Discard Sequence), because the range can hold whole sequences. For
+a flagged frame ``b`` is the frame's SEQ_CNT ``c``. For a frame without the
+flag ``b`` is ``c - 1`` when ``c`` is ahead of ``e``, and ``c`` otherwise, and
+the frame's own sequence reports the loss from ``b`` to ``c - 1``
 (``FIRST_MISSING``) after the open sequence's loss and result. Under Discard
 Exchange a frame without the flag reports only its own ``FIRST_MISSING`` loss,
 from ``e`` to ``c - 1``, and the open sequence is discarded with the exchange.
@@ -709,9 +718,13 @@ exchange is discarded at the loss and no ``LIMIT`` is written.
 
 Every open sequence has a deadline of ``E_D_TOV`` ticks after its last accepted
 frame. A tick is ``TICK_PERIOD`` cycles. When the deadline passes, the
-sequence has a loss (``TIMEOUT``) and the policy applies. A frame of the
-sequence that is between its header and its end pass counts as activity, so a
-sequence never times out under a frame that is arriving. A timer check is
+sequence has a loss (``TIMEOUT``) and the policy applies. A frame counts as
+activity of every sequence whose SSB or parked record (section 14) its header
+pass read, from its header pass to its end pass, whether its end pass accepts
+or drops it. A frame that its header pass drops for its login or its exchange
+counts for no sequence. A sequence therefore never times out under a frame
+that is arriving, and a sequence that the frame ends by starting the next one
+(section 8.3) ends with the frame's loss, not by timeout. A timer check is
 made in two passes through the context pipeline, so that a frame arriving
 between them is seen. Under Process a timed-out sequence is delivered with the
 ``LOSS`` flag. An exchange with no open sequence has no timer, so an exchange
@@ -725,12 +738,14 @@ yet.
 An ABTS frame of an exchange, or an ``ABORT_EXCHANGE`` command, marks the
 exchange aborting. Every later frame of it is dropped and counted
 (``ABORTING``), open sequences are closed without delivery and the tag is
-deleted. The ``ABORTED`` entry is written after every accepted frame of the
-exchange has been written and its responses have returned. It gives the last
-delivered SEQ_ID (flag ``SEQ_ID_VALID`` when one was delivered), the SEQ_CNT
-following that sequence and the highest SEQ_CNT received, for firmware's
-BA_ACC. An ABTS frame that names no exchange is only written to the
-unsolicited ring.
+deleted. Each open sequence, parked ones included (section 14), is released as
+at a close. Its sequence status block returns to the free list, the login's
+count of open sequences drops by one and its timer is disarmed. The
+``ABORTED`` entry is written after every accepted frame of the exchange has
+been written and its responses have returned. It gives the last delivered
+SEQ_ID (flag ``SEQ_ID_VALID`` when one was delivered), the SEQ_CNT following
+that sequence and the highest SEQ_CNT received, for firmware's BA_ACC. An ABTS
+frame that names no exchange is only written to the unsolicited ring.
 
 9.5 Termination
 ---------------
@@ -1182,18 +1197,20 @@ offset past itself, so one loss does not reject every later frame. Each
 rejected frame gets its own ``LOSS`` entry.
 
 Under Process every loss gets its own ``LOSS`` entry, a later timeout or close
-included. A discarding sequence, and an exchange under Discard Exchange,
-report nothing further. An unflagged frame that opens a sequence after a gap in
-continuously increasing mode reports ``FIRST_MISSING`` before the limit check,
-with the range from the exchange's next SEQ_CNT to its own less one when no
-other sequence is open, and with the range of section 8.3 otherwise. A
-``LIMIT`` entry carries the refused SEQ_ID. A refused sequence under Discard
-Exchange gets no ``SEQ_DISCARDED`` of its own, while the open and held
-sequences each get one. A rejected end-of-sequence frame still ends its
-sequence (delivered with ``LOSS`` under Process, with that frame's SEQ_CNT as
-the last, or ``SEQ_DISCARDED`` under Discard Sequence), and its last-sequence
-flag still ends the exchange. Frames of a held sequence are ``STALE``. The
-highest SEQ_CNT in ``ABORTED`` counts refused and discarded frames.
+included. A discarding sequence reports no further loss except the range
+charged to it when a frame starts a sequence (section 8.3), and an exchange
+under Discard Exchange reports nothing further. An unflagged frame that opens
+a sequence after a gap in continuously increasing mode reports
+``FIRST_MISSING`` before the limit check, with the range from the exchange's
+next SEQ_CNT to its own less one when no other sequence is open, and with the
+range of section 8.3 otherwise. A ``LIMIT`` entry carries the refused SEQ_ID.
+A refused sequence under Discard Exchange gets no ``SEQ_DISCARDED`` of its
+own, while the open and held sequences each get one. A rejected
+end-of-sequence frame still ends its sequence (delivered with ``LOSS`` under
+Process, with that frame's SEQ_CNT as the last, or ``SEQ_DISCARDED`` under
+Discard Sequence), and its last-sequence flag still ends the exchange. Frames
+of a held sequence are ``STALE``. The highest SEQ_CNT in ``ABORTED`` counts
+refused and discarded frames.
 
 A second ABTS for an aborting exchange writes no second ``ABORTED``. An ABTS
 that finds the unsolicited ring full is dropped (``RING_FULL``) and aborts
@@ -1217,8 +1234,8 @@ arrival at the pipeline, and each outcome below follows from that order.
      - frames whose sequence opened before the post go to the ring; sequences opened after it go to the buffer
    * - frame and ``CLOSE_EXCHANGE`` on one exchange
      - a frame whose header pass comes after the close is dropped (``RX_ID`` or ``NO_EXCHANGE``); a frame in its window when the close arrives is dropped at its end pass and counted the same way
-   * - timer check and the last frame of a sequence
-     - a frame between its header and end pass counts as activity, so the sequence completes and is not timed out
+   * - timer check and a frame in its window
+     - the frame counts as activity of every sequence whose SSB or parked record its header pass read, from its header pass to its end pass (section 9.3), so none of them times out; a last frame completes its sequence, and a frame that starts the next sequence ends the open one with its own loss
    * - ABTS or ``ABORT_EXCHANGE`` and frames in flight
      - a frame whose end pass precedes the abort is placed; a frame in its window when the abort arrives is dropped at its end pass (``ABORTING``), and so is every later one; ``ABORTED`` follows every accepted byte
    * - two opens in one tag set
@@ -1243,9 +1260,10 @@ context figure. A received data frame makes at most three context accesses.
 
 A frame that opens a sequence and ends another (continuously increasing mode,
 section 8.3) reads the SSB row of the sequence it ends and writes the ESB row.
-The new sequence is kept in the ESB row, under the SSB index of the sequence
-that ended, until its next frame, which writes its SSB row. The frame classes
-below make exactly the accesses listed.
+The new sequence is parked. Its state is kept in the ESB row as a parked
+record, under the SSB index of the sequence that ended, until its next frame,
+which writes its SSB row. The frame classes below make exactly the accesses
+listed.
 
 .. list-table::
    :header-rows: 1
@@ -1385,3 +1403,13 @@ The following parts of the specification are not built yet: the timer wheel
 low, ``SEND_SEQUENCE`` and ``SEND_FRAME`` fail), and the login reclaim pass
 (re-login and remove report done once the slot is stale, and exchanges of a
 stale login stay until the host closes them).
+
+The parked opening of section 14 is not built yet, so a frame that ends a
+sequence and opens one that continues still reads the ended sequence's SSB and
+writes the new sequence's SSB (four context accesses), and the tracker keeps
+the earlier outcomes of the three cases that the parked opening changes: a
+flagged start in continuously increasing mode ends the open sequence only when
+SEQ_CNTs are missing before it, an unflagged start reports ``FIRST_MISSING``
+from the exchange's next SEQ_CNT and leaves the open sequence to its timeout,
+and in normal mode a flagged frame of an open SEQ_ID is a copy only when its
+SEQ_CNT is behind.
