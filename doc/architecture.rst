@@ -494,6 +494,12 @@ a timer check (interface specification, section 9.3) therefore finds the
 owner as for any SSB. An SSB taken from the free list would hold another
 exchange's stale row and could not be parked.
 
+The limit check of the header pass counts the sequence that the frame ends as
+gone in all three limits (open sequences of the exchange, ``CONCURRENT_SEQ``
+of the login and free SSBs), so a parked opening is never refused. The park
+needs no free-list pop, and neither the park nor the later move into the SSB
+row changes the login's open-sequence counter.
+
 The scheme rests on two rules of the specification, which also hold the
 parked record to one per exchange.
 
@@ -607,7 +613,7 @@ parked slot points to is never made.
    * - header pass, frame that starts a sequence while another is open (continuously increasing)
      - ESB, the open sequence's SSB unless parked
      - 
-     - stale check, then the loss of the open sequence; the new sequence takes a slot as today and is planned parked on the open sequence's SSB index, unless it ends in the same frame or is refused
+     - stale check, then the loss of the open sequence; the limit check counts the open sequence as gone in all three limits; the new sequence takes a slot as today and is planned parked on the open sequence's SSB index, unless it ends in the same frame
    * - header pass, any other context frame
      - ESB
      - 
@@ -627,7 +633,7 @@ parked slot points to is never made.
    * - end pass, frame that starts a sequence while another is open
      - 
      - ESB
-     - loss and result of the ended sequence; the new sequence's slot gets the SSB index, the park bit and the record; the wheel disarms the ended sequence's slot and arms the new one under the same index; no free list pop or push. When the new sequence ends in the same frame or is refused, or under Discard Exchange, nothing is parked and the index returns to the free list.
+     - loss and result of the ended sequence, its ``LOSS`` entry written also when it is discarding; the new sequence's slot gets the SSB index, the park bit and the record; the wheel disarms the ended sequence's slot and arms the new one under the same index; no free list pop or push and no change of the login's open-sequence counter. When the new sequence ends in the same frame, or under Discard Exchange, nothing is parked, the index returns to the free list and the counter drops by one.
    * - end pass, frame that opens a sequence with no other open
      - 
      - ESB, SSB
@@ -643,19 +649,19 @@ parked slot points to is never made.
    * - timer check, pass 2
      - ESB, SSB
      - ESB or SSB
-     - when the slot that points to the SSB is parked, expiry and wheel slot come from the record, a timeout writes the ESB only, and a re-arm writes ``PARK_WHEEL``; otherwise unchanged
+     - when the slot that points to the SSB is parked, expiry and wheel slot come from the record, a timeout writes the ESB only, and a re-arm writes ``PARK_WHEEL``; otherwise unchanged. A frame in its window whose header pass read the SSB, or the parked record that points to it, counts as activity
    * - ``CLOSE_EXCHANGE``, each pass
      - ESB, the SSB of the pass unless parked
      - ESB
-     - the loss entry of a parked sequence takes ``PARK_EXPECTED``
+     - the loss entry of a parked sequence takes ``PARK_EXPECTED``; a parked sequence is released with its SSB index returned to the free list, the login's open-sequence counter decremented and the wheel disarmed at ``PARK_WHEEL``
    * - ABTS, ``ABORT_EXCHANGE``
      - ESB, the youngest SSB unless parked
      - ESB
-     - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence
+     - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence; a parked sequence is released as at a close, with the wheel disarmed at ``PARK_WHEEL`` and never at the slot held in the SSB row
    * - terminate
      - ESB
      - ESB
-     - unchanged; a parked SSB index returns to the free list and its wheel slot is disarmed with ``PARK_WHEEL``
+     - unchanged; a parked sequence is released as at a close, with the wheel disarmed at ``PARK_WHEEL``
    * - ``POST_BUFFER``
      - ESB
      - ESB
@@ -867,9 +873,15 @@ reads SSB k, finds the gap 3 to 3, and discards the exchange at once with
 After case 6.6.1 the host closes the exchange while B is parked. The first
 pass reads the ESB, finds B as the only open sequence and parked, and reads no
 SSB. It writes ``LOSS`` (timeout, 2, 5 to 5) from ``PARK_EXPECTED`` and
-``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``), returns k to the free list, disarms
-k at ``PARK_WHEEL`` and writes the ESB. The second pass finds no open sequence,
-frees the ESB index and writes ``COMMAND_DONE``.
+``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``), returns k to the free list,
+decrements the login's open-sequence counter, disarms k at ``PARK_WHEEL`` and
+writes the ESB. The second pass finds no open sequence, frees the ESB index
+and writes ``COMMAND_DONE``.
+
+An abort or a reclaim terminate that finds B parked releases k in the same
+way, without the entries. The disarm must use ``PARK_WHEEL``, because SSB row
+k still holds the wheel slot of A's last arm, and a disarm there would leave
+B's wheel bit set.
 
 6.6.6 CRC-bad frame in the middle
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
