@@ -215,6 +215,19 @@ The parts of the design that neither model covers are listed below.
      - The model clears a freed SSB row by a write, where the design only
        returns the index to the free list. These writes are not counted as
        accesses.
+   * - SEQ_CNT state of a parked sequence
+     - The sequence rules model has at most two frames per sequence, so a
+       frame that opens a sequence without the start flag is its last and
+       nothing is parked after it. The split ranges and ``FIRST_BACK`` are
+       never reached there, and the pipeline model has no SEQ_CNT. The worked
+       cases of the parked opening (Coalinga-FC2 Microarchitecture, section
+       6.6) need directed tests under each policy.
+   * - Wheel slots, the per-login counter and the free SSB list of a parked
+       sequence
+     - The pipeline model has no wheel and no per-login counter, and it
+       always frees the SSB of a reclaimed sequence. The limit check of a
+       parked opening and the release of a parked sequence at an abort need
+       directed tests.
 
 4 Decisions
 ===========
@@ -514,6 +527,12 @@ The review findings exercised by the models are listed below.
    * - R6
      - Case P1 shows that forwarding from pending writes alone is not
        enough, and P3 and P4 refine the held tag row.
+   * - C8
+     - A timer check counts a frame in its window as activity of the
+       sequence whose SSB or parked record its header pass read, and a frame
+       dropped at its header pass as activity of none (pipeline model). A
+       frame that starts a sequence therefore keeps the open sequence from
+       timing out and ends it at its end pass.
 
 Three further cases from a second review of the plan were checked. A queued
 host command never acts on a reused ESB index, because a terminated exchange
