@@ -1526,3 +1526,14 @@ by the protocol model.
 
 The transmit sequencer is not built yet: ``m_tx_valid`` is held low, and
 ``SEND_SEQUENCE`` and ``SEND_FRAME`` fail with ``OPCODE``.
+
+The parked opening of a sequence (Coalinga-FC2 Microarchitecture, section 6)
+is not built. A frame that opens a sequence while another sequence of its
+exchange is open in continuously increasing mode therefore still reads the
+open sequence's SSB and writes the SSB of a new sequence that continues, which
+is four context accesses. Building the parked opening changes three outcomes,
+which are today as follows. A flagged start in continuously increasing mode
+ends the open sequence only when SEQ_CNTs are missing before it. An unflagged
+start reports ``FIRST_MISSING`` from the exchange's next SEQ_CNT and leaves the
+open sequence to its timeout. In normal mode a flagged frame of an open SEQ_ID
+is a copy only when its SEQ_CNT is behind.
