@@ -146,6 +146,8 @@ typedef struct {
   int highest_valid;
   uint16_t highest_cnt;
   int window;
+  int timeout_valid;
+  uint8_t timeout_seq_id;
   uint64_t close_serial;
   ref_range_t *ranges;
   int range_count;
@@ -215,6 +217,9 @@ typedef struct {
   int cut;
   uint32_t cut_offset;
   int forwarded;
+  int lifted_exch;
+  int lifted_login;
+  int lifted_total;
 } window_t;
 
 /* ---- State -------------------------------------------------------------- */
@@ -880,11 +885,18 @@ static void end_record(exch_t *e, const seq_t *s, int how) {
   r->age = ++order_serial;
 }
 
+/* A sequence that ends while a frame is in its window does not lift a
+ * limit that the frame met at its header pass */
 static void release_ssb(exch_t *e, seq_t *s) {
   if (!s->used) return;
   if (!quiet) {
     open_sequences--;
     if (logins[e->slot].open > 0) logins[e->slot].open--;
+    if (win.open) {
+      win.lifted_total++;
+      if (e->slot == win.slot) win.lifted_login++;
+      if (win.exch >= 0 && e == &exchs[win.exch]) win.lifted_exch++;
+    }
   }
   s->used = 0;
 }
@@ -1393,6 +1405,8 @@ static void time_out(int id, seq_t *s) {
   timing_pending = 1;
   timing_not_before = bound_low(e, s);
   timing_not_after = bound_high(e, s);
+  e->timeout_valid = 1;
+  e->timeout_seq_id = s->seq_id;
   end_with_loss(id, s, &l, ENDED_TIMEOUT);
   timing_pending = 0;
 }
@@ -1476,6 +1490,11 @@ int ref_timeout_window(int id, uint64_t *first, uint64_t *last) {
     found = 1;
   }
   return found;
+}
+
+int ref_last_timeout(int id) {
+  if (id < 0 || id >= exch_ids || !exchs[id].timeout_valid) return -1;
+  return exchs[id].timeout_seq_id;
 }
 
 /* The last transfer of the frame modeled last was taken */
@@ -1802,10 +1821,11 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     }
 
     /* limits; a refused sequence is a loss reported once */
-    limit_hit = exch_open_count(e) >=
+    limit_hit = exch_open_count(e) + w->lifted_exch >=
                     (int)min_u(OPEN_PER_EXCH_MAX, LP_OPEN_PER_EXCH(p)) ||
-                logins[e->slot].open >= (int)LP_CONCURRENT(p) ||
-                open_sequences >= (int)seq_count;
+                logins[e->slot].open + w->lifted_login >=
+                    (int)LP_CONCURRENT(p) ||
+                open_sequences + w->lifted_total >= (int)seq_count;
 
     /* Discard Exchange after first frames missing: a sequence that can open
      * opens with the loss and is discarded at once (SEQ_DISCARDED, below);
@@ -1949,8 +1969,8 @@ static int open_exchange(const uint8_t *payload, unsigned length,
   tag_way_t *tag;
   if (!refuse && (policy == 3 || !(LP_POLICY_MASK(p) & (1u << policy))))
     refuse = REF_REFUSE_POLICY;
-  if (!refuse && (l->open >= (int)LP_CONCURRENT(p) ||
-                  open_sequences >= (int)seq_count ||
+  if (!refuse && (l->open + w->lifted_login >= (int)LP_CONCURRENT(p) ||
+                  open_sequences + w->lifted_total >= (int)seq_count ||
                   LP_OPEN_PER_EXCH(p) == 0))
     refuse = REF_REFUSE_NO_SEQUENCE;
   if (refuse) {

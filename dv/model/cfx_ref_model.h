@@ -322,6 +322,8 @@ int ref_expire(int id, uint8_t seq_id, uint64_t cycle);
 /* Cycles in which an open sequence of the exchange may time out, first to
  * last over its open sequences. Returns 0 when none is open. */
 int ref_timeout_window(int id, uint64_t *first, uint64_t *last);
+/* SEQ_ID of the sequence of the exchange that timed out last, or -1 */
+int ref_last_timeout(int id);
 /* Frames and aborts that met a sequence inside its timeout window since the
  * last call, with the text of the first. */
 int ref_timing_conflicts(char *text, size_t size);

@@ -1168,6 +1168,59 @@ static void test_abort_window(void) {
   CHECK(ref_drop_count(REF_DROP_DISCARD) == 1);
 }
 
+/* ---- Limits and timeouts against a frame's window ---------------------- */
+static void test_limit_window(void) {
+  ref_header_t h;
+  begin("limit met at the header pass holds through an abort in the window");
+  setup_login(2, 2, 0, 0, 0);
+  open_exchange(0x600, 30, PROCESS);
+  post(30, 0);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  open_exchange(0x601, 31, PROCESS);
+  post(31, 1);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(ref_open_sequences() == 2);
+  h = header(SID, 0x601, 31, 2, 0, RO, 1, 0, PROCESS);
+  ref_rx_begin(&h);
+  CHECK(ref_abort(30, 5) == REF_CMDERR_NONE);
+  CHECK(ref_open_sequences() == 1);
+  CHECK(ref_rx_end(payload, 256, 1, NULL) == REF_DROP_LIMIT);
+  CHECK(ref_drop_count(REF_DROP_LIMIT) == 1);
+  CHECK(fx(3, 0, 0, 1, 0, 256) == REF_ACCEPT);
+}
+
+static void test_timeout_window(void) {
+  ref_header_t h;
+  begin("a frame of another sequence does not delay a timeout");
+  setup_login(16, 2, 0, 0, 1);
+  ref_advance_time(100);
+  open_exchange(0x700, 40, DISCARD_SEQ);
+  post(40, 0);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  ref_advance_time(150);
+  h = header(SID, 0x700, 40, 2, 0, RO, 1, 4096, DISCARD_SEQ);
+  ref_rx_begin(&h);
+  ref_advance_time(100 + 2000);
+  CHECK(ref_open_sequences() == 0);
+  CHECK(ref_rx_end(payload, 256, 1, NULL) == REF_ACCEPT);
+  CHECK(ref_open_sequences() == 1);
+  skip_entries(3);
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, ANY, ANY), W_DISC(1));
+
+  begin("a frame of the sequence in its window is activity");
+  setup_login(16, 2, 0, 0, 1);
+  ref_advance_time(100);
+  open_exchange(0x701, 41, DISCARD_SEQ);
+  post(41, 0);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  ref_advance_time(150);
+  h = header(SID, 0x701, 41, 1, 1, RO, 0, 256, DISCARD_SEQ);
+  ref_rx_begin(&h);
+  ref_advance_time(100 + 2000);
+  CHECK(ref_open_sequences() == 1);
+  CHECK(ref_rx_end(payload, 256, 1, NULL) == REF_ACCEPT);
+}
+
 /* ---- Next offset of an exchange ------------------------------------------ */
 static void test_next_offset(void) {
   ref_header_t h;
@@ -1279,6 +1332,8 @@ int ref_model_self_test(void) {
   test_commands();
   test_abort_window();
   test_close_window();
+  test_limit_window();
+  test_timeout_window();
   test_next_offset();
   test_first_missing_discard();
   if (errors) printf("cfx_ref_model_test: %d failed checks\n", errors);

@@ -476,9 +476,13 @@ void tb_sb_race_frame(int r_ctl, int d_id, int s_id, int type, int f_ctl,
   race.drop = -1;
   race.timed_out = 0;
   race.active = 1;
-  /* its sequence already timed out in the model: nothing left to learn */
-  if (race.exch < 0 || !ref_timeout_window(race.exch, &first, &last))
+  /* its sequence already ended in the model: nothing left to learn, and a
+   * timeout reported before the frame was sent counts as the block's order */
+  if (race.exch < 0 || !ref_timeout_window(race.exch, &first, &last)) {
+    int early = race.exch >= 0 && ref_last_timeout(race.exch) == h->seq_id;
     race_resolve(0);
+    race.timed_out = early;
+  }
 }
 
 /* Drop reason of the last race frame, -1 while it waits; timed_out tells

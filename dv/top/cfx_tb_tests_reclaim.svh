@@ -157,7 +157,7 @@ class ReclaimTests;
     join
     env.wait_done(stalled);
     env.expect_drop(stalled, 3, "frame of the old login in its window at the command");
-    helper.check_terminated_before_done(mark, rx_ids, relogin ? "re-login" : "remove");
+    helper.wait_terminated(mark, rx_ids, relogin ? "re-login" : "remove");
     $display("RESULT reclaim %s: DONE read %0d cycles after GO, 12 exchanges open",
              relogin ? "re-login" : "remove", done_cycle - go_cycle);
 

@@ -667,7 +667,7 @@ class WideTest;
         w.l = fresh;
       end
     end
-    if (reclaim) check_terminated_before_done(mark, ordered, "login command in traffic");
+    if (reclaim) wait_terminated(mark, ordered, "login command in traffic");
 
     // exchanges of the old login end; a few of their frames follow as probes
     foreach (w.streams[i]) begin
@@ -762,12 +762,14 @@ class WideTest;
   endtask
 
   // ---- Completion checks of the reclaim pass -----------------------------------
+  localparam int TERMINATE_WAIT = 4000;
+
   function int completion_mark();
     return env.host.completions.size();
   endfunction
 
-  // Every listed RX_ID has its TERMINATED entry in memory when DONE is read
-  function void check_terminated_before_done(int mark, int rx_ids[$], string label);
+  // RX_IDs of the list that have no TERMINATED entry in memory yet
+  function int terminated_missing(int mark, int rx_ids[$]);
     int seen[int];
     int index = env.host.cpl_consumer;
     bit phase = env.host.cpl_phase;
@@ -784,14 +786,28 @@ class WideTest;
       if (index == 0) phase = !phase;
     end
     foreach (rx_ids[i]) if (!seen.exists(rx_ids[i])) missing++;
-    if (missing != 0)
+    return missing;
+  endfunction
+
+  // TERMINATED entries can follow DONE, as the pipeline executes the pass's
+  // requests, so they are awaited for a bounded time after it
+  task wait_terminated(int mark, int rx_ids[$], string label);
+    longint started = TbStats::cycle;
+    longint bound = TERMINATE_WAIT + 64 * rx_ids.size();
+    int missing = terminated_missing(mark, rx_ids);
+    while (missing != 0 && !stop && TbStats::cycle - started <= bound) begin
+      @(negedge env.ctrl.clk);
+      missing = terminated_missing(mark, rx_ids);
+    end
+    if (missing != 0 && !stop)
       env.error($sformatf(
-                "%s: DONE read with %0d of %0d exchanges of the stale login without a TERMINATED entry",
+                "%s: %0d of %0d exchanges of the stale login without a TERMINATED entry %0d cycles after DONE",
                 label,
                 missing,
-                rx_ids.size()
+                rx_ids.size(),
+                bound
                 ));
-  endfunction
+  endtask
 
   // ---- Rounds -------------------------------------------------------------------
   task start_round(int round);
@@ -933,6 +949,7 @@ class WideTest;
       tally();
       env.wait_init();
       env.setup(.cmd_log2(12), .cpl_log2(9), .uns_log2(12));
+      env.set_tick(0);
       env.check_counters();
       stop = 0;
       streams.delete();
@@ -948,6 +965,9 @@ class WideTest;
     env.mac.gap_percent = 5;
     if (reclaim) env.reclaim_built = 1;
     env.start(.cmd_log2(12), .cpl_log2(9), .uns_log2(12));
+
+    // The model keeps every sequence open here, so the tick stops
+    env.set_tick(0);
     install_all();
     for (int round = 0; round < rounds; round++) begin
       run_round(round);
@@ -1074,7 +1094,9 @@ class WideCases;
     TestLib::expect_frame(env, frame(env, x, 1, 1, 0, 256, 0, 1), 11, "first frame refused");
     f = frame(env, x, 1, 2, 256, 256, 0, 0);
     TestLib::expect_frame(env, f, 11, "second frame refused");
-    TestLib::expect_frame(env, f.copy(), 10, "copy of the second frame");
+    // a frame of the refused SEQ_ID without the start flag is never stale,
+    // even behind the next SEQ_CNT, so the copy meets the limit again
+    TestLib::expect_frame(env, f.copy(), 11, "copy of the second frame");
     TestLib::expect_frame(env, frame(env, y, 1, 2, 256, 256, 1, 0), 0, "end of the open sequence");
     TestLib::expect_frame(env, frame(env, x, 2, 3, 512, 256, 1, 1), 0, "single-frame sequence");
     env.wait_quiet();
