@@ -48,6 +48,7 @@ class Env;
     exch_count = 1 << exch_log2;
     login_count = 1 << login_log2;
     seq_count = exch_count / 4 < 64 ? 64 : exch_count / 4;
+    reclaim_built = 1;
     mac = new(rx);
     mem = new(axi);
     apb = new(apb_if);
