@@ -758,6 +758,7 @@ class TestLib;
     Frame f;
     int   code;
     int   result;
+    env.reclaim_built = 1;
     env.start();
     env.install(1, 24'h0F0F01, env.param(), l);
     open_posted(env, l, 16'h0A00, POLICY_PROCESS, 65536, posted);
@@ -799,6 +800,7 @@ class TestLib;
     int set;
     int slot;
     bit [23:0] s_id;
+    env.reclaim_built = 1;
     env.start();
     env.login_command(`CFX_LOGIN_OP_INSTALL, env.login_count, 24'h101010, env.param(), code);
     env.login_command(`CFX_LOGIN_OP_INSTALL, 0, 24'h101010, env.param(), code);
@@ -1294,6 +1296,7 @@ class TestLib;
     Xchg  x;
     Frame frames[$];
     int   code;
+    env.reclaim_built = 1;
     env.start();
     env.install(1, 24'h1A1A02, env.param(), l);
     env.login_command(`CFX_LOGIN_OP_REMOVE, 1, 24'h0, 0, code);
@@ -1575,7 +1578,9 @@ class TestLib;
     env.mac.gap_percent = 10;
     if (gaps) env.timing_slack = 4000;
     env.start(.cmd_log2(8), .cpl_log2(13), .uns_log2(12));
+    // without gaps the model keeps every sequence open, so the tick stops
     if (gaps) env.set_tick(64);
+    else env.set_tick(0);
     env.mem.backpressure(15);
     env.mem.b_latency_max = 60;
     for (int i = 0; i < 6; i++) begin
@@ -1588,10 +1593,7 @@ class TestLib;
           .random($urandom_range(1)),
           .ci($urandom_range(1))
       );
-      // Without gaps no sequence may time out within the run, so E_D_TOV is
-      // the longest the specification allows.
       if (gaps) p[`CFX_LP_E_D_TOV] = 16'($urandom_range(600, 300));
-      else p[`CFX_LP_E_D_TOV] = 16'd32767;
       env.install(i, s_id, p, one);
       l.push_back(one);
     end
@@ -2009,12 +2011,15 @@ class TestLib;
     env.reg_write(`CFX_REG_CONTROL, 32'h1);
     env.host.alloc_pages(2, 12, pages);
     tag_post = env.tag_next++;
+    // The post waits in the ring until commands are enabled, after the remove
+    // has terminated its exchange, so the model takes it only then.
     env.host.submit(`CFX_CMD_POST_BUFFER, old_x.rx_id, tag_post, 8192, 12, 0,
-                    env.host.alloc_scatter(2), pages);
+                    env.host.alloc_scatter(2), pages, 0, 0, -1, 1);
     env.login_command(`CFX_LOGIN_OP_REMOVE, 1, 24'h0, 0, code);
     env.open_exchange(b, 16'h1E00, POLICY_PROCESS, new_x);
     env.check(new_x.rx_id != old_x.rx_id,
               "a new exchange got the RX_ID of an exchange not yet closed");
+    env.host.model_deferred();
     env.reg_write(`CFX_REG_CONTROL, 32'h3);
     env.wait_command(tag_post, result);
     env.send_sequence(new_x, 2 * 512, 512, frames, 0);
