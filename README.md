@@ -131,7 +131,27 @@ so are high-fanout nets that placement would buffer, which are not. The aim
 before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
 
-@SYNTH@
+| Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
+|---|---|---|---|---|---|---|---|---|
+| RX ingress | 9,465 | 6,866 | 1,916 | 2 | 1,138 | 2,448 | 0 | 0 |
+| Login table | 88,488 | 15,752 | 10,404 | 14 | 1,575 | 10,986 | 0 | 0 |
+| Exchange lookup | 41,261 | 28,818 | 5,032 | 7 | 1,316 | 5,315 | 0 | 0 |
+| Sequence tracker | 107,837 | 101,468 | 9,990 | 48 | 2,844 | 12,070 | 0 | 24 |
+| Placement engine | 55,143 | 38,187 | 8,869 | 16 | 1,394 | 9,835 | 0 | 0 |
+| AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
+| Host queues | 13,156 | 1,776 | 2,215 | 0 | 1,483 | 2,243 | 0 | 0 |
+| Registers | 6,957 | 962 | 1,102 | 0 | 1,244 | 1,101 | 0 | 0 |
+| Timer wheel and tick | 14,049 | 7,752 | 1,239 | 4 | 1,265 | 2,320 | 0 | 0 |
+| Login reclaim | 3,004 | 2,126 | 441 | 5 | 1,238 | 651 | 0 | 0 |
+| Top and clock gates | 963 | 101 | 53 | 0 | 1,386 | 10 | 0 | 0 |
+| Whole block | 349,528 | 205,009 | 42,721 | 96 | 2,844 | 48,921 | 0 | 24 |
+
+Area includes the macros: 39 fakeram7_2048x39, 40 fakeram7_256x32, 6
+fakeram7_128x64, 5 fakeram7_64x256, 4 fakeram7_256x34 and 2 fakeram7_256x256.
+Synthesis of the whole block takes about 25 minutes on this machine, most of
+it in ABC on the per-login sequence counters. The placement engine, which
+mapped to 136,160 cells before its storage moved into RAMs, now maps to about
+55,000.
 
 ## Known issues
 
