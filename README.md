@@ -30,7 +30,7 @@ MAC rx --->| RX ingress |-->| login |-->| lookup |-->| sequence |-->| placement 
 | Document | Contents |
 |---|---|
 | `doc/interface.rst` | ports, registers, ring formats, frame rules, error cases, targets |
-| `doc/architecture.rst` | units, records between them, clock gating, observation points |
+| `doc/architecture.rst` | units, records between them, clock gating, observation points, and the planned parked opening (section 6) |
 | `doc/model.rst` | Murphi models of the sequence rules and the context pipeline |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `sw/cfx_regs.h` | C register header |
@@ -116,9 +116,9 @@ otherwise. Targets are those of the interface specification, section 15.
 | Context accesses per received data frame, six frame classes | at most 3, as the table of section 14 | equal to the table; one further class makes 4 (known issue 2) | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9997 while they drained | `make test-top_timeout_full_slot` |
-| Tests | | @TESTS@ | `make test` |
-| Deliberate faults (mutants) | 30 drawn, later draws add rows | @MUTANTS@ | `make mutants` |
-| CI run (`.ci/run`: lint, test, elab, mutants) on a clean clone, 8 cores | about 10 minutes | @CI@ | `.ci/run` |
+| Tests | | 160 pass, 17 known failures | `make test` |
+| Deliberate faults (mutants) | 30 drawn, later draws add rows | 36 rows (the 7 earlier tracker rows left when their lines were gone); 29 run in CI: 27 killed, 2 survivors waived with their reasons (M012, M040); the 7 tracker rows run outside CI: 4 killed, 3 survive (known issue 17) | `make mutants` |
+| CI run (`.ci/run`: lint, test, elab, mutants) on a clean clone, 8 cores | about 10 minutes | 11 min 24 s | `.ci/run` |
 | Murphi sequence rules model | no error | 7,986,936 states, no error | `make model` |
 | Murphi context pipeline model | no error | 4,521,214 states, no error | `make model` |
 | Clock on ASAP7 | 320 MHz | not met before placement, see the synthesis table and known issue 3 | `make synth` |
@@ -159,4 +159,85 @@ Each line is a missed target, a failing test, a part not built or a weakness
 found by a test, a probe or reading. Failing tests are also listed in
 `dv/top/expected_failures.txt` with their reasons.
 
-@KNOWN@
+1. The transmit sequencer is not built: `m_tx_valid` is held low and
+   `SEND_SEQUENCE` and `SEND_FRAME` fail with `OPCODE`. `top_r7_tx_interleave`
+   fails for this reason.
+2. A frame that opens a sequence while another sequence of its exchange is
+   open, in continuously increasing SEQ_CNT mode, makes four context accesses,
+   because its start check reads the open sequence's SSB. The tests
+   `top_loss_process`, `top_loss_discard_seq`, `top_seq_rules`,
+   `top_random_seed2`, `top_r2_late_frame` and `top_wide_c5_write_error_held`
+   fail on it. A scheme that removes it
+   (the parked opening, microarchitecture section 6) has been reviewed and
+   model-checked but is not built; it changes three outcomes of the
+   specification, listed in its section 17. `top_wide_c5_write_error_held` also
+   shows a `SEQ_DELIVERED` without `WRITE_ERROR` when the error response was on
+   that first frame.
+3. Timing before placement (`make synth`): every endpoint meets the 3.125 ns
+   period at the slow corner, but 24 endpoints of the sequence tracker arrive
+   after the 2.6 ns aim, the worst at 2.844 ns: the decide stage, fed by the
+   forwarding from the write stage, still computes the whole end pass in one
+   cycle and is not yet split into pipelined steps. No layout has been made, so
+   wire delay and the buffering of high-fanout nets are not in these figures.
+4. `make pnr` has not been run, so there is no routed layout, hold figure or
+   gate-level test of the synthesized netlist.
+5. Abort reports against section 12.2: an ABTS that finds the unsolicited ring
+   full is counted `RING_FULL` but still aborts its exchange, and the highest
+   SEQ_CNT in `ABORTED` leaves out refused, rejected and discarded frames
+   (`top_drop_precedence`, `top_wide_c2_aborted_highest`). An ABTS for an
+   exchange that is discarding under Discard Exchange writes no `ABORTED`
+   (`top_wide_c1_abts_discarding`).
+6. A flagged frame whose gap ends an open sequence is refused `LIMIT` at the
+   login's `CONCURRENT_SEQ`, as if the limit check came before the gap check
+   (`top_wide_c3_gap_before_limit`). The wide random tests `top_wide`,
+   `top_wide_seed2`, `top_wide_seed3`, `top_wide_frames`, `top_wide_reclaim`
+   and `top_mid_wide`
+   fail on this and on item 5, so no wide-test seed passes yet and the wide
+   test guards against no regression until they are fixed.
+7. Frames held until their CRC result and longer than about 30 beats miss the
+   40-cycle latency target (89 cycles measured), as the specification states.
+8. The receive rate with unaligned buffers is 0.8774 transfers per cycle at the
+   default build, 0.8525 at the middle build and 0.8709 at the smallest.
+9. The upper timeout bound of section 9.3 holds only as stated there: checks
+   sent ahead of a sequence from slots that came due before its own count in
+   n, and below 64 cycles per tick an arm can miss its slot by one revolution.
+   With a full slot and `TICK_PERIOD` below 4, slot takes lag by up to 64 ticks.
+10. Under Discard Sequence, a discarding sequence that ends by its timeout
+    reports nothing further, and section 12.2 then does not report the gap
+    before the next flagged frame again, so SEQ_CNTs of sequences lost whole
+    after it can go unreported. The rule is ambiguous in the specification and
+    not settled.
+11. Login reclaim: `TERMINATED` entries of the old login can follow `DONE`, as
+    section 9.5 states. A walk waits at a row while updates of that row keep
+    being offered, so a continuous stream of updates to one row delays the
+    pass with no fixed bound. The pass relies on the sequence tracker offering
+    the map update of an exchange that opens as its login goes stale within 8
+    cycles (review row C6); no top-level test covers that window.
+12. The reference model releases the open sequences of a stale login at the
+    login command, and the block as each termination runs, so a
+    `CONCURRENT_SEQ` limit that meets a reclaim pass is not yet settled.
+13. Coverage and formal targets are not built yet.
+14. The exchange lookup holds a key lookup behind a frame that may delete its
+    tag for a fixed 8 cycles after the tracker takes that frame. A tracker
+    stall longer than that could let a new first-sequence frame find the old
+    tag. The lookup also has no flow control on commits and deletes, so the
+    tracker must keep to about one update per two cycles.
+15. The per-login sequence counter query has no valid signal, so the login
+    table is clocked whenever the tracker is. The 512 counters sit in flops
+    (about 48,000 cells after mapping).
+16. The ESB row is 446 bits instead of the planned 300. `cfx_seq_tracker.v` is
+    about 790 lines, most of them declarations and port connections.
+17. Mutants M032, M033 and M036 of the sequence tracker survive its whole unit
+    suite, so the tracker's rows do not run in CI yet. M036 only changes the
+    default of request data that is read only with its valid bit, so it is
+    probably equivalent, but that is not proved. M012 (lookup) and M040
+    (timer tick) are waived with their reasons in the table; both waivers rest
+    on reading, not on an equivalence proof.
+18. The unit tests of the RAM macro view run with ungated clocks, because the
+    ASAP7 clock-gate cell has no simulation model here.
+19. The context pipeline model keeps one SSB per exchange, so the case where a
+    timeout makes the older sequence the youngest is covered only by the
+    tracker unit test.
+20. `.ci/run` took 11 min 24 s on a clean clone with 8 cores and about 60 CPU
+    minutes, over the ten-minute aim; on a 2-core machine it would take about
+    half an hour.
