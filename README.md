@@ -126,9 +126,9 @@ otherwise. Targets are those of the interface specification, section 15.
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
 corner on the netlist before placement, with ideal clocks. Paths from `rst`
-are left out, because the reset net has no buffer tree before placement, and
-so are high-fanout nets that placement would buffer, which are not. The aim
-before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
+are left out, because the reset net has no buffer tree before placement. Other
+high-fanout nets are not buffered either, so their delays are pessimistic. The
+aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
