@@ -1,0 +1,14 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . cfx_uns_alloc.v cfx_uns_alloc_formal.sv --top cfx_uns_alloc_formal -G INDEX_W=3
+prep -top cfx_uns_alloc_formal
+
+[files]
+../../rtl/include/cfx_defs.vh
+../../rtl/host/cfx_uns_alloc.v
+cfx_uns_alloc_formal.sv

@@ -1,0 +1,49 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs of unit properties
+# ============================================================================
+
+SBY            ?= sby
+FORMAL_DIR     := $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 240
+
+# One entry per proof: <sby file>:<task>, with an empty task for a file that
+# has none
+FORMAL_JOBS := cfx_fifo:depth2 cfx_fifo:depth4 \
+               cfx_tracker_free_list: \
+               cfx_xlookup_free:ownership cfx_xlookup_free:rate \
+               cfx_uns_alloc: \
+               cfx_axi_arbiter:count2 cfx_axi_arbiter:count3
+
+.PHONY: formal
+
+# A proof passes only when SymbiYosys reports PASS. A failed, undecided or
+# timed-out proof fails the target.
+formal:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) is not on PATH"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; total_start=$$(date +%s); \
+	printf '%-40s %-8s %s\n' proof result seconds > $(FORMAL_DIR)/summary.txt; \
+	for job in $(FORMAL_JOBS); do \
+	  unit=$${job%%:*}; task=$${job#*:}; \
+	  name=$$unit$${task:+_$$task}; \
+	  rm -rf $(FORMAL_DIR)/$$name; \
+	  start=$$(date +%s); \
+	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(FORMAL_DIR))/$$unit \
+	    $$unit.sby $$task ) > $(FORMAL_DIR)/$$name.log 2>&1; \
+	  code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$$name.log; then \
+	    result=PASS; \
+	  elif [ $$code -eq 124 ]; then \
+	    result=TIMEOUT; status=1; \
+	  else \
+	    result=FAIL; status=1; \
+	  fi; \
+	  printf '%-40s %-8s %s\n' $$name $$result $$seconds >> $(FORMAL_DIR)/summary.txt; \
+	  echo "$$result formal $$name ($$seconds s)"; \
+	  if [ $$result != PASS ]; then \
+	    grep -E 'failed assertion|summary: engine' $(FORMAL_DIR)/$$name.log | sed 's/^/  /'; \
+	    echo "  see $(FORMAL_DIR)/$$name.log"; \
+	  fi; \
+	done; \
+	echo "formal: $$(( $$(date +%s) - total_start )) s in all, times in $(FORMAL_DIR)/summary.txt"; \
+	exit $$status
