@@ -73,7 +73,8 @@ module cfx_fifo_checker #(
       stepped_reg && held_last_reg |-> m_valid && m_data == m_data_last_reg);
 
   // ---- Order -----------------------------------------------------------------
-  logic [WIDTH-1:0] expected[$];
+  logic [WIDTH-1:0] expected      [$];
+  int               expected_size;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -91,6 +92,10 @@ module cfx_fifo_checker #(
         expected.push_back(s_data);
       end
     end
+    expected_size <= expected.size();
   end
+
+  a_model_count :
+  assert property (@(posedge clk) disable iff (rst) stepped_reg |-> int'(count) == expected_size);
 
 endmodule

@@ -748,3 +748,5 @@ endmodule
 bind cfx_axi_manager cfx_axi_manager_checker manager_checker (.*);
 
 bind cfx_axi_manager cfx_axi_checker port_checker (.*);
+
+bind cfx_axi_arbiter cfx_axi_arbiter_checker #(.COUNT(COUNT)) arbiter_checker (.*);

@@ -5,7 +5,8 @@
 MODELS += axi_manager
 
 axi_manager_TOP     := tb_cfx_axi_manager
-axi_manager_SOURCES := dv/checkers/cfx_axi_checker.sv dv/checkers/cfx_axi_manager_checker.sv \
+axi_manager_SOURCES := dv/checkers/cfx_axi_arbiter_checker.sv dv/checkers/cfx_axi_checker.sv \
+                       dv/checkers/cfx_axi_manager_checker.sv \
                        dv/unit/axi/tb_cfx_axi_manager.sv
 
 TESTS += axi_manager axi_manager_seed2 axi_manager_seed3

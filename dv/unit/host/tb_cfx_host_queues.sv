@@ -1130,3 +1130,5 @@ bind cfx_host_queues cfx_host_queues_checker host_queues_checker (
     .tracker_pending    (exec.pending_reg),
     .busy               (busy)
 );
+
+bind cfx_uns_alloc cfx_uns_alloc_checker #(.INDEX_W(INDEX_W)) alloc_checker (.*);

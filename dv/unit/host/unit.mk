@@ -12,7 +12,8 @@ host_regs_small_SOURCES := $(host_regs_SOURCES)
 host_regs_small_FLAGS   := -GEXCH_LOG2=8 -GLOGIN_LOG2=4 -GMAX_PAYLOAD=256
 
 host_queues_TOP     := tb_cfx_host_queues
-host_queues_SOURCES := dv/checkers/cfx_host_queues_checker.sv dv/unit/host/tb_cfx_host_queues.sv
+host_queues_SOURCES := dv/checkers/cfx_host_queues_checker.sv dv/checkers/cfx_uns_alloc_checker.sv \
+                       dv/unit/host/tb_cfx_host_queues.sv
 
 host_queues_small_TOP     := tb_cfx_host_queues
 host_queues_small_SOURCES := $(host_queues_SOURCES)

@@ -480,3 +480,5 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .drain_write       (drain_write),
     .drain_chosen      (write_buffer.chosen)
 );
+
+bind cfx_xlookup_free cfx_xlookup_free_checker #(.EXCH_LOG2(EXCH_LOG2)) free_checker (.*);

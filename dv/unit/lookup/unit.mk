@@ -5,7 +5,8 @@
 MODELS += lookup_default lookup_small lookup_asap7
 
 lookup_default_TOP     := tb_cfx_xlookup
-lookup_default_SOURCES := dv/checkers/cfx_xlookup_checker.sv dv/unit/lookup/tb_cfx_xlookup.sv
+lookup_default_SOURCES := dv/checkers/cfx_xlookup_checker.sv dv/checkers/cfx_xlookup_free_checker.sv \
+                          dv/unit/lookup/tb_cfx_xlookup.sv
 lookup_default_FLAGS   := -Idv/unit/lookup
 
 # 256 exchanges and 16 login slots

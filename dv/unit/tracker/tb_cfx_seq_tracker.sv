@@ -165,6 +165,8 @@ logic                           busy;
       .LOGIN_LOG2(LOGIN_LOG2)
   ) checker_inst (.*);
 
+  bind cfx_tracker_free_list cfx_tracker_free_list_checker #(.DEPTH(DEPTH)) free_list_checker (.*);
+
   // ---- Clock, reset and watchdog -------------------------------------------------
   initial begin
     clk = 1'b0;
