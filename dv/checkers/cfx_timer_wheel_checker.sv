@@ -184,11 +184,12 @@ module cfx_timer_wheel_checker #(
   // ---- Rows and drains -------------------------------------------------------
   // A shadow of every logical row: a row with its flag set holds exactly its
   // shadow in the RAM, and every bit of a captured row leaves once.
-  logic [SSBS-1:0] shadow       [SLOTS];
-  logic [SSBS-1:0] captured;
-  logic [SSBS-1:0] read_row;
-  logic [SSBS-1:0] sent;
-  logic            capture_seen;
+  logic [ SSBS-1:0] shadow       [SLOTS];
+  logic [SLOTS-1:0] shadow_set;
+  logic [ SSBS-1:0] captured;
+  logic [ SSBS-1:0] read_row;
+  logic [ SSBS-1:0] sent;
+  logic             capture_seen;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -243,7 +244,59 @@ module cfx_timer_wheel_checker #(
         shadow[arm_slot] = arm_row;
       end
     end
+    foreach (shadow[i]) shadow_set[i] = shadow[i] != '0;
   end
+
+  // ---- Armed slots and checks ------------------------------------------------
+  // A slot holding an armed bit is never skipped. Every check leaves in scan
+  // order, and with the output ready from the read of its row, the check of
+  // bit n leaves at most n + 3 cycles after that read.
+  localparam int CHECK_W = `CFX_WHEEL_SLOT_W + `CFX_SSB_W;
+
+  logic   [CHECK_W-1:0] scanned           [    $];
+  logic   [CHECK_W-1:0] scanned_head;
+  int                   scanned_count;
+  longint               cycle;
+  longint               stall_cycle;
+  longint               read_cycle        [SLOTS];
+  longint               check_latency;
+  logic                 check_ready_since;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scanned.delete();
+      cycle       <= 0;
+      stall_cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (!m_check_ready) stall_cycle <= cycle;
+      if (due_read) read_cycle[due_slot] <= cycle;
+      if (check_fire && scanned.size() != 0) void'(scanned.pop_front());
+      if (scan) begin
+        scanned.push_back({drain_slot_reg, {(`CFX_SSB_W - SSB_LOG2) {1'b0}}, scan_index});
+      end
+    end
+    scanned_head  <= (scanned.size() != 0) ? scanned[0] : '0;
+    scanned_count <= scanned.size();
+  end
+
+  assign check_latency     = cycle - read_cycle[m_check_slot];
+  assign check_ready_since = read_cycle[m_check_slot] > stall_cycle;
+
+  a_no_skip :
+  assert property (@(posedge clk) disable iff (rst) due_skip |-> !shadow_set[due_slot]);
+
+  a_no_skip_second :
+  assert property (@(posedge clk) disable iff (rst)
+      due_skip_second |-> !shadow_set[6'(due_slot + 6'd1)]);
+
+  a_check_once :
+  assert property (@(posedge clk) disable iff (rst)
+      check_fire |-> scanned_count != 0 && {m_check_slot, m_check_ssb} == scanned_head);
+
+  a_check_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      check_fire && check_ready_since |-> check_latency <= longint'(m_check_ssb) + 3);
 
   // ---- Busy ------------------------------------------------------------------
   a_busy_with_work :
@@ -261,7 +314,7 @@ module cfx_timer_wheel_checker #(
   cover property (@(posedge clk) disable iff (rst) m_check_valid && !m_check_ready);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ports = &{1'b0, tick, arm_fire, check_fire};
+  wire unused_ports = &{1'b0, tick, arm_fire};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

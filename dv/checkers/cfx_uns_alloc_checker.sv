@@ -40,15 +40,14 @@ module cfx_uns_alloc_checker #(
   logic               started_reg;
   logic [INDEX_W-1:0] consumer_reg;
   logic [INDEX_W-1:0] consumed;
-  logic [INDEX_W-1:0] unconsumed;
   int                 used_reg;
   int                 used;
   int                 unfilled_reg;
   logic [INDEX_W-1:0] expected_index_reg;
+  logic [INDEX_W-1:0] filled_index_reg;
   logic               expected_phase_reg;
 
   assign consumed = started_reg ? (cfg_uns_consumer - consumer_reg) & mask : '0;
-  assign unconsumed = (uns_producer - consumer_reg) & mask;
   assign used = started_reg ? used_reg - int'(consumed) : int'((-cfg_uns_consumer) & mask);
 
   always @(posedge clk) begin
@@ -57,11 +56,13 @@ module cfx_uns_alloc_checker #(
       used_reg           <= 0;
       unfilled_reg       <= 0;
       expected_index_reg <= '0;
+      filled_index_reg   <= '0;
       expected_phase_reg <= 1'b1;
     end else begin
       started_reg  <= 1'b1;
       used_reg     <= used + int'(reserve);
       unfilled_reg <= unfilled_reg + int'(reserve) - int'(s_uns_filled_valid);
+      if (s_uns_filled_valid) filled_index_reg <= (filled_index_reg + 1'b1) & mask;
       if (reserve) begin
         expected_index_reg <= (expected_index_reg + 1'b1) & mask;
         if (expected_index_reg == mask) expected_phase_reg <= !expected_phase_reg;
@@ -71,8 +72,8 @@ module cfx_uns_alloc_checker #(
   end
 
   // ---- Host and filler ---------------------------------------------------------
-  a_consume_filled :
-  assert property (@(posedge clk) disable iff (rst) consumed <= unconsumed);
+  a_consume_reserved :
+  assert property (@(posedge clk) disable iff (rst) started_reg |-> int'(consumed) <= used_reg);
 
   a_fill_reserved :
   assert property (@(posedge clk) disable iff (rst) s_uns_filled_valid |-> unfilled_reg != 0);
@@ -89,8 +90,7 @@ module cfx_uns_alloc_checker #(
   assert property (@(posedge clk) disable iff (rst) s_uns_reserve_ready == (used < int'(mask)));
 
   a_producer :
-  assert property (@(posedge clk) disable iff (rst)
-      int'((expected_index_reg - uns_producer) & mask) == unfilled_reg);
+  assert property (@(posedge clk) disable iff (rst) uns_producer == filled_index_reg);
 
   a_producer_range :
   assert property (@(posedge clk) disable iff (rst) (uns_producer & ~mask) == '0);

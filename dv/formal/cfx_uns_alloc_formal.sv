@@ -77,28 +77,28 @@ module cfx_uns_alloc_formal #(
   end
 
   // ---- Host and filler ---------------------------------------------------------
-  // The host consumes only filled slots, and a slot is filled only after its
-  // reservation. A slot is used from its reservation to its consumption.
+  // The host consumes only reserved slots. It reads a slot once its
+  // descriptor is written, which can be ahead of the producer. A slot is used
+  // from its reservation to its consumption.
   reg  [COUNT_W-1:0] used_reg;
-  reg  [COUNT_W-1:0] unfilled_reg;
+  reg  [INDEX_W-1:0] filled_index_reg;
   reg  [INDEX_W-1:0] consumer_reg;
   reg  [INDEX_W-1:0] expected_index_reg;
   reg                expected_phase_reg;
 
   wire [INDEX_W-1:0] consumed = (cfg_uns_consumer - consumer_reg) & mask;
-  wire [INDEX_W-1:0] unconsumed = (uns_producer - consumer_reg) & mask;
   wire [COUNT_W-1:0] used = used_reg - consumed;
 
   always @(posedge clk) begin
     if (rst) begin
       used_reg           <= {COUNT_W{1'b0}};
-      unfilled_reg       <= {COUNT_W{1'b0}};
+      filled_index_reg   <= {INDEX_W{1'b0}};
       consumer_reg       <= {INDEX_W{1'b0}};
       expected_index_reg <= {INDEX_W{1'b0}};
       expected_phase_reg <= 1'b1;
     end else begin
-      used_reg     <= used + reserve;
-      unfilled_reg <= unfilled_reg + reserve - s_uns_filled_valid;
+      used_reg <= used + reserve;
+      if (s_uns_filled_valid) filled_index_reg <= (filled_index_reg + 1'b1) & mask;
       consumer_reg <= cfg_uns_consumer;
       if (reserve) begin
         expected_index_reg <= (expected_index_reg + 1'b1) & mask;
@@ -109,8 +109,7 @@ module cfx_uns_alloc_formal #(
 
   always @(*) begin
     if (stepped_reg && !rst) begin
-      assume (consumed <= unconsumed);
-      if (s_uns_filled_valid) assume (unfilled_reg != 0);
+      assume (consumed <= used_reg);
     end
   end
 
@@ -145,7 +144,7 @@ module cfx_uns_alloc_formal #(
       end
       a_used_bound : assert (used <= mask);
       a_ready_room : assert (s_uns_reserve_ready == (used < mask));
-      a_producer : assert (((expected_index_reg - uns_producer) & mask) == unfilled_reg);
+      a_producer : assert (uns_producer == filled_index_reg);
       a_producer_range : assert ((uns_producer & ~mask) == {INDEX_W{1'b0}});
     end
   end

@@ -279,6 +279,25 @@ endmodule
 // ---- Bound checkers and monitors ------------------------------------------------
 bind cfx_top cfx_top_checker u_top_checker (.*);
 
+bind cfx_fifo cfx_fifo_checker #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_fifo_checker (.*);
+
+bind cfx_tracker_free_list cfx_tracker_free_list_checker #(.DEPTH(DEPTH)) u_free_list_checker (.*);
+
+bind cfx_xlookup_free cfx_xlookup_free_checker #(.EXCH_LOG2(EXCH_LOG2)) u_free_checker (.*);
+
+bind cfx_uns_alloc cfx_uns_alloc_checker #(.INDEX_W(INDEX_W)) u_alloc_checker (.*);
+
+bind cfx_axi_arbiter cfx_axi_arbiter_checker #(.COUNT(COUNT)) u_arbiter_checker (.*);
+
+bind cfx_timer_wheel cfx_timer_wheel_checker #(
+    .SSB_LOG2   (SSB_LOG2),
+    .ARM_DEPTH  (ARM_DEPTH),
+    .CHECK_DEPTH(CHECK_DEPTH)
+) u_wheel_checker (.*);
+
 `ifndef CFX_TB_NO_RAM_MONITOR
 bind cfx_ram_sp cfx_tb_ram_monitor u_tb_ram_monitor (
     .clk(clk),
