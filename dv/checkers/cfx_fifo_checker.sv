@@ -74,26 +74,28 @@ module cfx_fifo_checker #(
 
   // ---- Order -----------------------------------------------------------------
   logic [WIDTH-1:0] expected      [$];
+  logic [WIDTH-1:0] expected_head;
   int               expected_size;
 
   always @(posedge clk) begin
     if (rst) begin
       expected.delete();
     end else begin
-      if (pop) begin
-        a_order :
-        assert (expected.size() != 0 && m_data == expected[0])
-        else $error("cfx_fifo popped %h, expected %h", m_data, expected[0]);
-        if (expected.size() != 0) begin
-          void'(expected.pop_front());
-        end
+      if (pop && expected.size() != 0) begin
+        void'(expected.pop_front());
       end
       if (push) begin
         expected.push_back(s_data);
       end
     end
     expected_size <= expected.size();
+    expected_head <= (expected.size() != 0) ? expected[0] : '0;
   end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (rst)
+      pop |-> stepped_reg && expected_size != 0 && m_data == expected_head)
+  else $error("cfx_fifo popped %h, expected %h", m_data, expected_head);
 
   a_model_count :
   assert property (@(posedge clk) disable iff (rst) stepped_reg |-> int'(count) == expected_size);

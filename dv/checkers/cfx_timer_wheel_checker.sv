@@ -102,6 +102,9 @@ module cfx_timer_wheel_checker #(
       m_check_slot
   ));
 
+  a_arm_index_range :
+  assert property (@(posedge clk) disable iff (rst) s_arm_valid |-> int'(s_arm_ssb) < SSBS);
+
   a_check_index_range :
   assert property (@(posedge clk) disable iff (rst) m_check_valid |-> int'(m_check_ssb) < SSBS);
 
@@ -289,6 +292,10 @@ module cfx_timer_wheel_checker #(
   a_no_skip_second :
   assert property (@(posedge clk) disable iff (rst)
       due_skip_second |-> !shadow_set[6'(due_slot + 6'd1)]);
+
+  a_scan_once :
+  assert property (@(posedge clk) disable iff (rst)
+      scan |-> captured[scan_index] && !sent[scan_index]);
 
   a_check_once :
   assert property (@(posedge clk) disable iff (rst)

@@ -46,9 +46,11 @@ module cfx_uns_alloc_checker #(
   logic [INDEX_W-1:0] expected_index_reg;
   logic [INDEX_W-1:0] filled_index_reg;
   logic               expected_phase_reg;
+  logic [INDEX_W-1:0] used_at_start;
 
+  assign used_at_start = (~cfg_uns_consumer + 1'b1) & mask;
   assign consumed = started_reg ? (cfg_uns_consumer - consumer_reg) & mask : '0;
-  assign used = started_reg ? used_reg - int'(consumed) : int'((-cfg_uns_consumer) & mask);
+  assign used = started_reg ? used_reg - int'(consumed) : int'(used_at_start);
 
   always @(posedge clk) begin
     if (rst) begin

@@ -13,7 +13,8 @@ FORMAL_JOBS := cfx_fifo:depth2 cfx_fifo:depth4 \
                cfx_xlookup_free:ownership cfx_xlookup_free:rate \
                cfx_uns_alloc: \
                cfx_axi_arbiter:count2 cfx_axi_arbiter:count3 \
-               cfx_timer_wheel:ownership cfx_timer_wheel:bound
+               cfx_timer_wheel:ownership cfx_timer_wheel:bound \
+               cfx_reclaim_map:
 
 .PHONY: formal
 

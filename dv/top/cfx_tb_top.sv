@@ -292,6 +292,11 @@ bind cfx_uns_alloc cfx_uns_alloc_checker #(.INDEX_W(INDEX_W)) u_alloc_checker (.
 
 bind cfx_axi_arbiter cfx_axi_arbiter_checker #(.COUNT(COUNT)) u_arbiter_checker (.*);
 
+bind cfx_reclaim_map cfx_reclaim_map_checker #(
+    .EXCH_LOG2 (EXCH_LOG2),
+    .LOGIN_LOG2(LOGIN_LOG2)
+) u_map_checker (.*);
+
 bind cfx_timer_wheel cfx_timer_wheel_checker #(
     .SSB_LOG2   (SSB_LOG2),
     .ARM_DEPTH  (ARM_DEPTH),

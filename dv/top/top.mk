@@ -9,7 +9,8 @@ TOP_TB_SOURCES := dv/model/cfx_ref_pkg.sv dv/top/cfx_tb_if.sv dv/top/cfx_tb_pkg.
                   dv/top/cfx_tb_ram_monitor.sv dv/checkers/cfx_top_checker.sv \
                   dv/checkers/cfx_fifo_checker.sv dv/checkers/cfx_tracker_free_list_checker.sv \
                   dv/checkers/cfx_xlookup_free_checker.sv dv/checkers/cfx_uns_alloc_checker.sv \
-                  dv/checkers/cfx_axi_arbiter_checker.sv dv/checkers/cfx_timer_wheel_checker.sv \
+                  dv/checkers/cfx_axi_arbiter_checker.sv dv/checkers/cfx_reclaim_map_checker.sv \
+                  dv/checkers/cfx_timer_wheel_checker.sv \
                   dv/top/cfx_tb_top.sv dv/model/cfx_ref_model.c dv/model/cfx_ref_dpi.c \
                   dv/top/cfx_tb_scoreboard.c
 

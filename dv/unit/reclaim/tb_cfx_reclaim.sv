@@ -825,3 +825,8 @@ bind cfx_fifo cfx_fifo_checker #(
     .m_data (m_data),
     .count  (count)
 );
+
+bind cfx_reclaim_map cfx_reclaim_map_checker #(
+    .EXCH_LOG2 (EXCH_LOG2),
+    .LOGIN_LOG2(LOGIN_LOG2)
+) map_checker (.*);

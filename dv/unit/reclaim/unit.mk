@@ -6,6 +6,7 @@ MODELS += reclaim_default reclaim_small reclaim_asap7
 
 reclaim_default_TOP     := tb_cfx_reclaim
 reclaim_default_SOURCES := dv/checkers/cfx_fifo_checker.sv dv/checkers/cfx_reclaim_checker.sv \
+                           dv/checkers/cfx_reclaim_map_checker.sv \
                            dv/unit/reclaim/tb_cfx_reclaim.sv
 
 # 256 exchanges and 16 login slots
