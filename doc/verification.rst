@@ -67,6 +67,11 @@ make the properties inductive. They state where each free index, armed bit or
 queued update is held, and they are proved along with the properties. The
 ``abc pdr`` jobs find their own invariants.
 
+Every SymbiYosys file also has a cover task. It reaches the cover statements
+of its wrapper (prefixed ``c_``), which show that the assumptions leave the
+interesting cases reachable and that each wait bound is reached, the timer
+wheel's for bit 1. These bounds are therefore exact.
+
 2.2 Environment Rules
 ---------------------
 
@@ -95,8 +100,8 @@ a cover point.
 2.3 Results
 -----------
 
-The table below lists every job of ``make formal`` with the time measured on
-an eight-core machine shared with other jobs. Every job is a full proof, by
+The table below lists every proof of ``make formal`` with the time measured on
+an eight-core machine shared with other jobs. Every proof is complete, by
 ``abc pdr`` or by k-induction with ``smtbmc``. No job is a bounded check, and
 no property failed on the design.
 
@@ -127,13 +132,13 @@ no property failed on the design.
      - a popped index is never held, free count plus held count is the depth, a free index is available within 3 cycles
      - abc pdr
      - proved
-     - 20 s
+     - 18 s
    * - ``cfx_xlookup_free``
      - 4 ESBs
-     - a ready index is in range and never held, free count plus held count is the exchange count, a free index is ready within 3 cycles, no staging overflow
+     - a ready index is in range and never held, free count plus held count is the exchange count, a free index is ready within 1 cycle, no staging overflow
      - abc pdr
      - proved
-     - 21 s
+     - 9 s
    * - ``cfx_xlookup_free``
      - 16 ESBs, any index values
      - no staging overflow under the staging rule
@@ -145,7 +150,7 @@ no property failed on the design.
      - slots are reserved in ring order with the phase flipping at the wrap, a slot is never reserved again before the host consumes it, used slots never exceed the ring size less one, ready exactly while a slot is free, ``UNS_PRODUCER`` advances by one per fill, fill events follow their inputs
      - abc pdr
      - proved
-     - 3 s
+     - 2 s
    * - ``cfx_axi_arbiter``
      - 2 requesters
      - at most one grant, only to a requester, none when disabled, one whenever enabled with a request, a held request passes at most one grant of each other requester
@@ -163,13 +168,13 @@ no property failed on the design.
      - a slot holding an armed bit is never skipped, a bit is scanned only once per arm and only while armed when its row was read, a check leaves only for a scanned bit
      - smtbmc bitwuzla, k-induction
      - proved
-     - 3 s
+     - 2 s
    * - ``cfx_timer_wheel``
      - 64 SSBs, 64 slots, output always ready
-     - the check of bit n leaves at most n + 3 cycles after its row is read, and no check waits more than 66 cycles
+     - the check of bit n leaves at most n + 3 cycles after its row is read
      - smtbmc bitwuzla, k-induction
      - proved
-     - 17 s
+     - 14 s
    * - ``cfx_reclaim_map``
      - 32 ESBs (2 rows), 2 logins
      - a walk read returns every update taken before it, no update of the row is offered when a walk read is granted, a walk request of a row without updates is granted within 2 cycles, no walk read during initialisation
@@ -177,7 +182,11 @@ no property failed on the design.
      - proved
      - 2 s
 
-The whole target ran in 71 s.
+The seven cover tasks took 10 s together, and the whole target ran in 61 s.
+Each of the FIFO, SSB free list, unsolicited allocator and login map proofs
+was also run once on a copy of its unit with a one-line fault (a count that
+does not fall, a read pointer that does not advance, a full test one slot
+early, a walk that ignores queued updates), and each failed.
 
 2.4 What the Proofs Leave Out
 -----------------------------

@@ -73,6 +73,31 @@ module cfx_uns_alloc_checker #(
     consumer_reg <= cfg_uns_consumer;
   end
 
+  // ---- Slot owners ---------------------------------------------------------------
+  // A slot is held from its reservation until the consumer passes it.
+  localparam int SLOTS = 1 << INDEX_W;
+
+  logic [SLOTS-1:0] slot_used_reg;
+
+  function automatic logic [INDEX_W-1:0] ring_slot(logic [INDEX_W-1:0] base,
+                                                   logic [INDEX_W-1:0] offset);
+    return (base + offset) & mask;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst || !started_reg) begin
+      slot_used_reg <= '0;
+      for (int offset = 0; offset < int'(used_at_start); offset++) begin
+        slot_used_reg[ring_slot(cfg_uns_consumer, INDEX_W'(offset))] <= 1'b1;
+      end
+    end else begin
+      for (int offset = 0; offset < int'(consumed); offset++) begin
+        slot_used_reg[ring_slot(consumer_reg, INDEX_W'(offset))] <= 1'b0;
+      end
+    end
+    if (!rst && reserve) slot_used_reg[slot_index] <= 1'b1;
+  end
+
   // ---- Host and filler ---------------------------------------------------------
   a_consume_reserved :
   assert property (@(posedge clk) disable iff (rst) started_reg |-> int'(consumed) <= used_reg);
@@ -84,6 +109,14 @@ module cfx_uns_alloc_checker #(
   a_slot_order :
   assert property (@(posedge clk) disable iff (rst)
       reserve |-> slot_index == expected_index_reg && slot_phase == expected_phase_reg);
+
+  logic [INDEX_W-1:0] slot_offset;
+
+  assign slot_offset = (slot_index - consumer_reg) & mask;
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (rst)
+      reserve && started_reg |-> !slot_used_reg[slot_index] || consumed > slot_offset);
 
   a_used_bound :
   assert property (@(posedge clk) disable iff (rst) used <= int'(mask));

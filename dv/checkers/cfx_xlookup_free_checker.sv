@@ -20,7 +20,7 @@ module cfx_xlookup_free_checker #(
 );
 
   localparam int EXCHANGES = 1 << EXCH_LOG2;
-  localparam int REFILL_BOUND = 3;
+  localparam int REFILL_BOUND = 1;
 
   // ---- Owners ----------------------------------------------------------------
   // An index is held from its take to its return.

@@ -66,4 +66,11 @@ module cfx_axi_arbiter_formal #(
     end
   endgenerate
 
+  // ---- Reachability ----------------------------------------------------------
+  always @(*) begin
+    if (stepped_reg && !rst) begin
+      c_longest_wait : cover (g_wait[COUNT-1].passed_reg == COUNT - 1 && grant[COUNT-1]);
+    end
+  end
+
 endmodule

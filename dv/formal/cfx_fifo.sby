@@ -1,10 +1,13 @@
 [tasks]
-depth2
-depth4
+depth2 proof
+depth4 proof
+cover
 
 [options]
-mode prove
-depth 3
+proof: mode prove
+proof: depth 3
+cover: mode cover
+cover: depth 12
 
 [engines]
 smtbmc yices
@@ -12,6 +15,7 @@ smtbmc yices
 [script]
 depth2: read_slang cfx_fifo.v cfx_fifo_formal.sv --top cfx_fifo_formal -G DEPTH=2 -G WIDTH=2
 depth4: read_slang cfx_fifo.v cfx_fifo_formal.sv --top cfx_fifo_formal -G DEPTH=4 -G WIDTH=2
+cover: read_slang cfx_fifo.v cfx_fifo_formal.sv --top cfx_fifo_formal -G DEPTH=4 -G WIDTH=2
 prep -top cfx_fifo_formal
 
 [files]

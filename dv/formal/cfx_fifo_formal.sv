@@ -117,4 +117,12 @@ module cfx_fifo_formal #(
     end
   end
 
+  // ---- Reachability ----------------------------------------------------------
+  always @(*) begin
+    if (stepped_reg && !rst) begin
+      c_full_pop : cover (count == DEPTH && pop);
+      c_wrapped_pop : cover (pop && dut.read_pointer_reg == DEPTH - 1 && model_count_reg == DEPTH);
+    end
+  end
+
 endmodule

@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 6
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc bitwuzla

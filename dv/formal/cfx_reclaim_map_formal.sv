@@ -181,4 +181,12 @@ module cfx_reclaim_map_formal #(
     end
   end
 
+  // ---- Reachability ----------------------------------------------------------
+  always @(*) begin
+    if (stepped_reg && !rst) begin
+      c_walk_sees_set : cover (read_watched_reg && read_expected_reg[LOGIN_LOG2]);
+      c_walk_wait : cover (walk_wait_reg == WALK_BOUND);
+    end
+  end
+
 endmodule

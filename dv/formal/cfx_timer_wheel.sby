@@ -1,10 +1,13 @@
 [tasks]
-ownership
-bound
+ownership proof
+bound proof
+cover
 
 [options]
-mode prove
-depth 3
+proof: mode prove
+proof: depth 3
+cover: mode cover
+cover: depth 20
 
 [engines]
 smtbmc bitwuzla
@@ -12,6 +15,7 @@ smtbmc bitwuzla
 [script]
 ownership: read_slang -I . cfx_fifo.v cfx_ram_sp.v cfx_timer_wheel.v cfx_timer_wheel_formal.sv --top cfx_timer_wheel_formal
 bound: read_slang -I . cfx_fifo.v cfx_ram_sp.v cfx_timer_wheel.v cfx_timer_wheel_formal.sv --top cfx_timer_wheel_formal -G READY_ALWAYS=1
+cover: read_slang -I . cfx_fifo.v cfx_ram_sp.v cfx_timer_wheel.v cfx_timer_wheel_formal.sv --top cfx_timer_wheel_formal -G READY_ALWAYS=1
 prep -top cfx_timer_wheel_formal
 
 [files]

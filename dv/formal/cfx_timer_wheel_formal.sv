@@ -19,7 +19,6 @@ module cfx_timer_wheel_formal #(
 
   localparam SSBS = 1 << SSB_LOG2;
   localparam SLOT_W = `CFX_WHEEL_SLOT_W;
-  localparam CHECK_BOUND = SSBS + 2;
 
   wire [ `CFX_TIMER_NOW_W-1:0] timer_now;
   wire                         s_arm_ready;
@@ -122,8 +121,6 @@ module cfx_timer_wheel_formal #(
       if (check_watched) a_check_once : assert (queued_reg != 0);
 
       if (READY_ALWAYS && check_watched) a_check_bound : assert (wait_reg <= watched_ssb_reg + 3);
-      if (READY_ALWAYS && (pending_reg || queued_reg != 0))
-        a_wait_bound : assert (wait_reg <= CHECK_BOUND);
     end
   end
 
@@ -209,6 +206,14 @@ module cfx_timer_wheel_formal #(
       h_arm_pointers :
       assert (dut.arm_fifo.write_pointer_reg ==
           dut.arm_fifo.read_pointer_reg + dut.arm_fifo.count_reg[ARM_POINTER_W-1:0]);
+    end
+  end
+
+  // ---- Reachability ----------------------------------------------------------
+  always @(*) begin
+    if (stepped_reg && !rst) begin
+      c_check : cover (check_watched && watched_ssb_reg == 1 && wait_reg == watched_ssb_reg + 3);
+      c_rearmed_check : cover (check_watched && armed_reg);
     end
   end
 

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 16
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang cfx_fifo.v cfx_ram_sp.v cfx_tracker_free_list.v cfx_tracker_free_list_formal.sv --top cfx_tracker_free_list_formal -G DEPTH=4

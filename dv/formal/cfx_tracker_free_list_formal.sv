@@ -89,4 +89,12 @@ module cfx_tracker_free_list_formal #(
     end
   end
 
+  // ---- Reachability ----------------------------------------------------------
+  always @(*) begin
+    if (stepped_reg && !rst) begin
+      c_returned_pop : cover (pop && !dut.fresh_left && held_count_reg == DEPTH - 1);
+      c_refill_wait : cover (wait_reg == REFILL_BOUND);
+    end
+  end
+
 endmodule

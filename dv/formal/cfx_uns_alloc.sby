@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 20
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -I . cfx_uns_alloc.v cfx_uns_alloc_formal.sv --top cfx_uns_alloc_formal -G INDEX_W=3

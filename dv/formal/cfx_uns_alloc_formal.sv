@@ -156,4 +156,12 @@ module cfx_uns_alloc_formal #(
     end
   end
 
+  // ---- Reachability ----------------------------------------------------------
+  always @(*) begin
+    if (stepped_reg && !rst) begin
+      c_second_pass : cover (reserve && !slot_phase && slot_index == watched_reg);
+      c_full : cover (!s_uns_reserve_ready && mask == 3'd7);
+    end
+  end
+
 endmodule

@@ -5,7 +5,7 @@
 
 module cfx_xlookup_free_formal #(
     parameter EXCH_LOG2 = 2,
-    parameter REFILL_BOUND = 3,
+    parameter REFILL_BOUND = 1,
     parameter OWNERSHIP = 1
 ) (
     input wire                  clk,
@@ -110,6 +110,15 @@ module cfx_xlookup_free_formal #(
         a_refill_bound : assert (wait_reg <= REFILL_BOUND);
       end
       a_no_overflow : assert (!stage_overflow);
+    end
+  end
+
+  // ---- Reachability ----------------------------------------------------------
+  always @(*) begin
+    if (stepped_reg && !rst) begin
+      c_ram_refill : cover (OWNERSHIP && dut.reading_reg);
+      c_refill_wait : cover (OWNERSHIP && wait_reg == REFILL_BOUND);
+      c_two_returns : cover (free_valid && return_valid);
     end
   end
 

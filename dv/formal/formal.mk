@@ -6,25 +6,26 @@ SBY            ?= sby
 FORMAL_DIR     := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 240
 
-# One entry per proof: <sby file>:<task>, with an empty task for a file that
-# has none
-FORMAL_JOBS := cfx_fifo:depth2 cfx_fifo:depth4 \
-               cfx_tracker_free_list: \
-               cfx_xlookup_free:ownership cfx_xlookup_free:rate \
-               cfx_uns_alloc: \
-               cfx_axi_arbiter:count2 cfx_axi_arbiter:count3 \
-               cfx_timer_wheel:ownership cfx_timer_wheel:bound \
-               cfx_reclaim_map:
+# One entry per job: <sby file>:<task>. Every file also has a cover task, which
+# reaches the cover statements of its wrapper to show that the proofs are not
+# vacuous and that the proved bounds are met.
+FORMAL_JOBS := cfx_fifo:depth2 cfx_fifo:depth4 cfx_fifo:cover \
+               cfx_tracker_free_list:prove cfx_tracker_free_list:cover \
+               cfx_xlookup_free:ownership cfx_xlookup_free:rate cfx_xlookup_free:cover \
+               cfx_uns_alloc:prove cfx_uns_alloc:cover \
+               cfx_axi_arbiter:count2 cfx_axi_arbiter:count3 cfx_axi_arbiter:cover \
+               cfx_timer_wheel:ownership cfx_timer_wheel:bound cfx_timer_wheel:cover \
+               cfx_reclaim_map:prove cfx_reclaim_map:cover
 
 .PHONY: formal
 
-# A proof passes only when SymbiYosys reports PASS. A failed, undecided or
-# timed-out proof fails the target.
+# A job passes only when SymbiYosys reports PASS. A failed, undecided or
+# timed-out proof, or an unreached cover statement, fails the target.
 formal:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) is not on PATH"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
 	@status=0; total_start=$$(date +%s); \
-	printf '%-40s %-8s %s\n' proof result seconds > $(FORMAL_DIR)/summary.txt; \
+	printf '%-40s %-8s %s\n' job result seconds > $(FORMAL_DIR)/summary.txt; \
 	for job in $(FORMAL_JOBS); do \
 	  unit=$${job%%:*}; task=$${job#*:}; \
 	  name=$$unit$${task:+_$$task}; \
