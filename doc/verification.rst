@@ -50,8 +50,8 @@ The checkers that carry the proved properties are listed below.
 ----------
 
 Each proved unit has a wrapper in ``dv/formal`` that instantiates it at the
-smallest size at which its property can fail, and a SymbiYosys job of the
-same name. The unit inputs are free. The wrapper holds reset in the first
+smallest size at which its property can fail, and a SymbiYosys file of the
+same name, whose tasks are the jobs of ``make formal``. The unit inputs are free. The wrapper holds reset in the first
 cycle, and reset can be asserted again at any later cycle. Properties are
 immediate assertions under the clock, which is the form Yosys proves. The
 same properties are written as concurrent assertions in the unit's checker,
@@ -101,7 +101,7 @@ a cover point.
 -----------
 
 The table below lists every proof of ``make formal`` with the time measured on
-an eight-core machine shared with other jobs. Every proof is complete, by
+an eight-core machine shared with other jobs (load average about 8). Every proof is complete, by
 ``abc pdr`` or by k-induction with ``smtbmc``. No job is a bounded check, and
 no property failed on the design.
 
@@ -120,7 +120,7 @@ no property failed on the design.
      - count follows the transfers, no overflow, ready and valid from the count, held output, empty after reset, data leave in order with nothing lost or duplicated (against a reference queue)
      - smtbmc yices, k-induction
      - proved
-     - 1 s
+     - 0 s
    * - ``cfx_fifo``
      - depth 4, width 2
      - as above
@@ -132,13 +132,13 @@ no property failed on the design.
      - a popped index is never held, free count plus held count is the depth, a free index is available within 3 cycles
      - abc pdr
      - proved
-     - 18 s
+     - 20 s
    * - ``cfx_xlookup_free``
      - 4 ESBs
      - a ready index is in range and never held, free count plus held count is the exchange count, a free index is ready within 1 cycle, no staging overflow
      - abc pdr
      - proved
-     - 9 s
+     - 10 s
    * - ``cfx_xlookup_free``
      - 16 ESBs, any index values
      - no staging overflow under the staging rule
@@ -162,19 +162,19 @@ no property failed on the design.
      - as above
      - abc pdr
      - proved
-     - 1 s
+     - 0 s
    * - ``cfx_timer_wheel``
      - 64 SSBs, 64 slots
      - a slot holding an armed bit is never skipped, a bit is scanned only once per arm and only while armed when its row was read, a check leaves only for a scanned bit
      - smtbmc bitwuzla, k-induction
      - proved
-     - 2 s
+     - 1 s
    * - ``cfx_timer_wheel``
      - 64 SSBs, 64 slots, output always ready
      - the check of bit n leaves at most n + 3 cycles after its row is read
      - smtbmc bitwuzla, k-induction
      - proved
-     - 14 s
+     - 16 s
    * - ``cfx_reclaim_map``
      - 32 ESBs (2 rows), 2 logins
      - a walk read returns every update taken before it, no update of the row is offered when a walk read is granted, a walk request of a row without updates is granted within 2 cycles, no walk read during initialisation
@@ -182,7 +182,7 @@ no property failed on the design.
      - proved
      - 2 s
 
-The seven cover tasks took 10 s together, and the whole target ran in 61 s.
+The seven cover tasks took 9 s together, and the whole target ran in 63 s.
 Each of the FIFO, SSB free list, unsolicited allocator and login map proofs
 was also run once on a copy of its unit with a one-line fault (a count that
 does not fall, a read pointer that does not advance, a full test one slot
