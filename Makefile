@@ -64,6 +64,7 @@ TESTS  :=
 KNOWN_FAILURES := $(wildcard dv/*/expected_failures.txt)
 
 include $(sort $(wildcard dv/unit/*/unit.mk)) $(sort $(wildcard dv/top/*.mk))
+include dv/coverage/coverage.mk
 
 MODEL_DIR  := $(BUILD_DIR)/models
 RESULT_DIR := $(BUILD_DIR)/tests
