@@ -420,5 +420,12 @@ module cfx_axi_manager_checker (
     end
   end
 
+  // ---- Coverage --------------------------------------------------------------
+  c_write_requesters_meet :
+  cover property (@(posedge clk) disable iff (rst) s_dw_aw_valid && s_rw_aw_valid && s_cw_aw_valid);
+
+  c_read_requesters_meet :
+  cover property (@(posedge clk) disable iff (rst) s_cr_ar_valid && s_sr_ar_valid && s_tr_ar_valid);
+
 endmodule
 /* verilator lint_on BLKSEQ */

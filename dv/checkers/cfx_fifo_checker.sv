@@ -93,4 +93,8 @@ module cfx_fifo_checker #(
     end
   end
 
+  // ---- Coverage --------------------------------------------------------------
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (rst) s_valid && !s_ready);
+
 endmodule

@@ -371,4 +371,8 @@ module cfx_place_checker #(
         (event_tags.size() != 0) ? int'(event_tags[0]) : -1
     );
 
+  // ---- Coverage --------------------------------------------------------------
+  c_write_bursts_in_flight :
+  cover property (@(posedge clk) disable iff (rst) dw_outstanding == MAX_OUTSTANDING);
+
 endmodule

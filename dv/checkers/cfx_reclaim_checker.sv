@@ -155,4 +155,11 @@ module cfx_reclaim_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (pass_active || m_term_valid || queue_valid || write_pending) |-> busy);
 
+  // ---- Coverage --------------------------------------------------------------
+  c_update_during_walk :
+  cover property (@(posedge clk) disable iff (rst) s_map_valid && walking);
+
+  c_terminate_stall :
+  cover property (@(posedge clk) disable iff (rst) m_term_valid && !m_term_ready);
+
 endmodule

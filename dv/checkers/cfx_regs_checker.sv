@@ -88,4 +88,8 @@ module cfx_regs_checker (
   a_irq_level :
   assert property (@(posedge clk) disable iff (rst) irq == |(irq_status & irq_mask));
 
+  // ---- Coverage --------------------------------------------------------------
+  c_login_command_waits :
+  cover property (@(posedge clk) disable iff (rst) m_cmd_valid && !m_cmd_ready);
+
 endmodule

@@ -260,6 +260,9 @@ module cfx_timer_wheel_checker #(
   c_check_stall :
   cover property (@(posedge clk) disable iff (rst) m_check_valid && !m_check_ready);
 
+  c_full_slot :
+  cover property (@(posedge clk) disable iff (rst) arm_write && &arm_row);
+
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ports = &{1'b0, tick, arm_fire, check_fire};
   /* verilator lint_on UNUSEDSIGNAL */

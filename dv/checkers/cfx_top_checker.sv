@@ -292,4 +292,184 @@ module cfx_top_checker (
     end
   end
 
+  // ---- Coverage -----------------------------------------------------------------------
+  // Header fields of the frame before the one now arriving, and the unit ports
+  // that show requests meeting inside the block
+  localparam int ABTS_WINDOW = 16;
+
+  logic        rx_header_fire;
+  logic        rx_last_fire;
+  logic [39:0] rx_exchange;
+  logic [39:0] frame_exchange_reg;
+  logic [ 7:0] frame_seq_id_reg;
+  logic [15:0] frame_seq_cnt_reg;
+  logic [31:0] frame_parameter_reg;
+  logic        frame_end_seq_reg;
+  logic        frame_rel_off_reg;
+  logic        frame_abts_reg;
+  logic        last_beat_reg;
+  int          since_data_reg;
+
+  assign rx_header_fire = s_rx_valid && s_rx_ready && s_rx_header;
+  assign rx_last_fire   = s_rx_valid && s_rx_ready && s_rx_last;
+  assign rx_exchange    = {s_rx_s_id, s_rx_ox_id};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_exchange_reg  <= '0;
+      frame_seq_id_reg    <= '0;
+      frame_seq_cnt_reg   <= '0;
+      frame_parameter_reg <= '0;
+      frame_end_seq_reg   <= 1'b1;
+      frame_rel_off_reg   <= 1'b0;
+      frame_abts_reg      <= 1'b1;
+      last_beat_reg       <= 1'b0;
+      since_data_reg      <= ABTS_WINDOW;
+    end else begin
+      if (rx_header_fire) begin
+        frame_exchange_reg  <= rx_exchange;
+        frame_seq_id_reg    <= s_rx_seq_id;
+        frame_seq_cnt_reg   <= s_rx_seq_cnt;
+        frame_parameter_reg <= s_rx_parameter;
+        frame_end_seq_reg   <= s_rx_flags[`CFX_FLAG_END_SEQ];
+        frame_rel_off_reg   <= s_rx_flags[`CFX_FLAG_REL_OFF];
+        frame_abts_reg      <= s_rx_r_ctl == `CFX_RCTL_ABTS;
+      end
+      last_beat_reg <= rx_last_fire;
+      if (rx_last_fire && !(rx_header_fire ? s_rx_r_ctl == `CFX_RCTL_ABTS : frame_abts_reg)) begin
+        since_data_reg <= 0;
+      end else if (since_data_reg < ABTS_WINDOW) begin
+        since_data_reg <= since_data_reg + 1;
+      end
+    end
+  end
+
+  logic same_exchange;
+  logic same_sequence;
+  assign same_exchange = rx_exchange == frame_exchange_reg;
+  assign same_sequence = same_exchange && s_rx_seq_id == frame_seq_id_reg;
+
+  c_back_to_back_sequence :
+  cover property (@(posedge clk) disable iff (rst) rx_header_fire && last_beat_reg && same_sequence);
+
+  c_reverse_offset :
+  cover property (@(posedge clk) disable iff (rst)
+      rx_header_fire && same_sequence && s_rx_flags[`CFX_FLAG_REL_OFF] && frame_rel_off_reg &&
+      s_rx_parameter < frame_parameter_reg);
+
+  // A sequence left open whose next frame starts another sequence out of count
+  c_loss_at_sequence_boundary :
+  cover property (@(posedge clk) disable iff (rst)
+      rx_header_fire && same_exchange && !frame_abts_reg && s_rx_r_ctl != `CFX_RCTL_ABTS &&
+      s_rx_seq_id != frame_seq_id_reg && !frame_end_seq_reg &&
+      s_rx_seq_cnt != frame_seq_cnt_reg + 16'd1);
+
+  c_abts_in_pipeline :
+  cover property (@(posedge clk) disable iff (rst)
+      rx_header_fire && s_rx_r_ctl == `CFX_RCTL_ABTS && same_exchange && !frame_abts_reg &&
+      since_data_reg < ABTS_WINDOW);
+
+  c_crc_error :
+  cover property (@(posedge clk) disable iff (rst) rx_last_fire && !s_rx_crc_good);
+
+  c_axi_write_error :
+  cover property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bready && m_axi_bresp[1]);
+
+  c_axi_read_error :
+  cover property (@(posedge clk) disable iff (rst) m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
+
+  c_apb_during_frame :
+  cover property (@(posedge clk) disable iff (rst)
+      s_apb_psel && s_apb_penable && s_apb_pwrite && s_rx_valid && s_rx_ready);
+
+  // ---- Coverage inside the block ------------------------------------------------------
+  // Unit ports reached by name from the bound instance. A frame is in its
+  // window from its header pass to its end pass, which share its payload handle.
+  logic                     op_fire;
+  logic                     op_header;
+  logic [   `CFX_ESB_W-1:0] op_esb;
+  logic [ `CFX_FLAGS_W-1:0] op_flags;
+  logic [`CFX_HANDLE_W-1:0] op_handle;
+  logic [   `CFX_ESB_W-1:0] window_esb        [int];
+  bit                       window_last       [int];
+  bit                       check_meets_reg;
+  bit                       reclaim_meets_reg;
+  bit                       command_meets_reg;
+
+  assign op_fire   = u_tracker.s_op_valid && u_tracker.s_op_ready;
+  assign op_header = u_tracker.s_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
+  assign op_esb    = u_tracker.s_op_lookup[`CFX_XLU_ESB];
+  assign op_flags  = u_tracker.s_op_data[`CFX_RXOP_FLAGS];
+  assign op_handle = u_tracker.s_op_data[`CFX_RXOP_HANDLE];
+
+  function automatic bit in_window(logic [`CFX_ESB_W-1:0] esb);
+    if (u_tracker.s_op_valid && op_header && op_esb == esb) return 1'b1;
+    foreach (window_esb[handle]) begin
+      if (window_esb[handle] == esb) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit last_frame_in_window();
+    foreach (window_last[handle]) begin
+      if (window_last[handle]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    check_meets_reg   <= 1'b0;
+    reclaim_meets_reg <= 1'b0;
+    command_meets_reg <= 1'b0;
+    if (rst) begin
+      window_esb.delete();
+      window_last.delete();
+    end else begin
+      if (u_tracker.s_check_valid && u_tracker.s_check_ready) begin
+        check_meets_reg <= last_frame_in_window();
+      end
+      if (u_tracker.s_term_valid && u_tracker.s_term_ready) begin
+        reclaim_meets_reg <= in_window(u_tracker.s_term_esb);
+      end
+      if (u_tracker.s_host_valid && u_tracker.s_host_ready) begin
+        command_meets_reg <= in_window(u_tracker.s_host_rx_id);
+      end
+      if (op_fire && op_header && u_tracker.s_op_data[`CFX_RXOP_CLASS] == `CFX_CLASS_CONTEXT) begin
+        window_esb[int'(op_handle)]  = op_esb;
+        window_last[int'(op_handle)] = op_flags[`CFX_FLAG_END_SEQ];
+      end else if (op_fire && !op_header) begin
+        window_esb.delete(int'(op_handle));
+        window_last.delete(int'(op_handle));
+      end
+    end
+  end
+
+  c_timeout_with_last_frame :
+  cover property (@(posedge clk) disable iff (rst) check_meets_reg);
+
+  c_reclaim_meets_frame :
+  cover property (@(posedge clk) disable iff (rst) reclaim_meets_reg);
+
+  c_command_meets_frame :
+  cover property (@(posedge clk) disable iff (rst) command_meets_reg);
+
+  // The executor takes the next command entry as soon as the last one went on
+  c_commands_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) u_host.exec.entry_take && $past(
+      u_host.exec.host_take
+  ));
+
+  c_placement_stall :
+  cover property (@(posedge clk) disable iff (rst) u_tracker.m_plop_valid && !u_tracker.m_plop_ready);
+
+  c_completion_ring_stall :
+  cover property (@(posedge clk) disable iff (rst) u_host.writer.s_event_valid && u_host.writer.ring_full);
+
+  c_login_removed_with_exchanges :
+  cover property (@(posedge clk) disable iff (rst) u_reclaim.m_term_valid && u_reclaim.m_term_ready);
+
+  c_unsolicited_ring_full :
+  cover property (@(posedge clk) disable iff (rst)
+      u_host.alloc.s_uns_reserve_valid && !u_host.alloc.s_uns_reserve_ready);
+
 endmodule

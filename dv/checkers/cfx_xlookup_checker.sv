@@ -345,4 +345,17 @@ module cfx_xlookup_checker #(
   a_wb_cond :
   assert property (@(posedge clk) disable iff (rst) !wb_cond_overflow);
 
+  // ---- Coverage --------------------------------------------------------------
+  // Bit 0 of the spare field tells a refusal for want of an ESB index from one
+  // for want of a way and a CAM entry.
+  c_bucket_and_cam_full :
+  cover property (@(posedge clk) disable iff (rst)
+      m_op_valid && m_op_ready && m_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_REFUSED &&
+      !m_op_lookup[0]);
+
+  c_exchanges_exhausted :
+  cover property (@(posedge clk) disable iff (rst)
+      m_op_valid && m_op_ready && m_op_lookup[`CFX_XLU_DROP] == `CFX_DROP_REFUSED &&
+      m_op_lookup[0]);
+
 endmodule
