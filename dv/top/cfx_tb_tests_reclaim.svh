@@ -214,6 +214,49 @@ class ReclaimTests;
     TestLib::wait_idle_check(env, "after a reclaim pass");
   endtask
 
+  // A frame of a removed login held in its window until the reclaim pass has
+  // terminated its exchange
+  static task reclaim_window(Env env);
+    WideTest helper = new(env);
+    Login a;
+    Xchg x;
+    Frame frames[$];
+    Frame stalled;
+    int rx_ids[$];
+    int code;
+    int mark;
+    longint done_cycle;
+
+    env.reclaim_built = 1;
+    env.start();
+    env.install(5, 24'h7B0005, env.param(), a);
+    TestLib::open_posted(env, a, 16'h0900, POLICY_PROCESS, 65536, x);
+    env.send_sequence(x, 4 * 1024, 1024, frames, 1, 1, 0);
+    env.send(frames[0]);
+    stalled = frames[1];
+    stalled.stall_after = 4;
+    env.send(stalled);
+    while (!stalled.stalled) @(negedge env.ctrl.clk);
+    repeat (200) @(negedge env.ctrl.clk);
+
+    // the pass ends while the frame is between its header and end passes
+    rx_ids.push_back(x.rx_id);
+    mark = helper.completion_mark();
+    login_op(env, `CFX_LOGIN_OP_REMOVE, 5, 0, code, done_cycle);
+    repeat (100) @(negedge env.ctrl.clk);
+    stalled.resume = 1'b1;
+    env.wait_done(stalled);
+    env.wait_modeled(stalled);
+    env.expect_drop(stalled, `CFX_DROP_NO_LOGIN,
+                    "frame of the removed login in its window at the termination");
+    helper.wait_terminated(mark, rx_ids, "remove");
+    $display("RESULT reclaim window: DONE read %0d cycles after GO", done_cycle - go_cycle);
+
+    env.wait_quiet();
+    env.check_counters();
+    TestLib::wait_idle_check(env, "after a reclaim pass");
+  endtask
+
   static task reclaim_remove(Env env);
     mid_traffic(env, 1'b0);
   endtask
@@ -240,6 +283,7 @@ class ExtraTests;
       end
       "reclaim_remove": ReclaimTests::reclaim_remove(env);
       "reclaim_relogin": ReclaimTests::reclaim_relogin(env);
+      "reclaim_window": ReclaimTests::reclaim_window(env);
       "wide_c1_abts_discarding": WideCases::c1_abts_discarding(env);
       "wide_c2_aborted_highest": WideCases::c2_aborted_highest(env);
       "wide_c3_gap_before_limit": WideCases::c3_gap_before_limit(env);

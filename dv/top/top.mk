@@ -125,7 +125,7 @@ $(foreach t,$(TOP_MID_TESTS),$(eval top_mid_$(t)_MODEL := top_mid)$(eval top_mid
 # top_wide_reclaim removes and re-logs logins with their exchanges open and
 # expects the reclaim pass of the specification.
 WIDE_TESTS := top_wide top_wide_seed2 top_wide_seed3 top_wide_frames top_wide_reclaim \
-              top_reclaim_remove top_reclaim_relogin top_mid_wide
+              top_reclaim_remove top_reclaim_relogin top_reclaim_window top_mid_wide
 
 TESTS += $(WIDE_TESTS)
 
@@ -145,6 +145,8 @@ top_reclaim_remove_MODEL  := top
 top_reclaim_remove_ARGS   := +test=reclaim_remove
 top_reclaim_relogin_MODEL := top
 top_reclaim_relogin_ARGS  := +test=reclaim_relogin
+top_reclaim_window_MODEL  := top
+top_reclaim_window_ARGS   := +test=reclaim_window
 top_mid_wide_MODEL        := top_mid
 top_mid_wide_ARGS         := +test=wide
 
