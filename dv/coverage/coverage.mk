@@ -2,15 +2,13 @@
 # coverage.mk : line, branch and cover point coverage of the RTL
 # ============================================================================
 
-# `make coverage` builds every test model again with line and user coverage
-# under COVERAGE_DIR, runs every test of `make test` there, merges the data
-# and checks it with scripts/coverage_report.py. A test on the known-failure
-# lists adds its data and does not fail the target. COVERAGE_TESTS runs a
-# subset while a test is written, whose figures are not those of the target.
+# A test on the known-failure lists adds its data and does not fail the
+# target. COVERAGE_TESTS runs a subset while a test is written, whose figures
+# are not those of the target.
 COVERAGE_DIR        ?= $(BUILD_DIR)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_PLAN       := doc/verification.rst
-COVERAGE_MINIMUM    ?= 90
+COVERAGE_MINIMUM    := 90
 COVERAGE_TESTS      ?= $(TESTS)
 VERILATOR_COVERAGE  ?= verilator_coverage
 
