@@ -152,8 +152,10 @@ The reference model has a self-test of its own (``top_model_selftest``).
 
 The corner cases below are written as ``cover property`` statements in the
 bound checkers. Each must be reached by at least one test of ``make test``.
-Points of the top-level checker that name a unit port reach it through the
-unit's instance in ``cfx_top``.
+Points of the top-level checker that look inside the block reach unit
+signals by hierarchical name from the checker's instance in ``cfx_top``, so a
+renamed unit port or wire of the sequence tracker, host queues or login
+reclaim must be renamed there too.
 
 .. list-table::
    :header-rows: 1
