@@ -65,6 +65,7 @@ KNOWN_FAILURES := $(wildcard dv/*/expected_failures.txt)
 
 include $(sort $(wildcard dv/unit/*/unit.mk)) $(sort $(wildcard dv/top/*.mk))
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 MODEL_DIR  := $(BUILD_DIR)/models
 RESULT_DIR := $(BUILD_DIR)/tests

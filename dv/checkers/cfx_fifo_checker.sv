@@ -100,4 +100,8 @@ module cfx_fifo_checker #(
   a_model_count :
   assert property (@(posedge clk) disable iff (rst) stepped_reg |-> int'(count) == expected_size);
 
+  // ---- Coverage --------------------------------------------------------------
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (rst) s_valid && !s_ready);
+
 endmodule
