@@ -256,7 +256,7 @@ module cfx_seq_tracker #(
                      (d_valid_reg && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END);
   assign held_moves = held_valid_reg && held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_SEQ &&
                       (held_plan_reg[`CFX_PLAN_NEW_SEQ] || held_plan_reg[`CFX_PLAN_CHARGE] ||
-                       held_flags_reg[`CFX_FLAG_END_SEQ]);
+                       held_plan_reg[`CFX_PLAN_PARKED] || held_flags_reg[`CFX_FLAG_END_SEQ]);
   assign esb_port_read = issue_reads_esb;
 
   // second passes of checks in E, S and D, by exchange

@@ -149,6 +149,7 @@ module cfx_tracker_decide #(
   wire                                  end_terminate_valid;
   wire                                  end_arm_valid;
   wire [         `CFX_WHEEL_SLOT_W-1:0] end_arm_slot;
+  wire                                  end_disarm_valid;
 
   cfx_tracker_end end_pass (
       .op_length      (op_length),
@@ -189,7 +190,8 @@ module cfx_tracker_decide #(
       .accept_valid   (end_accept_valid),
       .terminate_valid(end_terminate_valid),
       .arm_valid      (end_arm_valid),
-      .arm_slot       (end_arm_slot)
+      .arm_slot       (end_arm_slot),
+      .disarm_valid   (end_disarm_valid)
   );
 
   // ---- Host commands ---------------------------------------------------------------------
@@ -407,12 +409,17 @@ module cfx_tracker_decide #(
   // ---- Wheel requests --------------------------------------------------------------------
   // Every returned SSB that was open in the row before the operation is
   // disarmed at its slot; an SSB reserved by a header pass was never armed.
+  // A sequence parked on the SSB of the one it ends disarms that one's slot
+  // without a return.
   reg     [`CFX_ESB_ROW_W-1:0] row_before;
   reg     [     `CFX_SQ_W-1:0] before0;
   reg     [     `CFX_SQ_W-1:0] before1;
   reg     [    `CFX_SSB_W-1:0] returned;
   reg     [   `CFX_WREQ_W-1:0] request;
   integer                      item;
+  wire                         disarm_only;
+
+  assign disarm_only = op_kind == `CFX_TOP_RX_END && end_disarm_valid;
 
   always @(*) begin
     wheel_valid = {`CFX_WREQ_COUNT{1'b0}};
@@ -425,10 +432,10 @@ module cfx_tracker_decide #(
       request = {`CFX_WREQ_W{1'b0}};
       request[`CFX_WREQ_SSB] = returned;
       if (before0[`CFX_SQ_OPEN] && before0[`CFX_SQ_SSB] == returned) begin
-        wheel_valid[item] = push_count > item[1:0];
+        wheel_valid[item] = push_count > item[1:0] || (item == 0 && disarm_only);
         request[`CFX_WREQ_SLOT] = before0[`CFX_SQ_WHEEL];
       end else if (before1[`CFX_SQ_OPEN] && before1[`CFX_SQ_SSB] == returned) begin
-        wheel_valid[item] = push_count > item[1:0];
+        wheel_valid[item] = push_count > item[1:0] || (item == 0 && disarm_only);
         request[`CFX_WREQ_SLOT] = before1[`CFX_SQ_WHEEL];
       end
       wheel_data[item*`CFX_WREQ_W+:`CFX_WREQ_W] = request;

@@ -60,7 +60,21 @@
 `define CFX_ESB_DELIV_NEXT      421:406
 `define CFX_ESB_HIGH_SEQ_CNT    437:422
 `define CFX_ESB_CONCURRENT      445:438
-`define CFX_ESB_ROW_W           446
+`define CFX_ESB_PARK_TIME       461:446
+`define CFX_ESB_ROW_W           462
+
+// Parked sequence record; shares bits with the held delivery, which exists
+// only under Discard Exchange, where nothing is parked
+`define CFX_ESB_PARK_EXPECTED   249:234
+`define CFX_ESB_PARK_OFFSET     281:250
+`define CFX_ESB_PARK_BYTES      293:282
+`define CFX_ESB_PARK_UNS_SLOT   305:294
+`define CFX_ESB_PARK_RING       306
+`define CFX_ESB_PARK_LOSS       307
+`define CFX_ESB_PARK_DISCARDING 308
+`define CFX_ESB_PARK_OFFSET_UNKNOWN 309
+`define CFX_ESB_PARK_FIRST_BACK 310
+`define CFX_PARK_BYTES_W        12
 
 // Buffer descriptor fields within the ESB row
 `define CFX_ESB_BUFD_VALID      387
@@ -76,6 +90,8 @@
 `define CFX_SQ_CAUSE            37:36
 // An open slot has no next SEQ_CNT, so its wheel slot shares those bits.
 `define CFX_SQ_WHEEL            25:20
+// An open slot has no cause either; its park bit shares the low cause bit.
+`define CFX_SQ_PARKED           36
 
 // ---- Sequence status block ----------------------------------------------------
 `define CFX_SSB_VALID           0
@@ -181,7 +197,9 @@
 `define CFX_PLAN_WRITE_LIMIT    148:136
 `define CFX_PLAN_ABORT          149
 `define CFX_PLAN_PRE_LOSS       150
-`define CFX_PLAN_W              151
+`define CFX_PLAN_PARKED         151
+`define CFX_PLAN_PARK           152
+`define CFX_PLAN_W              153
 
 // ---- Record slots ------------------------------------------------------------------
 // Placement records of one operation, sent in slot order, which is the

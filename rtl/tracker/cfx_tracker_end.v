@@ -49,7 +49,8 @@ module cfx_tracker_end (
     output reg                                   accept_valid,
     output reg                                   terminate_valid,
     output reg                                   arm_valid,
-    output reg  [         `CFX_WHEEL_SLOT_W-1:0] arm_slot
+    output reg  [         `CFX_WHEEL_SLOT_W-1:0] arm_slot,
+    output reg                                   disarm_valid
 );
 
   // ---- Helpers -------------------------------------------------------------------
@@ -90,9 +91,47 @@ module cfx_tracker_end (
   reg                      abts_named;
   reg                      missing_first;
   reg [     `CFX_SQ_W-1:0] opened;
+  reg [              15:0] charge_first;
+  reg [              15:0] charge_last;
 
   // ---- Entries and releases on the working state ---------------------------------
   `include "cfx_tracker_actions.vh"
+
+  // ---- Parked sequence ---------------------------------------------------------------
+  // The record keeps what the SSB row would hold; the first SEQ_CNT is one
+  // or two below the expected one.
+  task automatic park;
+    input [`CFX_SSB_ROW_W-1:0] row;
+    reg [31:0] written;
+    begin
+      written                           = row[`CFX_SSB_BYTES];
+      esb[`CFX_ESB_PARK_EXPECTED]       = row[`CFX_SSB_EXPECTED];
+      esb[`CFX_ESB_PARK_OFFSET]         = row[`CFX_SSB_OFFSET];
+      esb[`CFX_ESB_PARK_BYTES]          = written[`CFX_PARK_BYTES_W-1:0];
+      esb[`CFX_ESB_PARK_UNS_SLOT]       = row[`CFX_SSB_UNS_SLOT];
+      esb[`CFX_ESB_PARK_RING]           = row[`CFX_SSB_RING];
+      esb[`CFX_ESB_PARK_LOSS]           = row[`CFX_SSB_LOSS];
+      esb[`CFX_ESB_PARK_DISCARDING]     = row[`CFX_SSB_DISCARDING];
+      esb[`CFX_ESB_PARK_OFFSET_UNKNOWN] = row[`CFX_SSB_OFFSET_UNKNOWN];
+      esb[`CFX_ESB_PARK_FIRST_BACK]     = row[`CFX_SSB_FIRST] != seq_cnt;
+      esb[`CFX_ESB_PARK_TIME]           = row[`CFX_SSB_TIME];
+    end
+  endtask
+
+  // A frame of a parked sequence that writes the SSB row moves the sequence
+  // into it.
+  task automatic unpark;
+    reg [`CFX_SQ_W-1:0] slot_record;
+    begin
+      if (held_plan[`CFX_PLAN_PARKED]) begin
+        slot_record = held_plan[`CFX_PLAN_SLOT] ? esb[`CFX_ESB_SLOT1] : esb[`CFX_ESB_SLOT0];
+        slot_record[`CFX_SQ_PARKED] = 1'b0;
+        if (held_plan[`CFX_PLAN_SLOT]) esb[`CFX_ESB_SLOT1] = slot_record;
+        else esb[`CFX_ESB_SLOT0] = slot_record;
+        esb_we = 1'b1;
+      end
+    end
+  endtask
 
   // ---- Decision ------------------------------------------------------------------------
   always @(*) begin
@@ -112,7 +151,10 @@ module cfx_tracker_end (
     terminate_valid   = 1'b0;
     arm_valid         = 1'b0;
     arm_slot          = {`CFX_WHEEL_SLOT_W{1'b0}};
+    disarm_valid      = 1'b0;
     opened            = {`CFX_SQ_W{1'b0}};
+    charge_first      = held_plan[`CFX_PLAN_LOSS_FIRST];
+    charge_last       = held_plan[`CFX_PLAN_LOSS_LAST];
     entry             = {`CFX_CPL_W{1'b0}};
     loss              = 1'b0;
     reason            = `CFX_DROP_NONE;
@@ -233,17 +275,16 @@ module cfx_tracker_end (
           end
 
           // ---- gap charged to another sequence
-          // Reported once (a discarding sequence reports nothing more),
-          // then the sequence ends under its policy.
+          // Reported also when the sequence is discarding, then the sequence
+          // ends under its policy. An unflagged start keeps its own first
+          // missing SEQ_CNT in LOSS_FIRST, and the charged range ends below it.
           if (held_plan[`CFX_PLAN_CHARGE]) begin
-            if (!(policy == `CFX_POLICY_DISCARD_SEQ && lost_ssb[`CFX_SSB_DISCARDING]))
-              put(`CFX_REC_CHARGE_LOSS, loss_entry(
-                  entry_base,
-                  `CFX_LOSS_GAP,
-                  lost_ssb[`CFX_SSB_SEQ_ID],
-                  held_plan[`CFX_PLAN_LOSS_FIRST],
-                  held_plan[`CFX_PLAN_LOSS_LAST]
-                  ));
+            if (held_plan[`CFX_PLAN_LOSS]) begin
+              charge_first = lost_ssb[`CFX_SSB_EXPECTED];
+              charge_last  = held_plan[`CFX_PLAN_LOSS_FIRST] - 16'd1;
+            end
+            put(`CFX_REC_CHARGE_LOSS, loss_entry(
+                entry_base, `CFX_LOSS_GAP, lost_ssb[`CFX_SSB_SEQ_ID], charge_first, charge_last));
             lost_ssb[`CFX_SSB_LOSS] = 1'b1;
             if (policy == `CFX_POLICY_PROCESS) begin
               put(`CFX_REC_CHARGE_RESULT, result_entry(
@@ -264,8 +305,13 @@ module cfx_tracker_end (
               slot0 = esb[`CFX_ESB_SLOT0];
               slot1 = esb[`CFX_ESB_SLOT1];
               push_index0 = held_plan[`CFX_PLAN_CHARGE_SLOT] ? slot1[`CFX_SQ_SSB] : slot0[`CFX_SQ_SSB];
-              push_count = 2'd1;
-              decrements = 2'd1;
+              // a parked successor keeps the SSB and the login's count
+              if (held_plan[`CFX_PLAN_PARK]) begin
+                disarm_valid = 1'b1;
+              end else begin
+                push_count = 2'd1;
+                decrements = 2'd1;
+              end
               if (held_plan[`CFX_PLAN_CHARGE_SLOT])
                 esb[`CFX_ESB_SLOT1] = ended_slot(
                   lost_ssb[`CFX_SSB_SEQ_ID], lost_ssb[`CFX_SSB_EXPECTED], `CFX_END_DISCARD
@@ -358,6 +404,7 @@ module cfx_tracker_end (
               esb_we = 1'b1;
             end else begin
               ssb_we = 1'b1;
+              unpark;
             end
           end else begin
             // ---- the frame's own sequence
@@ -530,14 +577,20 @@ module cfx_tracker_end (
                 opened[`CFX_SQ_ID] = seq_id;
                 opened[`CFX_SQ_SSB] = held_plan[`CFX_PLAN_SSB];
                 opened[`CFX_SQ_WHEEL] = arm_slot;
+                opened[`CFX_SQ_PARKED] = held_plan[`CFX_PLAN_PARK];
                 if (held_plan[`CFX_PLAN_SLOT]) esb[`CFX_ESB_SLOT1] = opened;
                 else esb[`CFX_ESB_SLOT0] = opened;
                 esb[`CFX_ESB_OLDER] = other_open ? !held_plan[`CFX_PLAN_SLOT] : held_plan[`CFX_PLAN_SLOT];
-                inc_valid = 1'b1;
-                ssb_we = 1'b1;
+                if (held_plan[`CFX_PLAN_PARK]) begin
+                  park(ssb);
+                end else begin
+                  inc_valid = 1'b1;
+                  ssb_we = 1'b1;
+                end
                 esb_we = 1'b1;
               end else begin
                 ssb_we = 1'b1;
+                unpark;
               end
             end
           end

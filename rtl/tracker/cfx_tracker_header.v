@@ -69,6 +69,8 @@ module cfx_tracker_header #(
   reg  [               1:0] policy;
   reg  [              32:0] room;
   reg                       discard_exchange;
+  reg                       login_full;
+  reg  [              15:0] split;
   reg  [              12:0] size_limit;
   wire [               1:0] lookup_spare;
 
@@ -105,6 +107,8 @@ module cfx_tracker_header #(
     policy = esb_row[`CFX_ESB_POLICY];
     room = 33'd0;
     discard_exchange = 1'b0;
+    login_full = 1'b0;
+    split = 16'd0;
     size_limit = PAYLOAD_LIMIT;
 
     plan[`CFX_PLAN_ESB] = op_esb_index;
@@ -222,8 +226,7 @@ module cfx_tracker_header #(
         ring                 = ssb_row[`CFX_SSB_RING];
         if (behind(
                 seq_cnt, ssb_row[`CFX_SSB_EXPECTED]
-            ) || seq_cnt == ssb_row[`CFX_SSB_EXPECTED] && op_flags[`CFX_FLAG_SOF_INIT] &&
-                !esb[`CFX_ESB_SEQCNT_CI]) begin
+            ) || op_flags[`CFX_FLAG_SOF_INIT] && !esb[`CFX_ESB_SEQCNT_CI]) begin
           dropped = 1'b1;
           reason  = `CFX_DROP_DUPLICATE;
         end else if (op_flags[`CFX_FLAG_SOF_INIT]) begin
@@ -268,7 +271,8 @@ module cfx_tracker_header #(
           // ---- start of a sequence
           plan[`CFX_PLAN_NEW_SEQ] = 1'b1;
           if (op_flags[`CFX_FLAG_SOF_INIT]) begin
-            if (!plan[`CFX_PLAN_CHARGE] && esb[`CFX_ESB_SEQCNT_CI] && seq_cnt != next_seq_cnt) begin
+            if (!plan[`CFX_PLAN_CHARGE] && esb[`CFX_ESB_SEQCNT_CI] &&
+                (seq_cnt != next_seq_cnt || (any_open && has_ssb))) begin
               plan[`CFX_PLAN_LOSS_FIRST] = next_seq_cnt;
               plan[`CFX_PLAN_LOSS_LAST]  = seq_cnt - 16'd1;
               if (any_open && has_ssb) begin
@@ -291,12 +295,24 @@ module cfx_tracker_header #(
             plan[`CFX_PLAN_LOSS_LAST] = seq_cnt - 16'd1;
             plan[`CFX_PLAN_PRE_LOSS]    = esb[`CFX_ESB_REFUSED_VALID] &&
                                        esb[`CFX_ESB_REFUSED_SEQ_ID] == seq_id;
+            // The open sequence ends with the range up to the SEQ_CNT before
+            // this frame's, which is its own first missing one. The end pass
+            // reports the open sequence up to LOSS_FIRST - 1.
+            if (esb[`CFX_ESB_SEQCNT_CI] && any_open && has_ssb &&
+                policy != `CFX_POLICY_DISCARD_EXCH) begin
+              split = ahead(seq_cnt, ssb_row[`CFX_SSB_EXPECTED]) ? seq_cnt - 16'd1 : seq_cnt;
+              plan[`CFX_PLAN_LOSS_FIRST]  = split;
+              plan[`CFX_PLAN_CHARGE]      = 1'b1;
+              plan[`CFX_PLAN_CHARGE_SLOT] = youngest;
+            end
           end
 
           // limits, after the gap check; a charged sequence gives up its place
           if (plan[`CFX_PLAN_CHARGE]) open_count = open_count - 2'd1;
-          limited = (open_count >= esb[`CFX_ESB_OPEN_LIMIT]) ||
-                    (login_count >= esb[`CFX_ESB_CONCURRENT]) || !ssb_available;
+          login_full = plan[`CFX_PLAN_CHARGE] ? (login_count > esb[`CFX_ESB_CONCURRENT]) :
+                                               (login_count >= esb[`CFX_ESB_CONCURRENT]);
+          limited = (open_count >= esb[`CFX_ESB_OPEN_LIMIT]) || login_full ||
+                    (!ssb_available && !plan[`CFX_PLAN_CHARGE]);
           if (limited) begin
             plan[`CFX_PLAN_LIMIT]   = 1'b1;
             plan[`CFX_PLAN_NEW_SEQ] = 1'b0;
@@ -340,11 +356,18 @@ module cfx_tracker_header #(
                          (loss || plan[`CFX_PLAN_CHARGE] || plan[`CFX_PLAN_CHARGE_NONE]);
       plan[`CFX_PLAN_WRITE] = !dropped && !plan[`CFX_PLAN_OFFSET_BAD] && !discard_exchange &&
                            !(loss && policy == `CFX_POLICY_DISCARD_SEQ);
+      // A sequence that continues after ending another is parked on the
+      // ended one's SSB, so it takes no SSB of the free list.
       if (plan[`CFX_PLAN_NEW_SEQ] && !op_flags[`CFX_FLAG_END_SEQ] && !discard_exchange) begin
-        ssb_pop                  = 1'b1;
-        plan[`CFX_PLAN_RESERVED] = 1'b1;
-        plan[`CFX_PLAN_SSB]      = ssb_pop_index;
+        if (plan[`CFX_PLAN_CHARGE]) begin
+          plan[`CFX_PLAN_PARK] = 1'b1;
+        end else begin
+          ssb_pop                  = 1'b1;
+          plan[`CFX_PLAN_RESERVED] = 1'b1;
+          plan[`CFX_PLAN_SSB]      = ssb_pop_index;
+        end
       end
+      plan[`CFX_PLAN_PARKED] = found && (found_slot ? slot1[`CFX_SQ_PARKED] : slot0[`CFX_SQ_PARKED]);
       plan[`CFX_PLAN_MODE] = (cut && !ring) ? `CFX_MODE_CUT : `CFX_MODE_HOLD;
     end
     plan[`CFX_PLAN_DROP_REASON] = reason;

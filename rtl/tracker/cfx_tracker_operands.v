@@ -120,8 +120,10 @@ module cfx_tracker_operands #(
   endfunction
 
   // SSB of an operation: the open slot with its SEQ_ID, or the youngest open
-  // slot for a start-of-sequence check, an ABTS or an abort.
-  function automatic [`CFX_SSB_W:0] ssb_select;
+  // slot for a start-of-sequence check, an ABTS or an abort. The top bit
+  // marks a parked slot, whose SSB row is never read, and the bit below it
+  // names the slot.
+  function automatic [`CFX_SSB_W+2:0] ssb_select;
     input [OPR_W-1:0] op;
     input [ESB_ROW_W-1:0] row;
     reg [`CFX_SQ_W-1:0] slot0;
@@ -150,19 +152,54 @@ module cfx_tracker_operands #(
                         (op[`CFX_OPR_OPCODE] == `CFX_CMD_ABORT_EXCHANGE ||
                          (op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE &&
                           !op[`CFX_OPR_CLOSE_FIRST])));
-      ssb_select = {(`CFX_SSB_W + 1) {1'b0}};
+      ssb_select = {(`CFX_SSB_W + 3) {1'b0}};
       if (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT &&
           slot0[`CFX_SQ_OPEN] && slot0[`CFX_SQ_ID] == id)
-        ssb_select = {1'b1, slot0[`CFX_SQ_SSB]};
+        ssb_select = {slot0[`CFX_SQ_PARKED], 1'b0, 1'b1, slot0[`CFX_SQ_SSB]};
       else if (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT &&
                slot1[`CFX_SQ_OPEN] && slot1[`CFX_SQ_ID] == id)
-        ssb_select = {1'b1, slot1[`CFX_SQ_SSB]};
+        ssb_select = {slot1[`CFX_SQ_PARKED], 1'b1, 1'b1, slot1[`CFX_SQ_SSB]};
       else if (wants_youngest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN]))
-        ssb_select = {1'b1, youngest ? slot1[`CFX_SQ_SSB] : slot0[`CFX_SQ_SSB]};
+        ssb_select = youngest ? {slot1[`CFX_SQ_PARKED], 1'b1, 1'b1, slot1[`CFX_SQ_SSB]} :
+                                {slot0[`CFX_SQ_PARKED], 1'b0, 1'b1, slot0[`CFX_SQ_SSB]};
       else if (wants_oldest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN]))
-        ssb_select = {1'b1, oldest ? slot1[`CFX_SQ_SSB] : slot0[`CFX_SQ_SSB]};
-      if (!row[`CFX_ESB_VALID] || op[`CFX_OPR_READS_LOGIN]) ssb_select = {(`CFX_SSB_W + 1) {1'b0}};
-      if (op[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ssb_select = {1'b1, op[`CFX_OPR_CHECK_SSB]};
+        ssb_select = oldest ? {slot1[`CFX_SQ_PARKED], 1'b1, 1'b1, slot1[`CFX_SQ_SSB]} :
+                              {slot0[`CFX_SQ_PARKED], 1'b0, 1'b1, slot0[`CFX_SQ_SSB]};
+      if (!row[`CFX_ESB_VALID] || op[`CFX_OPR_READS_LOGIN]) ssb_select = {(`CFX_SSB_W + 3) {1'b0}};
+      if (op[`CFX_OPR_KIND] == `CFX_TOP_TIMER) begin
+        ssb_select = {2'b00, 1'b1, op[`CFX_OPR_CHECK_SSB]};
+        if (!op[`CFX_OPR_READS_ESB]) ssb_select = {2'b00, 1'b1, op[`CFX_OPR_CHECK_SSB]};
+        else if (slot0[`CFX_SQ_OPEN] && slot0[`CFX_SQ_SSB] == op[`CFX_OPR_CHECK_SSB])
+          ssb_select[`CFX_SSB_W+2] = slot0[`CFX_SQ_PARKED];
+        else if (slot1[`CFX_SQ_OPEN] && slot1[`CFX_SQ_SSB] == op[`CFX_OPR_CHECK_SSB])
+          ssb_select[`CFX_SSB_W+2:`CFX_SSB_W+1] = {slot1[`CFX_SQ_PARKED], 1'b1};
+      end
+    end
+  endfunction
+
+  // SSB row of a parked sequence, rebuilt from the record in its ESB
+  function automatic [SSB_ROW_W-1:0] parked_row;
+    input [`CFX_ESB_W-1:0] index;
+    input [ESB_ROW_W-1:0] row;
+    input which;
+    reg [`CFX_SQ_W-1:0] slot;
+    begin
+      slot                              = which ? row[`CFX_ESB_SLOT1] : row[`CFX_ESB_SLOT0];
+      parked_row                        = {SSB_ROW_W{1'b0}};
+      parked_row[`CFX_SSB_VALID]        = 1'b1;
+      parked_row[`CFX_SSB_SEQ_ID]       = slot[`CFX_SQ_ID];
+      parked_row[`CFX_SSB_ESB]          = index;
+      parked_row[`CFX_SSB_RING]         = row[`CFX_ESB_PARK_RING];
+      parked_row[`CFX_SSB_EXPECTED]     = row[`CFX_ESB_PARK_EXPECTED];
+      parked_row[`CFX_SSB_OFFSET]       = row[`CFX_ESB_PARK_OFFSET];
+      parked_row[`CFX_SSB_FIRST]        = row[`CFX_ESB_PARK_EXPECTED] - 16'd1 -
+                                          {15'd0, row[`CFX_ESB_PARK_FIRST_BACK]};
+      parked_row[`CFX_SSB_BYTES]        = {20'd0, row[`CFX_ESB_PARK_BYTES]};
+      parked_row[`CFX_SSB_LOSS]         = row[`CFX_ESB_PARK_LOSS];
+      parked_row[`CFX_SSB_DISCARDING]   = row[`CFX_ESB_PARK_DISCARDING];
+      parked_row[`CFX_SSB_UNS_SLOT]     = row[`CFX_ESB_PARK_UNS_SLOT];
+      parked_row[`CFX_SSB_TIME]         = row[`CFX_ESB_PARK_TIME];
+      parked_row[`CFX_SSB_OFFSET_UNKNOWN] = row[`CFX_ESB_PARK_OFFSET_UNKNOWN];
     end
   endfunction
 
@@ -174,20 +211,23 @@ module cfx_tracker_operands #(
       e_op_reg[`CFX_OPR_ESB], e_esb_reg
   );
   assign e_param = e_first_reg ? s_param_rd_data : e_param_reg;
-  assign e_select = (e_op_reg[`CFX_OPR_READS_ESB] || e_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
+  wire [`CFX_SSB_W+2:0] e_choice;
+
+  assign e_choice = (e_op_reg[`CFX_OPR_READS_ESB] || e_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       e_op_reg, e_esb
-  ) : {(`CFX_SSB_W + 1) {1'b0}};
-  assign e_reads_ssb = e_valid_reg && advance && e_select[`CFX_SSB_W];
+  ) : {(`CFX_SSB_W + 3) {1'b0}};
+  assign e_select = e_choice[`CFX_SSB_W:0];
+  assign e_reads_ssb = e_valid_reg && advance && e_choice[`CFX_SSB_W] && !e_choice[`CFX_SSB_W+2];
 
   // ---- Stage S ------------------------------------------------------------------------------------
-  wire [   `CFX_SSB_W:0] s_reselect;
+  wire [ `CFX_SSB_W+2:0] s_reselect;
   wire [`CFX_SLOT_W-1:0] s_slot;
   wire [            3:0] s_gen;
 
   assign s_esb = esb_refresh(s_op_reg[`CFX_OPR_ESB], s_esb_reg);
   assign s_reselect = (s_op_reg[`CFX_OPR_READS_ESB] || s_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       s_op_reg, s_esb
-  ) : {(`CFX_SSB_W + 1) {1'b0}};
+  ) : {(`CFX_SSB_W + 3) {1'b0}};
 
   always @(*) begin
     s_has_ssb   = s_has_ssb_reg;
@@ -200,6 +240,11 @@ module cfx_tracker_operands #(
       s_has_ssb   = 1'b1;
       s_ssb_index = w_ssb_index;
       s_ssb       = w_ssb_row;
+    end
+    if (s_reselect[`CFX_SSB_W] && s_reselect[`CFX_SSB_W+2]) begin
+      s_has_ssb   = 1'b1;
+      s_ssb_index = s_reselect[`CFX_SSB_W-1:0];
+      s_ssb       = parked_row(s_op_reg[`CFX_OPR_ESB], s_esb, s_reselect[`CFX_SSB_W+1]);
     end
   end
 
@@ -214,7 +259,7 @@ module cfx_tracker_operands #(
   assign m_seq_query_slot = s_slot;
 
   // ---- Stage D ------------------------------------------------------------------------------------
-  wire [`CFX_SSB_W:0] d_reselect;
+  wire [`CFX_SSB_W+2:0] d_reselect;
 
   assign d_is_end = d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END;
 
@@ -229,7 +274,7 @@ module cfx_tracker_operands #(
   assign d_esb = esb_refresh(d_op_reg[`CFX_OPR_ESB], d_esb_reg);
   assign d_reselect = (d_op_reg[`CFX_OPR_READS_ESB] || d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       d_op_reg, d_esb
-  ) : {(`CFX_SSB_W + 1) {1'b0}};
+  ) : {(`CFX_SSB_W + 3) {1'b0}};
 
   always @(*) begin
     d_has_ssb   = d_has_ssb_reg;
@@ -241,6 +286,12 @@ module cfx_tracker_operands #(
       d_has_ssb   = 1'b1;
       d_ssb_index = w_ssb_index;
       d_ssb       = w_ssb_row;
+    end
+    // a parked sequence takes its row from the ESB as it is now
+    if (d_reselect[`CFX_SSB_W] && d_reselect[`CFX_SSB_W+2]) begin
+      d_has_ssb   = 1'b1;
+      d_ssb_index = d_reselect[`CFX_SSB_W-1:0];
+      d_ssb       = parked_row(d_op_reg[`CFX_OPR_ESB], d_esb, d_reselect[`CFX_SSB_W+1]);
     end
     if (d_is_end) begin
       d_has_ssb   = held_has_ssb_reg;

@@ -189,5 +189,6 @@ function automatic void fail(string message);
 
   `include "tracker_env.svh"
   `include "tracker_tests.svh"
+  `include "tracker_park_tests.svh"
 
 endmodule

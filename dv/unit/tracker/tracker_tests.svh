@@ -1420,15 +1420,15 @@ function automatic void take_frame_records(int handle, longint offset);
   if (found != 2) fail($sformatf("%0d FRAME and VERDICT records of frame %0d", found, handle));
 endfunction
 
-// Continuously increasing SEQ_CNT, sequences 2 and 3 open. Sequence 3 times
-// out while the first frame of sequence 4, with a gap before it, arrives
-// `offset` cycles after the check. Whichever reaches the pipeline first ends
-// sequence 3; the gap is charged to the youngest sequence still open then,
-// and no sequence is delivered twice.
+// Continuously increasing SEQ_CNT, sequence 2 open. It times out while the
+// first frame of sequence 4, with a gap before it, arrives `offset` cycles
+// after the check. Whichever reaches the pipeline first ends sequence 2: the
+// timeout reports SEQ_CNT 3, the frame the gap 3 to 4 and parks sequence 4.
+// No sequence is delivered twice.
 task automatic test_timeout_charge(int offset);
   int esb;
-  int ssb[2];
-  int n;
+  int ssb;
+  int n[2];
   bit [255:0] e;
   begin_test($sformatf("timeout against a charged gap, offset %0d", offset));
   manual_time = 1'b1;
@@ -1436,48 +1436,35 @@ task automatic test_timeout_charge(int offset);
   install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1, E_D_TOV));
   open_exchange(esb, 16'h2600, `CFX_POLICY_PROCESS);
   // the command had SEQ_CNT 0
+  for (int i = 0; i < 2; i++) n[i] = send(seq_frame(SID_A, 16'h2600, esb, 8'd2, 1 + i, i, i == 0, 0));
+  wait_idle();
   for (int i = 0; i < 2; i++) begin
-    n = send(seq_frame(SID_A, 16'h2600, esb, 8'(2 + i), 1 + i, 16 * i, 1, 0));
-    wait_idle();
-    expect_frame(n, `CFX_DEST_DATA, ANY, esb, 1024 * i);
-    expect_verdict(n, 1'b1);
+    expect_frame(n[i], `CFX_DEST_DATA, ANY, esb, 64 * i);
+    expect_verdict(n[i], 1'b1);
     expect_outcome(0);
-    ssb[i] = expect_wheel(1'b1, ANY, SLOT_OPEN);
   end
+  ssb = expect_wheel(1'b1, ANY, SLOT_OPEN);
 
   manual_now = 16'(T_OPEN + E_D_TOV + 1);
   rx_gap_percent = 0;
-  send_check(ssb[1], SLOT_OPEN);
+  send_check(ssb, SLOT_OPEN);
   repeat (offset) @(posedge clk);
-  n = send(seq_frame(SID_A, 16'h2600, esb, 8'd4, 5, 32, 1, 0));
+  n[0] = send(seq_frame(SID_A, 16'h2600, esb, 8'd4, 5, 32, 1, 0));
   wait_idle();
   rx_gap_percent = 20;
   // the frame's records may come between or after the check's entries
-  take_frame_records(n, 2048);
+  take_frame_records(n[0], 2048);
   expect_outcome(0);
-  e = expect_event(`CFX_CPL_LOSS, ANY, 3, ANY, ANY, ANY, 0, 0, esb);
+  expect_access(n[0], 1, 1, 1, 0, 0);
+  e = expect_event(`CFX_CPL_LOSS, ANY, 2, 3, ANY, ANY, 0, 0, esb);
   if (e[`CFX_CPL_REASON] == `CFX_LOSS_TIMEOUT) begin
-    // the check came first: sequence 2 is the youngest open one
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 2, 2, 64, F_LOSS, F_LOSS, esb));
-    void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 2, 4, ANY, 0, 0, esb));
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 1, 64, F_LOSS, F_LOSS, esb));
-    close_open_exchange(esb, 4, 1);
-  end else begin
-    // the frame came first and charged sequence 3; the check found it ended
-    if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_FIRST] != 16'd3 ||
-        e[`CFX_CPL_SEQ_CNT_LAST] != 16'd4)
-      fail("loss of sequence 3 is neither its timeout nor the gap 3 to 4");
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 2, 2, 64, F_LOSS, F_LOSS, esb));
-    host_op(`CFX_CMD_CLOSE_EXCHANGE, esb, 32'h7000 + esb);
-    wait_idle();
-    void'(expect_event(`CFX_CPL_LOSS, ANY, 2));
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, ANY, ANY, ANY, F_LOSS, F_LOSS));
-    void'(expect_event(`CFX_CPL_LOSS, ANY, 4));
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 4, ANY, ANY, ANY, F_LOSS, F_LOSS));
-    void'(expect_event(`CFX_CPL_COMMAND_DONE));
-    expect_delete(esb);
-    expect_free(esb);
+    // the check came first; the timeout reported the tail
+    if (e[`CFX_CPL_SEQ_CNT_LAST] != 16'd3) fail("timeout of sequence 2 is not 3 to 3");
+  end else if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_LAST] != 16'd4) begin
+    fail("loss of sequence 2 is neither its timeout nor the gap 3 to 4");
   end
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 2, 128, F_LOSS, F_LOSS, esb));
+  close_open_exchange(esb, 4, 1);
   wheel_log.delete();
   map_log.delete();
   timer_end();
@@ -1755,6 +1742,18 @@ initial begin
     test_ce_s11();
     for (int gap = 0; gap < 3; gap++) test_ce_p4(gap);
     test_ce_p5();
+  end
+  if (only == "all" || only == "directed" || only == "full" || only == "park") begin
+    for (int p = 0; p < 3; p++) test_park_tail_lost(p);
+    for (int p = 0; p < 3; p++) test_park_unflagged(p);
+    test_park_timeout();
+    for (int how = 0; how < 3; how++) test_park_release(how);
+    test_park_crc(`CFX_POLICY_PROCESS);
+    test_park_crc(`CFX_POLICY_DISCARD_SEQ);
+    test_park_again();
+    test_park_rules();
+    test_park_back_to_back();
+    for (int offset = 0; offset <= 8; offset++) test_park_check_race(offset);
   end
   if (only == "all" || only == "timer" || only == "full") begin
     for (int p = 0; p < 3; p++) test_timeout(p);

@@ -15,12 +15,16 @@ tracker_full_SOURCES := $(tracker_SOURCES)
 tracker_full_FLAGS   := -Idv/unit/tracker -GEXCH_LOG2=12 -GLOGIN_LOG2=9
 
 TESTS += tracker_directed tracker_timer tracker_wrap tracker_random tracker_random_seed2 tracker_reference \
-         tracker_reference_seed3 tracker_full
+         tracker_reference_seed3 tracker_full tracker_park
 
 tracker_directed_MODEL := tracker
 tracker_directed_ARGS  := +test=directed
 
 # Timer checks, reclaim terminations and the wheel and map requests
+# Parked opening: worked cases and pipeline hazards (also run by directed)
+tracker_park_MODEL := tracker
+tracker_park_ARGS  := +test=park
+
 tracker_timer_MODEL := tracker
 tracker_timer_ARGS  := +test=timer
 
