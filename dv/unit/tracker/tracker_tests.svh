@@ -1455,13 +1455,15 @@ task automatic test_timeout_charge(int offset);
   // the frame's records may come between or after the check's entries
   take_frame_records(n[0], 2048);
   expect_outcome(0);
-  expect_access(n[0], 1, 1, 1, 0, 0);
   e = expect_event(`CFX_CPL_LOSS, ANY, 2, 3, ANY, ANY, 0, 0, esb);
   if (e[`CFX_CPL_REASON] == `CFX_LOSS_TIMEOUT) begin
     // the check came first; the timeout reported the tail
     if (e[`CFX_CPL_SEQ_CNT_LAST] != 16'd3) fail("timeout of sequence 2 is not 3 to 3");
+    expect_access(n[0], 1, 1, 0, 1, 0);
   end else if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_LAST] != 16'd4) begin
     fail("loss of sequence 2 is neither its timeout nor the gap 3 to 4");
+  end else begin
+    expect_access(n[0], 1, 1, 1, 0, 0);
   end
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 2, 128, F_LOSS, F_LOSS, esb));
   close_open_exchange(esb, 4, 1);
