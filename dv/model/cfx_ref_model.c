@@ -90,6 +90,7 @@ typedef struct {
   int peers;          /* most other sequences open beside it */
   uint16_t end_flags;
   int last_slot;
+  int parked;         /* opened by a start that ended another, no frame since */
 } seq_t;
 
 /* Sequence that ended in a sequence place, kept until a new one takes it */
@@ -1066,6 +1067,18 @@ static void end_with_loss(int id, seq_t *s, const loss_t *l, int how) {
   release_held(id);
 }
 
+/* Continuously increasing mode: a frame that starts a sequence ends the open
+ * one with the range before it, reported also when it is discarding */
+static void end_by_start(int id, seq_t *s, uint16_t last) {
+  loss_t l = loss_of(REF_LOSS_GAP, s, s->exp_cnt, last, 1);
+  if (s->discarding) {
+    loss_entry(id, &l);
+    discard_seq(id, s, ENDED_DISCARDED);
+    return;
+  }
+  end_with_loss(id, s, &l, ENDED_DISCARDED);
+}
+
 /* End of sequence s at its end-of-sequence frame */
 static void complete(int id, seq_t *s) {
   exch_t *e = &exchs[id];
@@ -1281,11 +1294,8 @@ int ref_command(const ref_command_t *c) {
     seq_t *s;
 
     /* an open sequence found by the close is a loss, then its policy */
-    memset(&l, 0, sizeof(l));
-    l.report = 1;
-    l.seq_id_care = 1;
     while (exch_active(e) && (s = oldest_open(e)) != NULL) {
-      l.seq_id = s->seq_id;
+      l = loss_of(REF_LOSS_TIMEOUT, s, s->exp_cnt, s->exp_cnt, 1);
       end_with_loss(id, s, &l, ENDED_DISCARDED);
     }
     tag_delete(e);
@@ -1363,10 +1373,18 @@ static uint64_t bound_high(const exch_t *e, const seq_t *s) {
   return s->time_high + limit + report_slack;
 }
 
-/* The frame between its header and end pass keeps its sequence alive */
+static seq_t *find_seq(exch_t *e, uint8_t seq_id);
+
+/* The frame between its header and end pass keeps its sequence alive. In
+ * continuously increasing mode a frame that would start a sequence reads the
+ * open one, so it counts for that one too. */
 static int seq_active(int id, const seq_t *s) {
+  exch_t *e = &exchs[id];
   if (s->in_flight) return 1;
-  return win.open && win.exch == id && win.hdr.seq_id == s->seq_id;
+  if (!win.open || win.exch != id) return 0;
+  if (win.hdr.seq_id == s->seq_id) return 1;
+  return win.kind == KIND_CONTEXT && !win.pre_drop && LP_SEQCNT_CI(e->param) &&
+         find_seq(e, win.hdr.seq_id) == NULL;
 }
 
 static int timer_running(void) { return cfg.timer_built && tick_period != 0; }
@@ -1401,7 +1419,7 @@ int ref_timing_conflicts(char *text, size_t size) {
 
 static void time_out(int id, seq_t *s) {
   exch_t *e = &exchs[id];
-  loss_t l = loss_of(REF_LOSS_TIMEOUT, s, 0, 0, 0);
+  loss_t l = loss_of(REF_LOSS_TIMEOUT, s, s->exp_cnt, s->exp_cnt, 1);
   timing_pending = 1;
   timing_not_before = bound_low(e, s);
   timing_not_after = bound_high(e, s);
@@ -1711,6 +1729,7 @@ static int discard_frame(int id, seq_t *s, ref_verdict_t *v) {
   const ref_header_t *h = &win.hdr;
   exch_t *e = &exchs[id];
   s->exp_cnt = (uint16_t)(h->seq_cnt + 1);
+  s->parked = 0;
   touch(id, s);
   advance(e, h->seq_cnt);
   apply_tolerance(&win, min_u(LP_RX_SIZE(e->param), cfg.max_payload));
@@ -1745,6 +1764,9 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
   unsigned limit = min_u(LP_RX_SIZE(p), cfg.max_payload);
   uint16_t cnt = h->seq_cnt;
   seq_t *s = find_seq(e, h->seq_id);
+  int was_parked = s != NULL && s->parked;
+  int ended_open = 0;
+  int ended_parked = 0;
   int opening = 0;
   int restart = 0;
   int gap = 0;
@@ -1756,11 +1778,14 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
   /* ---- frame of an open sequence ---- */
   if (s != NULL) {
     if (cnt_behind(cnt, s->exp_cnt)) return finish_drop(v, REF_DROP_DUPLICATE);
+
+    /* normal mode: every first frame has SEQ_CNT 0, so this is a copy */
+    if (sof && !ci) return finish_drop(v, REF_DROP_DUPLICATE);
     if (sof) {
-      /* not a copy of its first frame, so the open sequence lost its tail */
-      l = loss_of(REF_LOSS_GAP, s, s->exp_cnt, (uint16_t)(cnt - 1),
-                  cnt != s->exp_cnt);
-      end_with_loss(id, s, &l, ENDED_DISCARDED);
+      /* the open sequence lost its tail */
+      ended_parked = s->parked;
+      end_by_start(id, s, (uint16_t)(cnt - 1));
+      ended_open = 1;
       if (!exch_active(e)) return discard_exchange_frame(id, v);
       s = NULL;
       restart = 1;
@@ -1784,6 +1809,8 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     int refused_match =
         !sof && e->refused_valid && e->refused_seq_id == h->seq_id;
     int reported = 0;
+    int split_known = 0;
+    uint16_t split = cnt;
     int limit_hit;
 
     /* stale frames of ended sequences; a later frame of the refused SEQ_ID
@@ -1797,8 +1824,36 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
         return finish_drop(v, REF_DROP_DUPLICATE);
     }
 
+    /* continuously increasing mode: the start ends the open sequence; an
+     * unflagged one splits the missing range, its own sequence taking the
+     * last SEQ_CNT. Under Discard Exchange an unflagged start opens beside
+     * it and discards the exchange with its own loss. */
+    if (!restart && ci && (sof || e->policy != REF_POLICY_DISCARD_EXCH)) {
+      seq_t *open = youngest_open(e);
+      if (open != NULL) {
+        if (!sof && cnt_ahead(cnt, open->exp_cnt)) {
+          split = (uint16_t)(cnt - 1);
+          split_known = 1;
+        } else if (!sof) {
+          split = open->exp_cnt;
+        }
+        ended_parked = open->parked;
+        end_by_start(id, open, (uint16_t)(split - 1));
+        ended_open = 1;
+        if (!exch_active(e)) return discard_exchange_frame(id, v);
+        if (!sof && !refused_match) {
+          l = loss_of(REF_LOSS_FIRST_MISSING, NULL, split, (uint16_t)(cnt - 1),
+                      1);
+          l.seq_id = h->seq_id;
+          l.seq_id_care = 1;
+          loss_entry(id, &l);
+          reported = 1;
+        }
+      }
+    }
+
     /* gaps against the exchange's next SEQ_CNT, before the limits */
-    if (!restart && ci && cnt != first) {
+    if (!restart && !ended_open && ci && cnt != first) {
       if (sof) {
         seq_t *youngest = youngest_open(e);
         if (youngest != NULL) {
@@ -1855,6 +1910,10 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     s->seq_id = h->seq_id;
     s->first_cnt = sof && (ci || cnt == first) ? cnt : first;
     s->first_care = sof || !ci;
+    if (split_known) {
+      s->first_cnt = split;
+      s->first_care = 1;
+    }
     s->exp_cnt = cnt;
     s->dest = w->buf_valid ? REF_DEST_DATA : REF_DEST_RING;
     s->serial = new_serial();
@@ -1883,7 +1942,11 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
       advance(e, cnt);
       return discard_exchange_frame(id, v);
     }
-    if (s->discarding) return discard_frame(id, s, v);
+    if (s->discarding) {
+      int result = discard_frame(id, s, v);
+      if (s->used) s->parked = ended_open;
+      return result;
+    }
   }
   touch(id, s);
 
@@ -1909,6 +1972,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     s->exp_offset = h->parameter + data_length;
     s->offset_set = 1;
   }
+  s->parked = ended_open;
   if (reject) {
     apply_tolerance(w, limit);
     finish_drop(v, reject);
@@ -1937,7 +2001,13 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
   s->time_low = now_cycle;
 
   /* frame class of the context access table */
-  if (h->flags & REF_RXF_END_SEQ)
+  if (ended_open)
+    v->frame_class =
+        ended_parked ? REF_FC_START_ENDS_PARKED : REF_FC_START_ENDS;
+  else if (was_parked)
+    v->frame_class = (h->flags & REF_RXF_END_SEQ) ? REF_FC_PARKED_CLOSE
+                                                  : REF_FC_PARKED_MIDDLE;
+  else if (h->flags & REF_RXF_END_SEQ)
     v->frame_class = opens_exchange ? REF_FC_OPEN_EXCH_SINGLE
                      : opening      ? REF_FC_SINGLE
                                     : REF_FC_CLOSE_SEQ;

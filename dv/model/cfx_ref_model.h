@@ -150,7 +150,11 @@ enum ref_frame_class {
   REF_FC_CLOSE_SEQ = 3,     /* closes a sequence */
   REF_FC_SINGLE = 4,        /* single-frame sequence */
   REF_FC_OPEN_EXCH_SINGLE = 5,
-  REF_FC_OPEN_EXCH_CONT = 6
+  REF_FC_OPEN_EXCH_CONT = 6,
+  REF_FC_START_ENDS = 7,        /* starts a sequence and ends the open one */
+  REF_FC_START_ENDS_PARKED = 8, /* the same, the open sequence parked */
+  REF_FC_PARKED_MIDDLE = 9,     /* next frame of a parked sequence */
+  REF_FC_PARKED_CLOSE = 10      /* closes a parked sequence */
 };
 
 /* Frame destinations */

@@ -63,12 +63,16 @@ static ref_header_t header(uint32_t s_id, uint16_t ox_id, uint16_t rx_id,
   return h;
 }
 
+/* Verdict of the last frame sent through frame() */
+static ref_verdict_t verdict;
+static int crc_good = 1;
+
 static int frame(uint32_t s_id, uint16_t ox_id, uint16_t rx_id, uint8_t seq_id,
                  uint16_t cnt, uint16_t flags, int sof, uint32_t parameter,
                  unsigned length, int policy) {
   ref_header_t h =
       header(s_id, ox_id, rx_id, seq_id, cnt, flags, sof, parameter, policy);
-  return ref_rx_frame(&h, payload, length, 1, NULL);
+  return ref_rx_frame(&h, payload, length, crc_good, &verdict);
 }
 
 /* Frame of the exchange under test: key (SID, ox), RX_ID rx */
@@ -203,6 +207,8 @@ static int expect(const want_t *list, int count) {
   } while (0)
 #define EXPECT_NONE() CHECK(expect(NULL, 0))
 
+static int reclaim_on;
+
 static void reset_model(int timer) {
   ref_config_t config;
   int i;
@@ -210,7 +216,7 @@ static void reset_model(int timer) {
   config.login_log2 = 9;
   config.max_payload = 2112;
   config.timer_built = timer;
-  config.reclaim_built = 0;
+  config.reclaim_built = reclaim_on;
   ref_reset(&config);
   ref_set_port_id(PORT);
   ref_set_uns_ring(0x80000000ULL, 6);
@@ -636,7 +642,7 @@ static void test_s7(void) {
   CHECK(ref_close(4, 1) == REF_CMDERR_NONE);
   {
     static const want_t list[] = {
-        W_NEW,     W_DELIV(1), {REF_CPL_LOSS, NONE, 2, NONE, NONE, 0, 0},
+        W_NEW,     W_DELIV(1), W_LOSS(REF_LOSS_TIMEOUT, 2, 1, 1),
         W_DISC(2), W_DISC(3),  W_DONE};
     CHECK(expect(list, 6));
   }
@@ -808,15 +814,16 @@ static void test_flagged_frames(void) {
   CHECK(fx(1, 5, ES, 1, 0, 256) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 4), W_DISC(1), W_DELIV(1));
 
-  begin("CI start check charges the youngest open sequence, Process");
+  begin("CI start ends the open sequence, Process");
   setup_login(16, 2, 0, 1, 0);
   open_exchange(0x100, 4, PROCESS);
   skip_entries(2);
   CHECK(fx(1, 1, 0, 1, 0, 256) == REF_ACCEPT);
   CHECK(fx(2, 2, 0, 1, 0, 256) == REF_ACCEPT);
   CHECK(fx(3, 6, ES, 1, 0, 256) == REF_ACCEPT);
-  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 3, 5), W_DELIV_LOSS(2), W_DELIV(3));
-  CHECK(ref_open_sequences() == 1);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 2, 1), W_DELIV_LOSS(1),
+         W_LOSS(REF_LOSS_GAP, 2, 3, 5), W_DELIV_LOSS(2), W_DELIV(3));
+  CHECK(ref_open_sequences() == 0);
 
   begin("CI start check with no open sequence, Process");
   setup_login(16, 2, 0, 1, 0);
@@ -887,8 +894,8 @@ static void test_close(void) {
   CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
   CHECK(ref_close(4, 1) == REF_CMDERR_NONE);
   {
-    static const want_t list[] = {
-        {REF_CPL_LOSS, NONE, 1, NONE, NONE, 0, 0}, W_DELIV_LOSS(1), W_DONE};
+    static const want_t list[] = {W_LOSS(REF_LOSS_TIMEOUT, 1, 1, 1),
+                                  W_DELIV_LOSS(1), W_DONE};
     CHECK(expect(list, 3));
   }
   CHECK(ref_open_sequences() == 0);
@@ -902,10 +909,8 @@ static void test_close(void) {
   CHECK(fx(2, 0, 0, 1, 0, 256) == REF_ACCEPT);
   CHECK(ref_close(4, 1) == REF_CMDERR_NONE);
   {
-    static const want_t list[] = {W_LOSS(REF_LOSS_GAP, 1, 1, 1),
-                                  W_DISC(1),
-                                  {REF_CPL_LOSS, NONE, 2, NONE, NONE, 0, 0},
-                                  W_DISC(2),
+    static const want_t list[] = {W_LOSS(REF_LOSS_GAP, 1, 1, 1), W_DISC(1),
+                                  W_LOSS(REF_LOSS_TIMEOUT, 2, 1, 1), W_DISC(2),
                                   W_DONE};
     CHECK(expect(list, 5));
   }
@@ -1296,6 +1301,317 @@ static void test_close_window(void) {
   CHECK(ref_drop_count(REF_DROP_DISCARD) == 0);
 }
 
+
+/* ---- Parked opening, worked cases ---------------------------------------- */
+/* One exchange in continuously increasing mode: A (SEQ_ID 1, SEQ_CNT 0 to 3),
+ * B (2, 4 to 6), C (3, 7 to 8). Frames 0 to 2 of A have arrived. */
+#define PARK_OX 0x180
+#define PARK_RX 6
+#define W_DELIV_RANGE(id, f, l, set, clear) \
+  { REF_CPL_SEQ_DELIVERED, ANY, id, f, l, set, clear }
+
+static void park_setup(int policy, int timer) {
+  setup_login(16, 2, 0, 1, timer);
+  if (timer) ref_advance_time(10);
+  cur_ox = PARK_OX;
+  cur_policy = policy;
+  CHECK(fx(1, 0, FS, 1, 0, 256) == REF_ACCEPT);
+  CHECK(fx(1, 1, FS, 0, 256, 256) == REF_ACCEPT);
+  CHECK(fx(1, 2, FS, 0, 512, 256) == REF_ACCEPT);
+  bind_current(PARK_OX, PARK_RX, policy);
+  EXPECT(W_NEW);
+}
+
+/* Frame of B or C at SEQ_CNT cnt; offset from the first SEQ_CNT of its
+ * sequence */
+static int park_frame(uint8_t seq_id, uint16_t cnt, uint16_t flags, int sof) {
+  uint16_t base = seq_id == 2 ? 4 : 7;
+  return fx(seq_id, cnt, flags, sof, (uint32_t)(cnt - base) * 256u, 256);
+}
+
+static void test_park_last_lost(void) {
+  begin("6.6.1 last frame of A lost");
+  park_setup(PROCESS, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3),
+         W_DELIV_RANGE(1, 0, 2, REF_FLAG_LOSS, 0));
+  CHECK(ref_open_sequences() == 1);
+  CHECK(park_frame(2, 5, 0, 0) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_PARKED_MIDDLE);
+  CHECK(park_frame(2, 6, ES, 0) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_CLOSE_SEQ);
+  EXPECT(W_DELIV_RANGE(2, 4, 6, 0, REF_FLAG_LOSS));
+  CHECK(ref_open_sequences() == 0);
+  CHECK(fx(1, 3, FS | ES, 0, 768, 256) == REF_DROP_STALE);
+
+  begin("6.6.1 last frame of A lost, B a single frame");
+  park_setup(PROCESS, 0);
+  CHECK(park_frame(2, 4, ES, 1) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1),
+         W_DELIV_RANGE(2, 4, 4, 0, REF_FLAG_LOSS));
+  CHECK(ref_open_sequences() == 0);
+
+  begin("6.6.1 last frame of A lost, Discard Sequence");
+  park_setup(DISCARD_SEQ, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1));
+  CHECK(park_frame(2, 5, 0, 0) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_PARKED_MIDDLE);
+  CHECK(park_frame(2, 6, ES, 0) == REF_ACCEPT);
+  EXPECT(W_DELIV_RANGE(2, 4, 6, 0, REF_FLAG_LOSS));
+}
+
+static void test_park_boundary_lost(void) {
+  begin("6.6.2 frames 3 and 4 lost, Process");
+  park_setup(PROCESS, 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3),
+         W_DELIV_RANGE(1, 0, 2, REF_FLAG_LOSS, 0),
+         W_LOSS(REF_LOSS_FIRST_MISSING, 2, 4, 4));
+  CHECK(ref_open_sequences() == 1);
+  CHECK(park_frame(2, 6, ES, 0) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_PARKED_CLOSE);
+  EXPECT(W_DELIV_RANGE(2, 4, 6, REF_FLAG_LOSS, 0));
+  CHECK(ref_open_sequences() == 0);
+
+  begin("6.6.2 frames 3 and 4 lost, Discard Sequence");
+  park_setup(DISCARD_SEQ, 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1),
+         W_LOSS(REF_LOSS_FIRST_MISSING, 2, 4, 4));
+  CHECK(ref_open_sequences() == 1);
+  CHECK(park_frame(2, 6, ES, 0) == REF_DROP_DISCARD);
+  EXPECT(W_DISC(2));
+  CHECK(ref_open_sequences() == 0);
+
+  begin("6.6.2 frames 3 and 4 lost, Discard Exchange");
+  park_setup(DISCARD_EXCH, 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_FIRST_MISSING, 2, 3, 4), W_DISC(2), W_DISC(1));
+  CHECK(ref_open_sequences() == 0);
+  CHECK(park_frame(2, 6, ES, 0) == REF_DROP_DISCARD);
+  EXPECT_NONE();
+
+  begin("unflagged start with no SEQ_CNT missing");
+  park_setup(PROCESS, 0);
+  CHECK(fx(2, 3, 0, 0, 0, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 2), W_DELIV_LOSS(1),
+         W_LOSS(REF_LOSS_FIRST_MISSING, 2, 3, 2));
+  CHECK(ref_open_sequences() == 1);
+}
+
+static void test_park_timeout(void) {
+  begin("6.6.3 timeout of a parked sequence");
+  park_setup(PROCESS, 1);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
+  ref_advance_time(10 + 2000);
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 2, 5, 5),
+         W_DELIV_RANGE(2, 4, 4, REF_FLAG_LOSS, 0));
+  CHECK(ref_open_sequences() == 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_STALE);
+  CHECK(park_frame(3, 7, 0, 1) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_OPEN_SEQ);
+  EXPECT_NONE();
+
+  begin("6.6.3 timeout of a parked sequence, Discard Sequence");
+  park_setup(DISCARD_SEQ, 1);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1),
+         W_LOSS(REF_LOSS_FIRST_MISSING, 2, 4, 4));
+  ref_advance_time(10 + 2000);
+  EXPECT(W_DISC(2));
+  CHECK(ref_open_sequences() == 0);
+}
+
+static void test_park_held(void) {
+  begin("6.6.4 held delivery, normal mode, timeout");
+  setup_login(16, 2, 0, 0, 1);
+  ref_advance_time(10);
+  cur_ox = PARK_OX;
+  cur_policy = DISCARD_EXCH;
+  CHECK(fx(1, 0, FS, 1, 0, 256) == REF_ACCEPT);
+  CHECK(fx(1, 1, FS, 0, 256, 256) == REF_ACCEPT);
+  bind_current(PARK_OX, PARK_RX, DISCARD_EXCH);
+  CHECK(fx(2, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_OPEN_SEQ);
+  CHECK(fx(2, 1, ES, 0, 256, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_CLOSE_SEQ);
+  EXPECT(W_NEW);
+  CHECK(ref_open_sequences() == 2);
+  ref_advance_time(10 + 2000);
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, 2, 2), W_DISC(1), W_DISC(2));
+  CHECK(ref_open_sequences() == 0);
+
+  begin("6.6.4 held delivery, normal mode, third sequence refused");
+  setup_login(16, 2, 0, 0, 0);
+  cur_ox = PARK_OX;
+  cur_policy = DISCARD_EXCH;
+  CHECK(fx(1, 0, FS, 1, 0, 256) == REF_ACCEPT);
+  CHECK(fx(1, 1, FS, 0, 256, 256) == REF_ACCEPT);
+  bind_current(PARK_OX, PARK_RX, DISCARD_EXCH);
+  CHECK(fx(2, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(fx(2, 1, ES, 0, 256, 256) == REF_ACCEPT);
+  CHECK(fx(3, 0, 0, 1, 0, 256) == REF_DROP_LIMIT);
+  EXPECT(W_NEW, W_LIMIT(3), W_DISC(1), W_DISC(2));
+
+  begin("6.6.4 continuously increasing, Discard Exchange");
+  park_setup(DISCARD_EXCH, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1));
+  CHECK(ref_open_sequences() == 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
+  EXPECT_NONE();
+}
+
+static void test_park_close(void) {
+  begin("6.6.5 close that finds a parked sequence");
+  park_setup(PROCESS, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
+  CHECK(ref_close(PARK_RX, 0x31) == REF_CMDERR_NONE);
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 2, 5, 5),
+         W_DELIV_RANGE(2, 4, 4, REF_FLAG_LOSS, 0), W_DONE);
+  CHECK(ref_open_sequences() == 0);
+  CHECK(ref_live_exchanges() == 0);
+
+  begin("6.6.5 abort that finds a parked sequence");
+  park_setup(PROCESS, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
+  CHECK(ref_abort(PARK_RX, 0x32) == REF_CMDERR_NONE);
+  CHECK(ref_open_sequences() == 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_ABORTING);
+  CHECK(ref_close(PARK_RX, 0x33) == REF_CMDERR_NONE);
+  EXPECT({REF_CPL_ABORTED, ANY, 1, 3, 4, 0, 0}, W_DONE, W_DONE);
+  CHECK(ref_open_sequences() == 0);
+
+  begin("6.6.5 terminate that finds a parked sequence");
+  reclaim_on = 1;
+  park_setup(PROCESS, 0);
+  reclaim_on = 0;
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
+  CHECK(ref_login_command(REF_LOGIN_RELOGIN, 3, 0, 0) == REF_LOGIN_OK);
+  EXPECT(W_TERM);
+  CHECK(ref_open_sequences() == 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_NO_LOGIN);
+  CHECK(ref_close(PARK_RX, 0x34) == REF_CMDERR_NONE);
+  EXPECT(W_DONE);
+}
+
+static void test_park_crc(void) {
+  begin("6.6.6 CRC-bad frame in the middle, Process");
+  park_setup(PROCESS, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
+  crc_good = 0;
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_CRC);
+  crc_good = 1;
+  EXPECT_NONE();
+  CHECK(park_frame(2, 6, ES, 0) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_PARKED_CLOSE);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 5, 5),
+         W_DELIV_RANGE(2, 4, 6, REF_FLAG_LOSS, 0));
+  CHECK(ref_open_sequences() == 0);
+
+  begin("6.6.6 CRC-bad frame in the middle, Discard Sequence");
+  park_setup(DISCARD_SEQ, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1));
+  crc_good = 0;
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_CRC);
+  crc_good = 1;
+  CHECK(park_frame(2, 6, ES, 0) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 5, 5), W_DISC(2));
+  CHECK(ref_open_sequences() == 0);
+}
+
+static void test_park_second_loss(void) {
+  begin("6.6.7 second boundary loss while parked");
+  park_setup(PROCESS, 0);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
+  CHECK(park_frame(3, 7, 0, 1) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS_PARKED);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 5, 6),
+         W_DELIV_RANGE(2, 4, 4, REF_FLAG_LOSS, 0));
+  CHECK(ref_open_sequences() == 1);
+  CHECK(park_frame(3, 8, ES, 0) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_PARKED_CLOSE);
+  EXPECT(W_DELIV_RANGE(3, 7, 8, 0, REF_FLAG_LOSS));
+
+  begin("6.6.7 second boundary loss while parked, Discard Sequence");
+  park_setup(DISCARD_SEQ, 0);
+  CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1),
+         W_LOSS(REF_LOSS_FIRST_MISSING, 2, 4, 4));
+  CHECK(park_frame(3, 7, 0, 1) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS_PARKED);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 6, 6), W_DISC(2));
+  CHECK(park_frame(3, 8, ES, 0) == REF_ACCEPT);
+  EXPECT(W_DELIV_RANGE(3, 7, 8, 0, REF_FLAG_LOSS));
+}
+
+/* The changed outcomes away from the worked cases */
+static void test_park_rules(void) {
+  begin("flagged start with no SEQ_CNT missing ends the open sequence");
+  park_setup(PROCESS, 0);
+  CHECK(fx(2, 3, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 2), W_DELIV_LOSS(1));
+  CHECK(fx(2, 4, 0, 0, 256, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_PARKED_MIDDLE);
+  CHECK(fx(2, 5, 0, 0, 512, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_MIDDLE);
+
+  begin("flagged start with no SEQ_CNT missing, Discard Exchange");
+  park_setup(DISCARD_EXCH, 0);
+  CHECK(fx(2, 3, 0, 1, 0, 256) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 2), W_DISC(1));
+
+  begin("flagged start of the open SEQ_ID ends it");
+  park_setup(PROCESS, 0);
+  CHECK(fx(1, 3, FS, 1, 0, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 2), W_DELIV_LOSS(1));
+  CHECK(ref_open_sequences() == 1);
+
+  begin("flagged frame of an open SEQ_ID is a copy in normal mode");
+  setup_login(16, 2, 0, 0, 0);
+  open_exchange(PARK_OX, PARK_RX, PROCESS);
+  skip_entries(2);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(fx(1, 1, 0, 0, 256, 256) == REF_ACCEPT);
+  CHECK(fx(1, 5, 0, 1, 0, 256) == REF_DROP_DUPLICATE);
+  CHECK(fx(1, 2, 0, 1, 0, 256) == REF_DROP_DUPLICATE);
+  CHECK(fx(1, 2, ES, 0, 512, 256) == REF_ACCEPT);
+  EXPECT(W_DELIV_RANGE(1, 0, 2, 0, REF_FLAG_LOSS));
+  CHECK(ref_drop_count(REF_DROP_DUPLICATE) == 2);
+
+  begin("parked opening is never refused at a limit");
+  setup_login(1, 1, 0, 1, 0);
+  cur_ox = PARK_OX;
+  cur_policy = PROCESS;
+  CHECK(fx(1, 0, FS, 1, 0, 256) == REF_ACCEPT);
+  bind_current(PARK_OX, PARK_RX, PROCESS);
+  CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
+  CHECK(park_frame(3, 7, 0, 1) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS_PARKED);
+  CHECK(park_frame(3, 8, 0, 0) == REF_ACCEPT);
+  CHECK(fx(4, 9, 0, 0, 0, 256) == REF_ACCEPT);
+  CHECK(ref_drop_count(REF_DROP_LIMIT) == 0);
+  CHECK(ref_open_sequences() == 1);
+  EXPECT(W_NEW, W_LOSS(REF_LOSS_GAP, 1, 1, 3), W_DELIV_LOSS(1),
+         W_LOSS(REF_LOSS_GAP, 2, 5, 6), W_DELIV_LOSS(2),
+         W_LOSS(REF_LOSS_GAP, 3, 9, 8), W_DELIV_LOSS(3),
+         W_LOSS(REF_LOSS_FIRST_MISSING, 4, 9, 8));
+}
+
 #ifdef __cplusplus
 extern "C" int ref_model_self_test(void);
 #endif
@@ -1336,6 +1652,14 @@ int ref_model_self_test(void) {
   test_timeout_window();
   test_next_offset();
   test_first_missing_discard();
+  test_park_last_lost();
+  test_park_boundary_lost();
+  test_park_timeout();
+  test_park_held();
+  test_park_close();
+  test_park_crc();
+  test_park_second_loss();
+  test_park_rules();
   if (errors) printf("cfx_ref_model_test: %d failed checks\n", errors);
   return errors;
 }

@@ -1315,14 +1315,18 @@ class TestLib;
   // ---- Context accesses ------------------------------------------------------------------------
   // Accesses of a frame class: ESB read, ESB write, SSB read, SSB write, login read
   static function int access_table(int frame_class, int access);
-    int counts[7][5] = '{
+    int counts[11][5] = '{
         '{0, 0, 0, 0, 0},
         '{1, 0, 1, 1, 0},
         '{1, 1, 0, 1, 0},
         '{1, 1, 1, 0, 0},
         '{1, 1, 0, 0, 0},
         '{0, 1, 0, 0, 1},
-        '{0, 1, 0, 1, 1}
+        '{0, 1, 0, 1, 1},
+        '{1, 1, 1, 0, 0},
+        '{1, 1, 0, 0, 0},
+        '{1, 1, 0, 1, 0},
+        '{1, 1, 0, 0, 0}
     };
     return counts[frame_class][access];
   endfunction
