@@ -541,14 +541,22 @@ exchange is discarded), and the gap check against the exchange's next SEQ_CNT
 is made before the limit check, so a refused frame still reports a gap before
 it.
 
+A sequence that the frame itself ends (section 8.3) gives up its place in all
+three limits before the check, so the sequence that such a frame opens is
+never refused at a limit. That new sequence, when it continues, takes the SSB
+of the sequence that ended and is kept in its exchange's ESB until its next
+frame, which is called a parked sequence. Neither the park nor the move to the
+SSB changes the login's count of open sequences.
+
 8.2 Start of a sequence
 -----------------------
 
 A frame with ``s_rx_sof_initiate`` set starts a new sequence. When its SEQ_ID
-is already open and its SEQ_CNT is behind the expected value of that
-sequence, it is a copy of that sequence's first frame and is dropped
-(``DUPLICATE``). Otherwise the open sequence of that SEQ_ID has lost its tail,
-gets the loss and ends under its policy, and the frame starts the new
+is already open, it is a copy of that sequence's first frame and is dropped
+(``DUPLICATE``) in normal mode, where every first frame has SEQ_CNT 0. In
+continuously increasing mode it is such a copy when its SEQ_CNT is behind the
+expected value of that sequence. Otherwise the open sequence of that SEQ_ID
+has lost its tail and ends as section 8.3 gives, and the frame starts the new
 sequence. A frame of a SEQ_ID that has no open sequence and that arrives
 without the flag opens the sequence, with its first frames counted as lost
 (reason ``FIRST_MISSING``).
@@ -594,9 +602,25 @@ wrapping from FFFFh to 0000h, and the first sequence of an exchange starts at 0.
    * - behind
      - duplicate; dropped and counted (``DUPLICATE``), no error
 
-In continuously increasing mode a frame with the start flag is checked against
-the exchange's next SEQ_CNT. A gap before it is charged to the youngest open
-sequence, which ends with the loss. With no open sequence the gap is a whole
+In continuously increasing mode a frame that starts a sequence while another
+sequence of its exchange is open ends that sequence with a loss, with or
+without the start flag and also when no SEQ_CNT is missing. An exchange in this
+mode therefore has at most one open sequence and never holds a delivery
+(section 9.2). The loss runs from the open sequence's expected SEQ_CNT ``e`` to
+``b - 1``. It is written in a ``LOSS`` entry (reason 1) with that sequence's
+SEQ_ID, also when the sequence is discarding, and the sequence then ends under
+its policy. For a flagged frame ``b`` is the frame's SEQ_CNT ``c``. For an
+unflagged frame ``b`` is ``c - 1`` when ``c`` is ahead of ``e`` and ``c``
+otherwise, and the frame's own sequence then reports ``FIRST_MISSING`` from
+``b`` to ``c - 1``. When ``c`` is ahead of ``e``, that sequence's
+``SEQ_DELIVERED`` entry gives ``b`` as its first SEQ_CNT. An empty range
+(``b`` equal to ``e`` or to ``c``) is written with its last SEQ_CNT one below
+its first. Under Discard Exchange an unflagged frame reports only its own
+``FIRST_MISSING`` loss from ``e`` to ``c - 1``, and the open sequence is
+discarded with the exchange.
+
+With no open sequence, a flagged frame in continuously increasing mode is
+checked against the exchange's next SEQ_CNT. A gap before it is a whole
 sequence lost, reported once as a gap, and under Discard Exchange it discards
 the exchange. One ``LOSS`` entry names a SEQ_CNT range, so it can cover the
 tail of one sequence and whole sequences after it.
@@ -755,12 +779,20 @@ A check is made in two passes through the context pipeline. The first reads
 the SSB to find its exchange, and the second reads the ESB and SSB and
 decides. A check of a sequence that has ended, or that was armed again in
 another slot since, does nothing. A check that finds the sequence not expired
-arms it again in the slot for its deadline. A check that finds a frame of the
-sequence between its header and end pass counts it as activity: the sequence
-is not timed out, and it is checked again at the deadline that the frame's end
-pass sets, or two ticks later if that has passed. A sequence that ends in
-any other way (completed, discarded, aborted, closed or terminated) is
+arms it again in the slot for its deadline. A check that finds a frame
+between its header and end pass that counts as activity of the sequence does
+not time it out, and the sequence is checked again at the deadline that the
+frame's end pass sets, or two ticks later if that has passed. A sequence that
+ends in any other way (completed, discarded, aborted, closed or terminated) is
 disarmed, so an idle engine has an empty wheel.
+
+A frame counts as activity of every sequence whose state its header pass
+read, from its header pass to its end pass, whether its end pass accepts or
+drops it. That is the sequence of its SEQ_ID and, in continuously increasing
+mode, the open sequence of its exchange when the frame would start a
+sequence. A frame that its header pass drops for its login or its exchange
+counts for no sequence. A sequence that a frame ends by starting the next one
+(section 8.3) ends with that frame's loss, not by timeout.
 
 The ``TIMEOUT`` loss of a sequence is reported within the bounds below,
 counted from the end pass of its last accepted frame. The lower bound holds
@@ -810,11 +842,13 @@ reported again.
 An ABTS frame of an exchange, or an ``ABORT_EXCHANGE`` command, marks the
 exchange aborting. Every later frame of it is dropped and counted
 (``ABORTING``), open sequences are closed without delivery and the tag is
-deleted. The ``ABORTED`` entry is written after every accepted frame of the
-exchange has been written and its responses have returned. It gives the last
-delivered SEQ_ID (flag ``SEQ_ID_VALID`` when one was delivered), the SEQ_CNT
-following that sequence and the highest SEQ_CNT received, for firmware's
-BA_ACC. An ABTS frame that names no exchange is only written to the
+deleted. Each open sequence, a parked one included, is released as at a
+close. Its SSB returns to the free list, the login's count of open sequences
+drops by one and its timer is disarmed. The ``ABORTED`` entry is written
+after every accepted frame of the exchange has been written and its
+responses have returned. It gives the last delivered SEQ_ID (flag
+``SEQ_ID_VALID`` when one was delivered), the SEQ_CNT following that sequence
+and the highest SEQ_CNT received, for firmware's BA_ACC. An ABTS frame that names no exchange is only written to the
 unsolicited ring.
 
 9.5 Termination
@@ -1414,7 +1448,10 @@ ESB RAM or the SSB RAM. Accesses of the login index, the tag table and their
 CAMs, the free lists, the timer wheel, the scatter table and the payload
 buffers are not context accesses. They are counted and reported beside the
 context figure. A received data frame makes at most three context accesses.
-The frame classes below make exactly the accesses listed.
+The accepted frames of the classes below make exactly the accesses listed. A
+frame that starts a sequence and ends another is the frame of section 8.3 in
+continuously increasing mode, and the sequence it opens is parked
+(section 8.1) until its next frame.
 
 .. list-table::
    :header-rows: 1
@@ -1433,7 +1470,7 @@ The frame classes below make exactly the accesses listed.
      - 1
      - 0
      - 3
-   * - opens a sequence that continues
+   * - opens a sequence that continues and ends none
      - 1
      - 1
      - 0
@@ -1447,7 +1484,35 @@ The frame classes below make exactly the accesses listed.
      - 0
      - 0
      - 3
-   * - single-frame sequence
+   * - single-frame sequence that ends none
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+   * - starts a sequence and ends another, continues or not
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 3
+   * - starts a sequence and ends a parked one, continues or not
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+   * - next frame of a parked sequence, continues
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 3
+   * - next frame of a parked sequence, closes it
      - 1
      - 1
      - 0
@@ -1520,20 +1585,11 @@ by the protocol model.
      - in normal mode, Discard Exchange can deliver a sequence after a sequence lost whole
    * - A copy of a first-sequence frame does not arrive after its exchange was closed (R_A_TOV).
      - it opens a new exchange, which firmware resolves
+   * - In continuously increasing SEQ_CNT mode the initiator sends the last frame of a sequence before the first frame of the next, and gives every frame of an exchange its own SEQ_CNT.
+     - the next sequence's first frame ends a sequence of which no SEQ_CNT is missing, with an empty ``LOSS`` range
 
 17 Not Built in This Release
 ============================
 
 The transmit sequencer is not built yet: ``m_tx_valid`` is held low, and
 ``SEND_SEQUENCE`` and ``SEND_FRAME`` fail with ``OPCODE``.
-
-The parked opening of a sequence (Coalinga-FC2 Microarchitecture, section 6)
-is not built. A frame that opens a sequence while another sequence of its
-exchange is open in continuously increasing mode therefore still reads the
-open sequence's SSB and writes the SSB of a new sequence that continues, which
-is four context accesses. Building the parked opening changes three outcomes,
-which are today as follows. A flagged start in continuously increasing mode
-ends the open sequence only when SEQ_CNTs are missing before it. An unflagged
-start reports ``FIRST_MISSING`` from the exchange's next SEQ_CNT and leaves the
-open sequence to its timeout. In normal mode a flagged frame of an open SEQ_ID
-is a copy only when its SEQ_CNT is behind.
