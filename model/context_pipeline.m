@@ -40,9 +40,9 @@ const
   FIX_WAIT_PLAN_AT_D    : true;
   FIX_WAIT_BEHIND_TIMER : true;
 
--- A frame that starts a sequence while another is open ends the open one,
--- as the parked opening plans. That is not built, so such frames are not sent.
-  RULE_CI_START_ENDS    : false;
+-- A frame that starts a sequence while another is open ends the open one
+-- (continuously increasing mode). Setting this false sends no such frame.
+  RULE_CI_START_ENDS    : true;
 
 type
   Key      : 0..KEYS-1;

@@ -31,10 +31,10 @@ const
 -- A frame that starts a sequence in continuously increasing mode while
 -- another is open ends the open one with the loss before it, flagged or not,
 -- so that an exchange has one open sequence at most and the new one can take
--- its SSB. Setting it false restores the rule that left the open sequence
--- alone after an unflagged frame, and a state with two open sequences. The
--- rule belongs to the parked opening, which is not built, so it is off.
-  RULE_CI_START_ENDS   : false;
+-- its SSB. In normal mode a flagged frame of an open SEQ_ID is a copy.
+-- Setting it false restores the rule that left the open sequence alone after
+-- an unflagged frame, and a state with two open sequences.
+  RULE_CI_START_ENDS   : true;
 
 type
   SeqIndex   : 0..SEQUENCES-1;

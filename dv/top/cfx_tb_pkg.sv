@@ -206,5 +206,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests.svh"
   `include "cfx_tb_tests_wide.svh"
   `include "cfx_tb_tests_reclaim.svh"
+  `include "cfx_tb_tests_park.svh"
 
 endpackage

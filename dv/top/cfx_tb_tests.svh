@@ -1363,17 +1363,23 @@ class TestLib;
   // Per frame class, as the context access table of the interface specification gives them.
   static task ctx_access(Env env);
     Login l;
+    Login ci;
     Xchg x;
+    Xchg y;
     Frame frames[$];
     Frame sample[$];
-    string names[7] = '{
+    string names[11] = '{
         "other",
         "middle",
         "opens a sequence",
         "closes a sequence",
         "single frame",
         "opens an exchange, single",
-        "opens an exchange, continues"
+        "opens an exchange, continues",
+        "starts a sequence and ends another",
+        "starts a sequence and ends a parked one",
+        "next frame of a parked sequence, continues",
+        "next frame of a parked sequence, closes it"
     };
     env.start();
     env.install(1, 24'h1B1B01, env.param(), l);
@@ -1392,6 +1398,25 @@ class TestLib;
       g.flags[FL_END_SEQ] = 1'b0;
       env.send(g);
       sample.push_back(g);
+    end
+
+    // continuously increasing SEQ_CNT, the frame after each boundary lost:
+    // SEQ_ID 1 at 1 and 2, 2 at 4 and 5, 3 at 7, 4 at 9 and 10
+    env.install(2, 24'h1B1B02, env.param(.ci(1)), ci);
+    open_posted(env, ci, 16'h1510, POLICY_PROCESS, 1 << 20, y);
+    begin
+      Frame boundary[$];
+      boundary.push_back(env.data(y, 1, 1, 0, 512, 0, 1));
+      boundary.push_back(env.data(y, 1, 2, 512, 512));
+      boundary.push_back(env.data(y, 2, 4, 4096, 512, 0, 1));
+      boundary.push_back(env.data(y, 2, 5, 4608, 512));
+      boundary.push_back(env.data(y, 3, 7, 8192, 512, 0, 1));
+      boundary.push_back(env.data(y, 4, 9, 12288, 512, 0, 1));
+      boundary.push_back(env.data(y, 4, 10, 12800, 512, 1));
+      foreach (boundary[i]) begin
+        env.send(boundary[i]);
+        if (i >= 2) sample.push_back(boundary[i]);
+      end
     end
     env.wait_quiet();
     if (!TbStats::tracker_observed) begin
@@ -1425,6 +1450,11 @@ class TestLib;
                     c, r
                 )
                 ));
+    end
+    for (int c = 1; c < 11; c++) begin
+      bit seen = 1'b0;
+      foreach (sample[i]) if (sample[i].frame_class == c) seen = 1'b1;
+      env.check(seen, $sformatf("no frame of the class \"%s\" was sampled", names[c]));
     end
   endtask
 
@@ -3021,11 +3051,12 @@ class TestLib;
     env.wait_quiet();
     env.close_exchange(x);
 
-    // start check: the youngest open sequence takes the gap, under each policy
+    // a start ends the open sequence, with no SEQ_CNT missing or after a gap
     for (int policy = 0; policy < 3; policy++) begin
       open_posted(env, ci, 16'h0110 + 16'(policy), policy, 65536, x);
       expect_frame(env, env.data(x, 1, 1, 0, 256, 0, 1), 0, "older sequence opens");
-      expect_frame(env, env.data(x, 2, 2, 4096, 256, 0, 1), 0, "younger sequence opens");
+      expect_frame(env, env.data(x, 2, 2, 4096, 256, 0, 1), policy == 0 ? 12 : 0,
+                   "start with no SEQ_CNT missing");
       expect_frame(env, env.data(x, 3, 6, 8192, 256, 1, 1), policy == 0 ? 12 : 0,
                    "start after a gap");
       env.wait_quiet();
@@ -3064,6 +3095,17 @@ class TestLib;
     // first frames missing, normal mode
     open_posted(env, normal, 16'h0140, POLICY_PROCESS, 65536, x);
     expect_frame(env, env.data(x, 1, 2, 512, 256, 1, 0), 0, "sequence without its first frames");
+    env.wait_quiet();
+    env.close_exchange(x);
+
+    // normal mode: a flagged frame of an open SEQ_ID is a copy, whatever its SEQ_CNT
+    open_posted(env, normal, 16'h0141, POLICY_PROCESS, 65536, x);
+    expect_frame(env, env.data(x, 1, 0, 0, 256, 0, 1), 0, "sequence 1 opens");
+    expect_frame(env, env.data(x, 1, 1, 256, 256, 0, 0), 0, "sequence 1 continues");
+    expect_frame(env, env.data(x, 1, 5, 4096, 256, 1, 1), 9, "flagged frame ahead");
+    expect_frame(env, env.data(x, 1, 2, 4096, 256, 0, 1), 9,
+                 "flagged frame at the expected SEQ_CNT");
+    expect_frame(env, env.data(x, 1, 2, 512, 256, 1, 0), 0, "sequence 1 ends");
     env.wait_quiet();
     env.check_counters();
     env.close_exchange(x);

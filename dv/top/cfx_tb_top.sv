@@ -270,6 +270,7 @@ module cfx_tb_top #(
              LOGIN_LOG2, MAX_PAYLOAD);
     env.start_components();
     ExtraTests::run(env, test_name, extra);
+    if (!extra) ParkTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end

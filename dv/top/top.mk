@@ -74,6 +74,14 @@ top_random_seed2_SEED  := 2
 
 top_model_selftest_MODEL := top_model
 
+# Parked opening of a sequence: the worked cases and its limits
+TOP_PARK_TESTS := park_last_lost park_boundary_lost park_timeout park_held park_close park_crc \
+                  park_second_loss park_limit
+
+TESTS += $(addprefix top_,$(TOP_PARK_TESTS))
+
+$(foreach t,$(TOP_PARK_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+
 # ---- Known failures ---------------------------------------------------------
 # `make top-status` runs the top-level tests and sorts each result against
 # dv/top/expected_failures.txt: an unexpected failure fails the target, a
