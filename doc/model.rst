@@ -38,10 +38,10 @@ discarding state) or keeps the record of the sequence that ended in it
 (SEQ_ID and next SEQ_CNT). The ESB also holds the exchange's next SEQ_CNT,
 one held Discard Exchange delivery, one refused SEQ_ID, and the exchange
 state (open, ended, discarding, aborting, terminated, closed). With the
-switch ``RULE_CI_START_ENDS`` set, a frame that starts a sequence in
-continuously increasing mode ends the open one, with or without the start
-flag. The switch is clear by default, because that rule belongs to the parked
-opening, which is not built.
+switch ``RULE_CI_START_ENDS`` set, which is the default, a frame that starts a
+sequence in continuously increasing mode ends the open one, with or without
+the start flag, and in normal mode a flagged frame of an open SEQ_ID is a
+copy.
 
 The model's actions are listed below.
 
@@ -99,10 +99,9 @@ issuing after seven operations plus the end pass of the frame in its window.
 A further frame kind starts a sequence while the exchange's sequence is open.
 It ends that sequence and parks the new one in the ESB row under the same SSB
 index, without an SSB write (switch ``FIX_PARKED_OPEN``). The frame kind is
-sent only with the switch ``RULE_CI_START_ENDS`` set, which is clear by
-default, so the model checks the built pipeline, whose frame of this kind
-makes four context accesses. ``FIX_PARKED_OPEN`` stays set and acts only when
-such frames are sent. The parked state is a flag, the data token and the
+sent only with the switch ``RULE_CI_START_ENDS`` set, which is the default.
+With it clear the model checks a pipeline that never parks. The parked state
+is a flag, the data token and the
 activity bit in the ESB row. The next frame of a parked sequence reads no SSB
 and writes the SSB row and the ESB row. Timer checks, closes and reclaims of a
 parked sequence take its state from the ESB.
@@ -242,13 +241,15 @@ The parts of the design that neither model covers are listed below.
        nothing is parked after it. The split ranges and ``FIRST_BACK`` are
        never reached there, and the pipeline model has no SEQ_CNT. The worked
        cases of the parked opening (Coalinga-FC2 Microarchitecture, section
-       6.6) need directed tests under each policy.
+       6.6) are covered by the reference model's self-test and the directed
+       top-level tests named ``top_park_*``.
    * - Wheel slots, the per-login counter and the free SSB list of a parked
        sequence
      - The pipeline model has no wheel and no per-login counter, and it
        always frees the SSB of a reclaimed sequence. The limit check of a
-       parked opening and the release of a parked sequence at an abort need
-       directed tests.
+       parked opening and the release of a parked sequence at a close, an
+       abort and a termination are covered by the directed top-level tests
+       named ``top_park_*``.
 
 4 Decisions
 ===========
@@ -342,11 +343,12 @@ model, and each has to go into the specification.
        header pass is still there, and behind the second pass of a timer
        check of its exchange.
 
-Decisions D15 to D17 describe the parked opening, a planned change of the
-sequence tracker that is not built (Coalinga-FC2 Microarchitecture, section
-6). They are not in the Interface Specification. ``RULE_CI_START_ENDS`` is
-clear by default in both models, so no frame parks. The switches of decision
-D18 are set.
+Decisions D15 to D17 describe the parked opening of the sequence tracker
+(Coalinga-FC2 Microarchitecture, section 6). Decisions D15 and D16 replace
+decision D2 in normal mode and decision D3 where a sequence is open, and they
+are given in the Interface Specification, sections 8.1 to 8.3.
+``RULE_CI_START_ENDS`` is set by default in both models, and so are the
+switches of decision D18.
 
 5 Counterexamples and Rules
 ===========================
@@ -359,7 +361,7 @@ rule each produced. Cases S1 to S7 changed the engine's rules. Cases S8 to
 S11 show limits that no engine rule removes, and they became assumptions of
 the model and requirements on the initiator or the fabric. Case S13 led to a
 rule of the parked opening, which keeps every frame within three context
-accesses and is not built. The directed test
+accesses. The directed test
 named after S12 covers SEQ_CNT wrap (decision D1).
 
 .. list-table::
@@ -584,10 +586,11 @@ a non-zero status on any error. The options per model are in
    gcc -O2 -mcx16 -o build/model/sequence_rules build/model/sequence_rules.c -lpthread
    build/model/sequence_rules
 
-The results measured on an eight-core machine that was shared with other
-jobs are given below, with all threads. The default rows are the switches as
-set in the models, which check the built design. The parked opening rows set
-``RULE_CI_START_ENDS`` in both models.
+The results are given below. The default rows are the switches as set in the
+models, with ``RULE_CI_START_ENDS`` set, and were run by ``make model`` with all
+eight threads of a machine shared with other jobs. The rows with
+``RULE_CI_START_ENDS`` clear were run by hand on the same machine with
+``--threads 2``, so their times are not comparable with the default rows.
 
 .. list-table::
    :header-rows: 1
@@ -602,30 +605,30 @@ set in the models, which check the built design. The parked opening rows set
    * - Sequence rules
      - default
      - No error
-     - 7,986,936
-     - 26,295,414
-     - 28 s
-   * - Sequence rules
-     - parked opening
-     - No error
      - 7,939,248
      - 26,151,174
-     - 21 s
+     - 60 s
+   * - Sequence rules
+     - ``RULE_CI_START_ENDS`` clear
+     - No error
+     - 7,986,936
+     - 26,295,414
+     - 57 s
    * - Context pipeline
      - default
      - No error
-     - 4,521,214
-     - 11,700,860
-     - 21 s
-   * - Context pipeline
-     - parked opening
-     - No error
      - 5,682,349
      - 14,735,819
-     - 24 s
+     - 46 s
+   * - Context pipeline
+     - ``RULE_CI_START_ENDS`` clear
+     - No error
+     - 4,521,214
+     - 11,700,860
+     - 93 s
 
 The context pipeline figures are for the model with the timer check as two
 pipeline passes. Each verifier uses about 480 MB. Setting one fix switch to
 false reproduces its counterexample in under 30 s, except
 ``FIX_WAIT_BEHIND_TIMER``, whose counterexample takes about two minutes.
-Case P6 needs ``RULE_CI_START_ENDS`` set as well.
+Case P6 is reached only with ``RULE_CI_START_ENDS`` set.
