@@ -101,9 +101,8 @@ It ends that sequence and parks the new one in the ESB row under the same SSB
 index, without an SSB write (switch ``FIX_PARKED_OPEN``). The frame kind is
 sent only with the switch ``RULE_CI_START_ENDS`` set, which is the default.
 With it clear the model checks a pipeline that never parks. The parked state
-is a flag, the data token and the
-activity bit in the ESB row. The next frame of a parked sequence reads no SSB
-and writes the SSB row and the ESB row. Timer checks, closes and reclaims of a
+is a flag, the data token and the activity bit in the ESB row. The next frame
+of a parked sequence reads no SSB and writes the SSB row and the ESB row. Timer checks, closes and reclaims of a
 parked sequence take its state from the ESB.
 Each header pass counts the ESB and SSB reads it makes, and its end pass adds
 its writes (and the login read of an opening frame). A header pass of an
