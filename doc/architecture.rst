@@ -287,8 +287,9 @@ the wheel arms and disarms, the login map updates and the drop events. Its
 ports are listed in the table of section 3.7.
 
 The context pipeline issues one operation per cycle through the stages E (ESB
-read), S (SSB read), D (decide) and W (write and side effects). Its modules
-are listed below.
+read), S (SSB read), D (decide) and W (write and side effects). A sequence that
+a frame opens while it ends another is parked in the ESB until its next frame
+(section 3.11). Its modules are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -334,8 +335,10 @@ in the bits that hold the next SEQ_CNT of an ended sequence, so that a
 decision that releases both sequences of an exchange knows both slots. The
 decide stage turns every SSB it returns to the free list into a disarm when
 the SSB was open in the row before the operation, and the end pass that opens
-a sequence and a check that finds it alive each add one arm. W sends them in
-that order, at most three per operation.
+a sequence and a check that finds it alive each add one arm. A frame that
+parks a new sequence on the SSB of the sequence it ends (section 3.11)
+disarms that SSB at the ended sequence's slot without returning it. W sends
+them in that order, at most three per operation.
 
 3.5 Placement engine
 --------------------
@@ -737,128 +740,53 @@ not yet taken, a row is being captured or scanned, or a check is queued. An
 empty wheel takes a tick in the tick cycle itself, so its ``busy`` stays low
 and its clock runs for that one cycle.
 
-4 Clock Gating
-==============
-
-Every unit runs on its own gated clock from a ``cfx_clock_gate`` in
-``cfx_top``. Its enable is the unit's ``busy`` output, or a valid on any of its
-inputs, or ``rst``, so a unit never needs its own clock to wake up and resets
-with the block. The timer wheel's enable is ``rst``, its ``busy``, the
-prescaler's ``tick`` or ``s_arm_valid``. The enables are collected in the
-``cfx_top`` wire ``unit_clock_enable`` in the order below, which the testbench
-reads to check the idle target.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Bit
-     - Unit
-   * - 0
-     - RX ingress
-   * - 1
-     - login table
-   * - 2
-     - exchange lookup
-   * - 3
-     - sequence tracker
-   * - 4
-     - placement engine
-   * - 5
-     - AXI manager
-   * - 6
-     - host queues
-   * - 7
-     - registers
-   * - 8
-     - timer wheel
-   * - 9
-     - transmit sequencer (not built)
-   * - 10
-     - login reclaim
-
-5 Verification Observation Points
-=================================
-
-The sequence tracker reports every context access it makes on the signals
-``monitor_valid[2:0]``, ``monitor_ram[5:0]``, ``monitor_write[2:0]`` and
-``monitor_frame[47:0]`` inside ``cfx_seq_tracker``. They have one lane per
-RAM, because the three RAMs can be accessed in one cycle: lane 0 is the ESB
-RAM, lane 1 the SSB RAM and lane 2 the login RAM. Lane ``i`` carries its RAM
-number in ``monitor_ram[2i+1:2i]`` and the frame number of the operation in
-``monitor_frame[16i+15:16i]``, or FFFFh when the access was not made for a
-received frame. A bound
-monitor counts them per frame. Every ``cfx_ram_sp`` instance can be observed by
-a bound monitor for the accesses of the other RAMs.
-
-6 Planned Change: Parked Opening of a Sequence
-==============================================
-
-This section describes a planned change of the sequence tracker that is not
-built in this release. The tracker as built handles a frame that opens a
-sequence while another sequence of its exchange is open in continuously
-increasing mode by reading the open sequence's SSB and writing the new
-sequence's SSB, which is four context accesses. It keeps the outcomes of the
-interface specification. The parked opening brings every received data frame
-within three context accesses, and it changes the outcomes listed in section
-6.7.
+3.11 Parked opening of a sequence
+---------------------------------
 
 The sequence tracker keeps one ESB row per exchange and one SSB row per open
-sequence. Each ESB row has two sequence slots. A slot holds an open sequence
-(its SEQ_ID and SSB index) or the record of the sequence that ended in it. A
-received frame reads its ESB at the header pass, reads the SSB that the ESB
-points to when it needs one, and writes at the end pass what it changed. The
-interface specification (section 14) allows at most three of these accesses
-per received data frame.
+sequence that continues past its first frame. Each ESB row has two sequence
+slots. A slot holds an open sequence (its SEQ_ID, SSB index and wheel slot) or
+the record of the sequence that ended in it. A received frame reads its ESB at
+the header pass, reads the SSB that the ESB points to when it needs one, and
+writes at the end pass what it changed.
 
-6.1 Parked Opening
-------------------
+In continuously increasing SEQ_CNT mode a frame that starts a sequence while
+another sequence of its exchange is open ends that sequence (Interface
+Specification, section 8.3). The frame reads the open sequence's SSB for its
+expected SEQ_CNT and its byte count, and writes the ESB. A new sequence that
+continues would need its own SSB write as a fourth access. The new sequence is
+therefore parked. Its state after the opening frame is kept in the ESB write
+that the frame makes anyway, and it takes the SSB index of the sequence that
+the frame ended, without an SSB write. The next frame of the parked sequence
+reads only the ESB, and its end pass writes the SSB row and clears the park,
+which is three accesses. Every operation takes the state of a parked sequence
+from the ESB.
 
-In continuously increasing mode a frame that starts a sequence while another
-sequence of its exchange is open must read the open sequence's SSB, because
-that row holds the expected SEQ_CNT of the start check and the byte count of
-the open sequence's delivery. The frame then ends the open sequence, so it
-also writes the ESB. A new sequence that continues would need its own SSB
-write as a fourth access.
-
-The new sequence is therefore parked. Its state after the opening frame is
-kept in the ESB write that the frame makes anyway, and it takes the SSB index
-of the sequence that the frame ended, without an SSB write. The next frame of
-the parked sequence reads only the ESB, and its end pass writes the SSB row
-and clears the park, which is three accesses. Only the ESB knows the state of
-a parked sequence, so every operation takes it from there.
-
-The inherited index is what lets the timer find a parked sequence. The row
-under that index was last written by a sequence of the same exchange, so its
-valid bit is set and its ESB field names the right exchange. The first pass of
-a timer check (interface specification, section 9.3) therefore finds the
-owner as for any SSB. An SSB taken from the free list would hold another
-exchange's stale row and could not be parked.
+The inherited index lets the timer find a parked sequence. The row under that
+index was last written by a sequence of the same exchange, so its valid bit is
+set and its ESB field names the right exchange. The first pass of a timer check
+therefore finds the owner as for any SSB. An SSB taken from the free list
+would hold another exchange's row and could not be parked.
 
 The limit check of the header pass counts the sequence that the frame ends as
-gone in all three limits (open sequences of the exchange, ``CONCURRENT_SEQ``
-of the login and free SSBs), so a parked opening is never refused. The park
-needs no free-list pop, and neither the park nor the later move into the SSB
-row changes the login's open-sequence counter.
+gone in all three limits (open sequences of the exchange, ``CONCURRENT_SEQ`` of
+the login and free SSBs), so a parked opening is never refused. The park needs
+no free-list pop, and neither the park nor the later move into the SSB row
+changes the login's open-sequence counter. Under Discard Exchange the start
+never opens a sequence while another is open, because the loss discards the
+exchange, so nothing is parked. Normal mode never parks.
 
-The scheme rests on two rules that it adds to the specification (section
-6.7), which also hold the parked record to one per exchange.
+3.11.1 ESB row
+^^^^^^^^^^^^^^
 
-- In continuously increasing mode a frame that starts a sequence ends the open
-  sequence, also when it arrives without the start flag and when no SEQ_CNT is
-  missing. An exchange in this mode therefore has one open sequence at most.
-  Under Discard Exchange the start never opens a sequence while another is
-  open, because the loss discards the exchange, so nothing is parked.
-- In normal mode a flagged frame whose SEQ_ID is open is a copy (DUPLICATE).
-  Normal mode can have two open sequences and never parks.
-
-6.2 ESB and SSB Rows
---------------------
-
-The parked opening grows the ESB row from 446 to 462 bits. The RAM wrapper builds the 4,096-row
-ESB RAM from two banks of twelve 2048 x 39 macros (468 bits), so the row fits
-the same 24 macros. The smaller builds use rows of 468 or 512 bits and keep
-their macros too. The SSB row (155 bits) does not change. The fields that
-change are listed below, bit 0 first as in ``cfx_tracker_defs.vh``.
+The ESB row is 462 bits. The RAM wrapper builds the 4,096-row ESB RAM from two
+banks of twelve 2048 x 39 macros (468 bits), so the row fits the macros that a
+446-bit row used. The parked record shares bits 320:234 with the held delivery.
+The held delivery exists only under Discard Exchange and a parked sequence only
+under Process and Discard Sequence, and the policy of an exchange never
+changes. ``CFX_ESB_HELD_VALID`` (bit 233) stays clear under Process and Discard
+Sequence. Bits 320:311 are spare. The fields are listed below, bit 0 first as in
+``cfx_tracker_defs.vh``.
 
 .. list-table::
    :header-rows: 1
@@ -870,7 +798,7 @@ change are listed below, bit 0 first as in ``cfx_tracker_defs.vh``.
    * - ``CFX_SQ_PARKED``
      - 36 of a slot
      - 1
-     - the open sequence of the slot is parked; shares the cause bit of an ended record, read only with ``CFX_SQ_OPEN``
+     - the open sequence of the slot is parked; shares the low cause bit of an ended record and is read only with ``CFX_SQ_OPEN``
    * - ``CFX_ESB_PARK_EXPECTED``
      - 249:234
      - 16
@@ -906,31 +834,26 @@ change are listed below, bit 0 first as in ``cfx_tracker_defs.vh``.
    * - ``CFX_ESB_PARK_FIRST_BACK``
      - 310
      - 1
-     - first SEQ_CNT is ``EXPECTED - 2`` (opened without the flag) instead of ``EXPECTED - 1``
-   * - ``CFX_ESB_PARK_WHEEL``
-     - 316:311
-     - 6
-     - wheel slot of the latest arm
+     - first SEQ_CNT is ``EXPECTED - 2`` (opened without the flag after a gap) instead of ``EXPECTED - 1``
    * - ``CFX_ESB_PARK_TIME``
      - 461:446
      - 16
      - tick of the last accepted frame
-   * - ``CFX_ESB_ROW_W``
-     - 
-     - 462
-     - was 446
 
-The parked record shares bits 320:234 with the held delivery. The held
-delivery exists only under Discard Exchange and a parked sequence only under
-Process and Discard Sequence, and the policy of an exchange never changes.
-``CFX_ESB_HELD_VALID`` (bit 233) stays clear under Process and Discard
-Sequence. Bits 320:317 are spare. Where an operation needs the SSB row of a
-parked sequence, the row is rebuilt with the valid bit set, the SEQ_ID of the
+The wheel slot of the latest arm of a parked sequence is kept in its slot
+(``CFX_SQ_WHEEL``), as for every open sequence. A disarm of a parked sequence
+therefore names its own slot, never the slot of the sequence whose SSB it
+inherited.
+
+The read network rebuilds the SSB row of a parked sequence at stages S and D
+from the ESB as it is in that cycle, with the valid bit set, the SEQ_ID of the
 slot, the ESB index of the operation, the first SEQ_CNT from ``EXPECTED`` and
-``FIRST_BACK``, and every other field from the record of the same name.
+``FIRST_BACK``, and every other field from the record of the same name. The
+decision modules see the rebuilt row as the operand SSB, so a parked sequence
+needs no case of its own in them beyond the park and the move into the row.
 
-6.3 Operations
---------------
+3.11.2 Operations
+^^^^^^^^^^^^^^^^^
 
 The accesses of each operation are listed below. A read of the SSB that a
 parked slot points to is never made.
@@ -944,76 +867,80 @@ parked slot points to is never made.
      - Decision
    * - header pass, frame of an open, unparked sequence
      - ESB, its SSB
-     - 
-     - the checks of the interface specification, sections 8.2 to 8.5
+     -
+     - the checks of the Interface Specification, sections 8.2 to 8.5
    * - header pass, frame of a parked sequence
      - ESB
-     - 
-     - the same checks on the parked record
+     -
+     - the same checks on the rebuilt row
    * - header pass, frame that starts a sequence while another is open (continuously increasing)
      - ESB, the open sequence's SSB unless parked
-     - 
-     - stale check, then the loss of the open sequence; the limit check counts the open sequence as gone in all three limits; the new sequence takes a slot as today and is planned parked on the open sequence's SSB index, unless it ends in the same frame
+     -
+     - stale check, then the loss of the open sequence; the limit check counts the open sequence as gone in all three limits; the new sequence takes a slot as any new sequence does and is planned parked on the open sequence's SSB index, unless it ends in the same frame
    * - header pass, any other context frame
      - ESB
-     - 
+     -
      - as the specification gives; an exchange-opening frame reads the login row instead
    * - end pass, middle frame of an unparked sequence
-     - 
+     -
      - SSB
-     - 
+     -
    * - end pass, middle frame of a parked sequence
-     - 
+     -
      - SSB, ESB
-     - the SSB row is built from the record and the frame; the slot's park bit is cleared
+     - the SSB row is built from the rebuilt row and the frame; the slot's park bit is cleared
    * - end pass, frame that ends a sequence (parked or not)
-     - 
+     -
      - ESB
-     - result from the SSB read at the header pass or from the record; the SSB index returns to the free list
+     - result from the SSB row or the rebuilt row; the SSB index returns to the free list
    * - end pass, frame that starts a sequence while another is open
-     - 
+     -
      - ESB
-     - loss and result of the ended sequence, its ``LOSS`` entry written also when it is discarding; the new sequence's slot gets the SSB index, the park bit and the record; the wheel disarms the ended sequence's slot and arms the new one under the same index; no free list pop or push and no change of the login's open-sequence counter. When the new sequence ends in the same frame, or under Discard Exchange, nothing is parked, the index returns to the free list and the counter drops by one.
+     - loss and result of the ended sequence, its ``LOSS`` entry written also when it is discarding; the new sequence's slot gets the SSB index and the park bit, and the record gets the new sequence's state; the wheel disarms the ended sequence's slot and arms the new one under the same index; no free-list pop or return and no change of the login's counter. When the new sequence ends in the same frame, or under Discard Exchange, nothing is parked, the index returns to the free list and the counter drops by one
    * - end pass, frame that opens a sequence with no other open
-     - 
+     -
      - ESB, SSB
-     - unchanged, SSB from the free list
+     - SSB from the free list
    * - end pass, dropped frame (CRC, stale, duplicate, window checks)
-     - 
-     - 
+     -
+     -
      - nothing changes
    * - timer check, pass 1
      - SSB
-     - 
+     -
      - owner ESB from the row; a row whose valid bit is clear ends the check
    * - timer check, pass 2
-     - ESB, SSB
+     - ESB, SSB unless parked
      - ESB or SSB
-     - when the slot that points to the SSB is parked, expiry and wheel slot come from the record, a timeout writes the ESB only, and a re-arm writes ``PARK_WHEEL``; otherwise unchanged. A frame in its window whose header pass read the SSB, or the parked record that points to it, counts as activity
+     - when the slot that points to the SSB is parked, expiry comes from the rebuilt row, and a timeout or a re-arm writes the ESB only. A frame in its window whose header pass read the SSB, or the parked record that points to it, counts as activity
    * - ``CLOSE_EXCHANGE``, each pass
      - ESB, the SSB of the pass unless parked
      - ESB
-     - the loss entry of a parked sequence takes ``PARK_EXPECTED``; a parked sequence is released with its SSB index returned to the free list, the login's open-sequence counter decremented and the wheel disarmed at ``PARK_WHEEL``
+     - the loss entry of a parked sequence takes ``PARK_EXPECTED``; a parked sequence is released with its SSB index returned to the free list, the login's counter decremented and the wheel disarmed at the slot's wheel slot
    * - ABTS, ``ABORT_EXCHANGE``
      - ESB, the youngest SSB unless parked
      - ESB
-     - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence; a parked sequence is released as at a close, with the wheel disarmed at ``PARK_WHEEL`` and never at the slot held in the SSB row
+     - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence; a parked sequence is released as at a close
    * - terminate
      - ESB
      - ESB
-     - unchanged; a parked sequence is released as at a close, with the wheel disarmed at ``PARK_WHEEL``
+     - a parked sequence is released as at a close
    * - ``POST_BUFFER``
      - ESB
      - ESB
-     - unchanged; the parked record is carried along
+     - the parked record is carried along
 
 A frame of a parked sequence that does not end it is written through to the
 SSB, including a dropped frame of a discarding sequence that advances the
 expected SEQ_CNT. A parked sequence therefore never sees two frames in the
-ESB.
+ESB. The header pass plans both cases in two bits of the frame plan
+(``CFX_PLAN_PARK`` for a frame that parks its sequence, ``CFX_PLAN_PARKED`` for
+a frame of a parked sequence). For an unflagged start the plan keeps the
+frame's own first missing SEQ_CNT in ``LOSS_FIRST``, and the end pass reports
+the ended sequence's range from its expected SEQ_CNT to ``LOSS_FIRST - 1``.
 
-6.4 Accesses per Frame Class
-----------------------------
+3.11.3 Accesses per frame class
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Every frame class of a received data frame and its accesses are listed below.
 A frame that changes no state makes at most two (ESB read and SSB read). A
@@ -1105,219 +1032,161 @@ A frame that finds a loss under Discard Exchange writes the ESB instead of
 the SSB, so its total stays at three or below. A frame refused at a limit
 writes the ESB only.
 
-6.5 Pipeline Hazards
---------------------
+3.11.4 Pipeline hazards
+^^^^^^^^^^^^^^^^^^^^^^^
 
 Two waits keep a header pass from reading an SSB that its own decision will
 not use. Such a read would be a fourth access of a frame that then opens a
-sequence.
+sequence. They are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Hazard
      - Rule
-   * - The end pass of the frame before, which moves a sequence pointer of the same exchange (opens, ends or parks a sequence), is ahead of the header pass in the pipeline.
-     - The header pass waits at issue. While the header pass of the frame before is still at D, its plan is taken from the decision at D, because the held register has not been loaded yet (a frame without payload gives its end pass the cycle after its header pass).
+   * - The end pass of the frame before, which moves a sequence pointer of the same exchange (opens, ends, parks a sequence or moves a parked one into its SSB row), is ahead of the header pass in the pipeline.
+     - The header pass waits at issue. While the header pass of the frame before is still in E, S or D, the next header pass of that exchange waits too, because the held register has not been loaded yet (a frame without payload gives its end pass the cycle after its header pass).
    * - The second pass of a timer check of the same exchange is ahead of the header pass, and can time out the sequence whose SSB the header pass reads.
-     - The header pass waits at issue while the check is at E, S or D. A check comes once per arm of a sequence, so the wait is rare and lasts at most three cycles.
+     - The header pass waits at issue while the check is in E, S or D. A check comes once per arm of a sequence, so the wait is rare and lasts at most three cycles.
 
 The end pass of a parked sequence's middle frame writes the ESB and the SSB
 row in one W stage, so an operation behind it that read the parked ESB takes
-the row from that write (the rule that a changed pointer comes with its row).
+the row from that write (a changed pointer comes with its row). An operation
+that read an unparked SSB and finds the slot parked at S or D, because an end
+pass that parked it reached W in between, takes the rebuilt row instead.
 
-6.6 Worked Cases
-----------------
+The decide stage gains, on its critical path, one more select of the operand
+SSB (the rebuilt row of a parked sequence) and, in the limit check, a choice
+between two comparisons of the login's count that depends on whether the
+frame ends a sequence. The park record written by the end pass is a select on
+data that the SSB write already computes, under a plan bit held in a register.
+
+3.11.5 Worked cases
+^^^^^^^^^^^^^^^^^^^
 
 The cases below use one exchange in continuously increasing mode under
 Process, with sequence A (SEQ_ID 1, SEQ_CNT 0 to 3, frame 3 ends it),
 sequence B (SEQ_ID 2, SEQ_CNT 4 to 6) and sequence C (SEQ_ID 3, SEQ_CNT 7 to
 8). Frames 0 to 2 have arrived, so A is open in slot 0 with SSB index k and
 expected SEQ_CNT 3, and slot 1 is unused. Accesses are given as ESB read,
-ESB write, SSB read, SSB write.
+ESB write, SSB read, SSB write. The directed tests of the sequence tracker run
+each case under every policy that it names, shifted by one SEQ_CNT and SEQ_ID
+because their command frame opens the exchange with SEQ_CNT 0.
 
-6.6.1 Last frame of A lost
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+Last frame of A lost. Frame 3 is lost and frame 4 (flagged) arrives. The
+header pass reads the ESB and SSB k, finds 4 ahead of 3, and plans the loss of
+A and a parked B. The end pass writes ``LOSS`` (gap, SEQ_ID 1, 3 to 3) and
+``SEQ_DELIVERED`` (SEQ_ID 1, 0 to 2, flag ``LOSS``), and writes the ESB with
+slot 0 as the ended record of A, slot 1 open and parked with SSB index k,
+``PARK_EXPECTED`` 5 and ``FIRST_BACK`` clear. The wheel disarms k at A's slot
+and arms k at B's slot. Frame 4 made 1, 1, 1, 0. Frame 5 reads the ESB only,
+finds 5 equal to ``PARK_EXPECTED``, and its end pass writes SSB k (expected 6,
+first 4) and the ESB with the park bit clear (1, 1, 0, 1). Frame 6 reads the
+ESB and SSB k and delivers B, 4 to 6 (1, 1, 1, 0).
 
-Frame 3 is lost and frame 4 (flagged) arrives. The header pass reads the ESB
-and SSB k, finds 4 ahead of 3, and plans the loss of A and a parked B. The end
-pass writes ``LOSS`` (gap, SEQ_ID 1, 3 to 3) and ``SEQ_DELIVERED`` (SEQ_ID 1,
-0 to 2, flag ``LOSS``), and writes the ESB with slot 0 as the ended record of
-A, slot 1 open and parked with SSB index k, ``PARK_EXPECTED`` 5 and
-``FIRST_BACK`` clear. The wheel disarms k at A's slot and arms k at B's slot.
-Frame 4 made 1, 1, 1, 0.
+Frames 3 and 4 lost. Frame 5 arrives without the start flag and SEQ_ID 2 is
+not open. The header pass reads the ESB and SSB k (expected 3). Because 5 is
+ahead of 3 the split point is 4, so A's ``LOSS`` names 3 to 3 and B's
+``FIRST_MISSING`` loss names 4 to 4. The end pass writes ``LOSS`` (gap, 1, 3
+to 3), ``SEQ_DELIVERED`` (1, 0 to 2, ``LOSS``), ``LOSS`` (first missing, 2, 4
+to 4), and parks B with ``PARK_EXPECTED`` 6, ``FIRST_BACK`` set and
+``PARK_LOSS`` set (1, 1, 1, 0). Under Discard Sequence A's result is
+``SEQ_DISCARDED``, and B is parked discarding with frame 5 dropped. Under
+Discard Exchange nothing is parked. The frame writes ``LOSS`` (first missing,
+2, 3 to 4), ``SEQ_DISCARDED`` for 2 and for 1, and the exchange is discarding,
+which is 1, 1, 1, 0 as before.
 
-Frame 5 reads the ESB only, finds 5 equal to ``PARK_EXPECTED``, and its end
-pass writes SSB k (expected 6, first 4) and the ESB with the park bit clear
-(1, 1, 0, 1). Frame 6 reads the ESB and SSB k and delivers B, 4 to 6
-(1, 1, 1, 0). The entries are those of the interface specification today.
+Timeout of a parked sequence. After the first case, frames 5 and 6 are lost.
+The check for k at B's deadline reads SSB k in pass 1. The row is A's last
+row, valid and naming this ESB. Pass 2 reads the ESB, sees slot 1 parked on k,
+and takes expiry from ``PARK_TIME``. The timeout writes ``LOSS`` (timeout, 2,
+5 to 5) and ``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``), ends slot 1 with next
+SEQ_CNT 5, returns k to the free list and writes the ESB. A check that finds B
+not expired re-arms and writes the new wheel slot into slot 1. When A's
+deadline check and frame 4 meet, their order in the pipeline decides. Frame
+4's header pass waits behind the check, so it either finds A open and ends it
+with the gap loss 3 to 3, or finds A timed out and reads no SSB.
 
-6.6.2 Frames 3 and 4 lost
-^^^^^^^^^^^^^^^^^^^^^^^^^
+Discard Exchange with a held delivery. A held delivery needs two open
+sequences, which continuously increasing mode no longer has, so the case is in
+normal mode and is unchanged by the park. In continuously increasing mode under
+Discard Exchange, B's first frame (4) reads SSB k, finds the gap 3 to 3, and
+discards the exchange at once with ``LOSS`` (gap, 1, 3 to 3) and
+``SEQ_DISCARDED`` for 1 (1, 1, 1, 0).
 
-Frame 5 arrives without the start flag and SEQ_ID 2 is not open. The header
-pass reads the ESB and SSB k (expected 3). Because 5 is ahead of 3 the split
-point is 4, so A's ``LOSS`` names 3 to 3 and B's ``FIRST_MISSING`` loss names
-4 to 4. The end pass writes ``LOSS`` (gap, 1, 3 to 3), ``SEQ_DELIVERED`` (1,
-0 to 2, ``LOSS``), ``LOSS`` (first missing, 2, 4 to 4), and parks B with
-``PARK_EXPECTED`` 6, ``FIRST_BACK`` set and ``PARK_LOSS`` set (1, 1, 1, 0).
-Under Discard Sequence A's result is ``SEQ_DISCARDED``, and B is parked
-discarding with frame 5 dropped. Under Discard Exchange nothing is parked.
-The frame writes ``LOSS`` (first missing, 2, 3 to 4), ``SEQ_DISCARDED`` for 2
-and for 1, and the exchange is discarding, which is 1, 1, 1, 0 as before.
+Close that finds a parked sequence. After the first case the host closes the
+exchange while B is parked. The first pass reads the ESB, finds B as the only
+open sequence and parked, and reads no SSB. It writes ``LOSS`` (timeout, 2, 5
+to 5) from ``PARK_EXPECTED`` and ``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``),
+returns k to the free list, decrements the login's counter, disarms k at B's
+wheel slot and writes the ESB. The second pass finds no open sequence, frees
+the ESB index and writes ``COMMAND_DONE``. An abort or a reclaim terminate that
+finds B parked releases k in the same way, without the entries.
 
-The specification gives, under Process, one ``FIRST_MISSING`` loss 3 to 4 for
-B at frame 5, keeps A open, and reports A later by its timeout (``LOSS``
-3 to 3 with reason timeout). The new entries cover every lost SEQ_CNT once.
+CRC-bad frame in the middle. After the first case, frame 5 arrives with a bad
+CRC. Its header pass reads the ESB (1, 0, 0, 0) and its end pass changes
+nothing, so B stays parked. Frame 6 (end of sequence) reads the ESB, finds 6
+ahead of ``PARK_EXPECTED`` 5, and under Process writes ``LOSS`` (gap, 2, 5 to
+5) and ``SEQ_DELIVERED`` (2, 4 to 6, ``LOSS``), returns k and writes the ESB
+(1, 1, 0, 0). Under Discard Sequence frame 6 is dropped, and B gets the same
+``LOSS`` entry and then ``SEQ_DISCARDED``.
 
-6.6.3 Timeout of a parked sequence
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Second boundary loss while parked. After the first case, frames 5 and 6 are
+lost and frame 7 (C, flagged) arrives. The header pass reads the ESB only,
+because B is parked, and finds 7 ahead of ``PARK_EXPECTED`` 5. The end pass
+writes ``LOSS`` (gap, 2, 5 to 6) and ``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``)
+from the record and parks C on the same index k with ``PARK_EXPECTED`` 8 (1,
+1, 0, 0).
 
-After case 6.6.1, frames 5 and 6 are lost. The check for k at B's deadline
-reads SSB k in pass 1. The row is A's last row, valid and naming this ESB. Pass
-2 reads the ESB and SSB k, sees slot 1 parked on k, and takes expiry from
-``PARK_TIME``. The timeout writes ``LOSS`` (timeout, 2, 5 to 5) and
-``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``), ends slot 1 with next SEQ_CNT 5,
-returns k to the free list and writes the ESB. A check that finds B not expired re-arms and writes ``PARK_WHEEL`` to the
-ESB.
+4 Clock Gating
+==============
 
-No loss is pending at any time in this scheme. A sequence that has lost its
-tail is ended by the frame that reveals the loss, as the specification gives.
-When A's deadline check and frame 4 meet, their order in the pipeline decides
-as before. Frame 4's header pass waits behind the check (section 6.5), so it
-either finds A open and ends it with the gap loss 3 to 3, or finds A timed out
-and reads no SSB.
-
-6.6.4 Discard Exchange with a held delivery
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-A held delivery needs two open sequences, which continuously increasing mode
-no longer has, so the case is in normal mode. Sequence A (SEQ_ID 1, SEQ_CNT 0
-to 2) has lost frame 2 and is open with expected SEQ_CNT 2. Sequence B (SEQ_ID
-2, 0 to 1) opens with an SSB from the free list (1, 1, 0, 1) and completes
-while A is older and open, so B is held in the ESB (1, 1, 1, 0). The held
-record and the parked record share bits, which is safe because nothing is
-parked under Discard Exchange. At A's timeout the check writes ``LOSS``
-(timeout, 1, 2 to 2), ``SEQ_DISCARDED`` for 1 and then for 2, and the exchange
-is discarding. A first frame of C before that timeout would find A and the
-held B at the limit of two and be refused, which under Discard Exchange
-discards the exchange after the ``LIMIT`` entry. None of this changes.
-
-In continuously increasing mode under Discard Exchange, B's first frame (4)
-reads SSB k, finds the gap 3 to 3, and discards the exchange at once with
-``LOSS`` (gap, 1, 3 to 3) and ``SEQ_DISCARDED`` for 1 (1, 1, 1, 0).
-
-6.6.5 Close that finds a parked sequence
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-After case 6.6.1 the host closes the exchange while B is parked. The first
-pass reads the ESB, finds B as the only open sequence and parked, and reads no
-SSB. It writes ``LOSS`` (timeout, 2, 5 to 5) from ``PARK_EXPECTED`` and
-``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``), returns k to the free list,
-decrements the login's open-sequence counter, disarms k at ``PARK_WHEEL`` and
-writes the ESB. The second pass finds no open sequence, frees the ESB index
-and writes ``COMMAND_DONE``.
-
-An abort or a reclaim terminate that finds B parked releases k in the same
-way, without the entries. The disarm must use ``PARK_WHEEL``, because SSB row
-k still holds the wheel slot of A's last arm, and a disarm there would leave
-B's wheel bit set.
-
-6.6.6 CRC-bad frame in the middle
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-After case 6.6.1, frame 5 arrives with a bad CRC. Its header pass reads the
-ESB (1, 0, 0, 0) and its end pass changes nothing, so B stays parked. Frame 6
-(end of sequence) reads the ESB, finds 6 ahead of ``PARK_EXPECTED`` 5, and
-under Process writes ``LOSS`` (gap, 2, 5 to 5) and ``SEQ_DELIVERED`` (2, 4 to
-6, ``LOSS``) from the record, returns k and writes the ESB (1, 1, 0, 0). Under
-Discard Sequence frame 6 is dropped, and B gets the same ``LOSS`` entry and
-then ``SEQ_DISCARDED``.
-
-6.6.7 Second boundary loss while parked
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-After case 6.6.1, frames 5 and 6 are lost and frame 7 (C, flagged) arrives.
-The header pass reads the ESB only, because B is parked, and finds 7 ahead of
-``PARK_EXPECTED`` 5. The end pass writes ``LOSS`` (gap, 2, 5 to 6) and
-``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``) from the record and parks C on the
-same index k with ``PARK_EXPECTED`` 8 (1, 1, 0, 0).
-
-6.7 Changes to the Specification
---------------------------------
-
-Building the parked opening changes three outcomes of the interface
-specification. In continuously increasing mode a flagged start ends the open
-sequence also when no SEQ_CNT is missing before it. An unflagged start ends
-the open sequence with its share of the missing range, where the tracker as
-built reports ``FIRST_MISSING`` from the exchange's next SEQ_CNT and leaves
-the open sequence to its timeout. In normal mode every flagged frame of an
-open SEQ_ID is a copy, where today it is a copy only when its SEQ_CNT is
-behind.
-
-The text that the change brings into each section of the interface
-specification is summarized below. Section 17 then no longer lists the parked
-opening.
+Every unit runs on its own gated clock from a ``cfx_clock_gate`` in
+``cfx_top``. Its enable is the unit's ``busy`` output, or a valid on any of its
+inputs, or ``rst``, so a unit never needs its own clock to wake up and resets
+with the block. The timer wheel's enable is ``rst``, its ``busy``, the
+prescaler's ``tick`` or ``s_arm_valid``. The enables are collected in the
+``cfx_top`` wire ``unit_clock_enable`` in the order below, which the testbench
+reads to check the idle target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 85
 
-   * - Section
-     - Change
-   * - 8.1 Open sequences
-     - A sequence that the same frame ends gives up its place in all three
-       limits before the check, so the sequence that the frame opens is never
-       refused for the exchange's limit, for ``CONCURRENT_SEQ`` or for want of
-       a free SSB. A new sequence that continues is parked on the ended
-       sequence's SSB, and the park leaves the login's count of open
-       sequences unchanged.
-   * - 8.2 Start of a sequence
-     - In normal mode, where every first frame has SEQ_CNT 0, a flagged frame
-       of an open SEQ_ID is always a copy (``DUPLICATE``).
-   * - 8.3 SEQ_CNT
-     - In continuously increasing mode a frame that starts a sequence while
-       another is open ends that sequence with a loss, with or without the
-       flag, so the exchange has at most one open sequence and never holds a
-       delivery. The loss runs from the open sequence's expected SEQ_CNT
-       ``e`` to ``b - 1`` and is written in a ``LOSS`` entry with that
-       sequence's SEQ_ID, also when it is discarding. For a flagged frame
-       ``b`` is the frame's SEQ_CNT ``c``. For an unflagged frame ``b`` is
-       ``c - 1`` when ``c`` is ahead of ``e`` and ``c`` otherwise, and the
-       frame's own sequence then reports ``FIRST_MISSING`` from ``b`` to
-       ``c - 1``. Under Discard Exchange an unflagged frame reports only its
-       own ``FIRST_MISSING`` loss from ``e`` to ``c - 1``, and the open
-       sequence is discarded with the exchange. An empty range (``b`` equal
-       to ``e`` or to ``c``) has its last SEQ_CNT one below its first.
-   * - 9.3 Timeout
-     - A frame counts as activity of every sequence whose SSB or parked
-       record its header pass read, from its header pass to its end pass,
-       whether its end pass accepts or drops it. A frame that its header
-       pass drops for its login or its exchange counts for no sequence. A
-       sequence that a frame ends by starting the next one ends with the
-       frame's loss, not by timeout.
-   * - 9.4 Abort
-     - Each open sequence, parked ones included, is released as at a close.
-       Its SSB returns to the free list, the login's count of open sequences
-       drops by one and its timer is disarmed.
-   * - 12.2 Drop precedence
-     - A discarding sequence still reports the range charged to it when a
-       frame starts a sequence. An unflagged frame that opens a sequence
-       while another is open reports the ``FIRST_MISSING`` range of section
-       8.3.
-   * - 13 Requests that meet
-     - A timer check and a frame in its window: the frame counts as activity
-       of every sequence whose SSB or parked record its header pass read, a
-       last frame completes its sequence, and a frame that starts the next
-       sequence ends the open one with its own loss.
-   * - 14 Context accesses
-     - The access table gains the classes of section 6.4: a frame that opens
-       a sequence and ends another (three accesses, or two when the ended
-       sequence was parked), and the next frame of a parked sequence (three
-       when the sequence continues, two when it ends).
-   * - 16 Assumptions
-     - In continuously increasing mode the initiator sends the last frame of
-       a sequence before the first frame of the next and gives every frame of
-       an exchange its own SEQ_CNT. Otherwise the next sequence's first frame
-       can end a sequence of which no SEQ_CNT is missing, with an empty
-       ``LOSS`` range.
+   * - Bit
+     - Unit
+   * - 0
+     - RX ingress
+   * - 1
+     - login table
+   * - 2
+     - exchange lookup
+   * - 3
+     - sequence tracker
+   * - 4
+     - placement engine
+   * - 5
+     - AXI manager
+   * - 6
+     - host queues
+   * - 7
+     - registers
+   * - 8
+     - timer wheel
+   * - 9
+     - transmit sequencer (not built)
+   * - 10
+     - login reclaim
+
+5 Verification Observation Points
+=================================
+
+The sequence tracker reports every context access it makes on the signals
+``monitor_valid[2:0]``, ``monitor_ram[5:0]``, ``monitor_write[2:0]`` and
+``monitor_frame[47:0]`` inside ``cfx_seq_tracker``. They have one lane per
+RAM, because the three RAMs can be accessed in one cycle: lane 0 is the ESB
+RAM, lane 1 the SSB RAM and lane 2 the login RAM. Lane ``i`` carries its RAM
+number in ``monitor_ram[2i+1:2i]`` and the frame number of the operation in
+``monitor_frame[16i+15:16i]``, or FFFFh when the access was not made for a
+received frame. A bound
+monitor counts them per frame. Every ``cfx_ram_sp`` instance can be observed by
+a bound monitor for the accesses of the other RAMs.
