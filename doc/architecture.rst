@@ -845,8 +845,9 @@ The wheel slot of the latest arm of a parked sequence is kept in its slot
 therefore names its own slot, never the slot of the sequence whose SSB it
 inherited.
 
-The read network rebuilds the SSB row of a parked sequence at stages S and D
-from the ESB as it is in that cycle, with the valid bit set, the SEQ_ID of the
+The read network rebuilds the SSB row of a parked sequence at stage S from the
+ESB as it is in that cycle, and again at stage D when the write leaving W
+changes that ESB. The rebuilt row has the valid bit set, the SEQ_ID of the
 slot, the ESB index of the operation, the first SEQ_CNT from ``EXPECTED`` and
 ``FIRST_BACK``, and every other field from the record of the same name. The
 decision modules see the rebuilt row as the operand SSB, so a parked sequence
@@ -1055,11 +1056,12 @@ the row from that write (a changed pointer comes with its row). An operation
 that read an unparked SSB and finds the slot parked at S or D, because an end
 pass that parked it reached W in between, takes the rebuilt row instead.
 
-The decide stage gains, on its critical path, one more select of the operand
-SSB (the rebuilt row of a parked sequence) and, in the limit check, a choice
-between two comparisons of the login's count that depends on whether the
-frame ends a sequence. The park record written by the end pass is a select on
-data that the SSB write already computes, under a plan bit held in a register.
+The decide stage gains one more select of the operand SSB at its input (the
+row rebuilt from the write leaving W, whose fields come from a register) and,
+in the limit check, a choice between two comparisons of the login's count that
+depends on whether the frame ends a sequence. The park record written by the
+end pass is a select on data that the SSB write already computes, under a plan
+bit held in a register.
 
 3.11.5 Worked cases
 ^^^^^^^^^^^^^^^^^^^

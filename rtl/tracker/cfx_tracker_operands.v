@@ -260,6 +260,7 @@ module cfx_tracker_operands #(
 
   // ---- Stage D ------------------------------------------------------------------------------------
   wire [`CFX_SSB_W+2:0] d_reselect;
+  wire [`CFX_SSB_W+2:0] d_parked;
 
   assign d_is_end = d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END;
 
@@ -275,6 +276,9 @@ module cfx_tracker_operands #(
   assign d_reselect = (d_op_reg[`CFX_OPR_READS_ESB] || d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       d_op_reg, d_esb
   ) : {(`CFX_SSB_W + 3) {1'b0}};
+  assign d_parked = (d_op_reg[`CFX_OPR_READS_ESB] || d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
+      d_op_reg, w_esb_row
+  ) : {(`CFX_SSB_W + 3) {1'b0}};
 
   always @(*) begin
     d_has_ssb   = d_has_ssb_reg;
@@ -287,11 +291,14 @@ module cfx_tracker_operands #(
       d_ssb_index = w_ssb_index;
       d_ssb       = w_ssb_row;
     end
-    // a parked sequence takes its row from the ESB as it is now
-    if (d_reselect[`CFX_SSB_W] && d_reselect[`CFX_SSB_W+2]) begin
+    // A row parked by the write leaving W is rebuilt from that write, so the
+    // rebuilt fields come straight from its register. A row parked earlier
+    // was rebuilt at S.
+    if (w_valid && w_esb_we && w_esb_index == d_op_reg[`CFX_OPR_ESB] && d_parked[`CFX_SSB_W] &&
+        d_parked[`CFX_SSB_W+2]) begin
       d_has_ssb   = 1'b1;
-      d_ssb_index = d_reselect[`CFX_SSB_W-1:0];
-      d_ssb       = parked_row(d_op_reg[`CFX_OPR_ESB], d_esb, d_reselect[`CFX_SSB_W+1]);
+      d_ssb_index = d_parked[`CFX_SSB_W-1:0];
+      d_ssb       = parked_row(d_op_reg[`CFX_OPR_ESB], w_esb_row, d_parked[`CFX_SSB_W+1]);
     end
     if (d_is_end) begin
       d_has_ssb   = held_has_ssb_reg;

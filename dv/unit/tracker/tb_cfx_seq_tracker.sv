@@ -2,6 +2,7 @@
 // tb_cfx_seq_tracker.sv : sequence tracker unit testbench
 // ============================================================================
 `include "cfx_defs.vh"
+`include "cfx_tracker_defs.vh"
 
 // Expected values are written as plain integers and compared with record
 // fields, so width warnings are off for the testbench.

@@ -1555,6 +1555,13 @@ task automatic test_reclaim();
   timer_end();
 endtask
 
+// end passes that park a sequence
+int parks;
+always @(posedge clk)
+  if (!rst && dut.d_valid_reg && dut.advance && dut.d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END &&
+      dut.dec_esb_we && dut.held_plan_reg[`CFX_PLAN_PARK])
+    parks++;
+
 // ---- Random traffic with invariants --------------------------------------------------------------
 // Several exchanges with interleaved sequences, faults, host operations and
 // reset in mid-traffic. Checks the record stream structure, one outcome per
@@ -1563,6 +1570,8 @@ task automatic test_random(int frames, bit with_reset);
   int open_esb[$];
   int next_cnt[int];
   int next_seq[int];
+  int seq_frames[int];
+  bit ci_of[int];
   bit [15:0] ox_of[int];
   int frames_sent;
   int headers;
@@ -1572,6 +1581,7 @@ task automatic test_random(int frames, bit with_reset);
   int handle;
   int over_three;
   over_three = 0;
+  parks = 0;
   begin_test($sformatf("random traffic, reset %0d", with_reset));
   install_login(SLOT_A, SID_A, make_param(2112, 64, 2, 7, 1'b0, 1'b0));
   install_login(SLOT_B, SID_B, make_param(1024, 8, 1, 7, 1'b1, 1'b1));
@@ -1594,7 +1604,10 @@ task automatic test_random(int frames, bit with_reset);
       if (esb_of(sid, ox) >= 0 && !(esb_of(sid, ox) inside {open_esb})) begin
         open_esb.push_back(esb_of(sid, ox));
         ox_of[esb_of(sid, ox)] = ox;
-        next_cnt[esb_of(sid, ox)] = 0;
+        // the command frame was SEQ_CNT 0 of the exchange's counter
+        ci_of[esb_of(sid, ox)] = sid == SID_B;
+        next_cnt[esb_of(sid, ox)] = sid == SID_B ? 1 : 0;
+        seq_frames[esb_of(sid, ox)] = 0;
         next_seq[esb_of(sid, ox)] = 2;
       end
     end else if (action < 12) begin
@@ -1616,6 +1629,12 @@ task automatic test_random(int frames, bit with_reset);
       e   = open_esb[x];
       sid = esb_reserved[e] ? SID_A : SID_A;
       foreach (tag_of_key[k]) if (tag_of_key[k] == e) sid = k[39:16];
+      // continuously increasing mode: now and then the next sequence starts
+      // before the last frame of the open one
+      if (ci_of[e] && seq_frames[e] != 0 && $urandom_range(10) == 0) begin
+        seq_frames[e] = 0;
+        next_seq[e]   = (next_seq[e] + 1) % 200 + 2;
+      end
       f = seq_frame(
           sid,
           ox_of[e],
@@ -1623,7 +1642,7 @@ task automatic test_random(int frames, bit with_reset);
           8'(next_seq[e]),
           next_cnt[e],
           next_cnt[e],
-          next_cnt[e] == 0,
+          seq_frames[e] == 0,
           $urandom_range(
               4
           ) == 0,
@@ -1638,11 +1657,14 @@ task automatic test_random(int frames, bit with_reset);
       end
       if ($urandom_range(10) == 0) f.rx_id = 16'hFFFF;
       if ($urandom_range(20) == 0) f.window = $urandom_range(70);
+      if (ci_of[e] && f.sof && $urandom_range(8) == 0) f.sof = 1'b0;
       void'(send(f));
       frames_sent++;
       next_cnt[e]++;
+      seq_frames[e]++;
       if (f.end_seq) begin
-        next_cnt[e] = 0;
+        if (!ci_of[e]) next_cnt[e] = 0;
+        seq_frames[e] = 0;
         next_seq[e] = (next_seq[e] + 1) % 200 + 2;
       end
     end
@@ -1683,8 +1705,10 @@ task automatic test_random(int frames, bit with_reset);
     int total;
     total = 0;
     for (int i = 0; i < 6; i++) total += access_count[f][i];
-    if (total > 4) fail($sformatf("frame %0d made %0d context accesses", f, total));
-    if (total > 3) over_three++;
+    if (total > 3) begin
+      fail($sformatf("frame %0d made %0d context accesses", f, total));
+      over_three++;
+    end
   end
   if (use_ref) begin
     int counted;
@@ -1698,8 +1722,8 @@ task automatic test_random(int frames, bit with_reset);
   commit_log.delete();
   delete_log.delete();
   free_log.delete();
-  $display("  %-40s done, %0d frames, %0d with four context accesses, %0d errors so far",
-           test_name, ends, over_three, errors);
+  $display("  %-40s done, %0d frames, %0d parked openings, %0d with four context accesses, %0d errors so far",
+           test_name, ends, parks, over_three, errors);
 endtask
 
 // ---- Sequence of tests ------------------------------------------------------------------------------
