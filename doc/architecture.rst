@@ -940,6 +940,12 @@ a frame of a parked sequence). For an unflagged start the plan keeps the
 frame's own first missing SEQ_CNT in ``LOSS_FIRST``, and the end pass reports
 the ended sequence's range from its expected SEQ_CNT to ``LOSS_FIRST - 1``.
 
+The end pass sends the ``LOSS`` and result entries of the sequence that the
+frame ends ahead of the frame's ``VERDICT`` record. The placement engine tags
+each entry with the count of verdicts before it, so these entries are
+released before the frame's own write responses are applied, and a write
+error of the frame is reported with the frame's sequence.
+
 3.11.3 Accesses per frame class
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -2,6 +2,7 @@
 // cfx_seq_tracker_checker.sv : sequence tracker handshake and order assertions
 // ============================================================================
 `include "cfx_defs.vh"
+`include "cfx_tracker_defs.vh"
 
 module cfx_seq_tracker_checker #(
     parameter int EXCH_LOG2  = 12,
@@ -43,7 +44,18 @@ module cfx_seq_tracker_checker #(
     input logic [`CFX_SLOT_W-1:0] m_map_slot,
     input logic [            2:0] monitor_valid,
     input logic [            5:0] monitor_ram,
-    input logic [            2:0] monitor_write
+    input logic [            2:0] monitor_write,
+    // decision stage
+    input logic                   advance,
+    input logic                   d_valid_reg,
+    input logic [ `CFX_OPR_W-1:0] d_op_reg,
+    input logic [`CFX_PLAN_W-1:0] held_plan_reg,
+    input logic                   free_pop,
+    input logic                   dec_esb_we,
+    input logic                   dec_ssb_we,
+    input logic                   dec_inc_valid,
+    input logic [            1:0] dec_dec_count,
+    input logic [            1:0] dec_push_count
 );
 
   // ---- Reset and initialisation ------------------------------------------------  a_idle_in_reset :
@@ -114,5 +126,20 @@ module cfx_seq_tracker_checker #(
 
   a_login_read_monitored :
   assert property (@(posedge clk) disable iff (rst) m_param_rd_valid == monitor_valid[2]);
+
+  // ---- Parked opening ----------------------------------------------------------------
+  logic d_end_pass;
+  assign d_end_pass = d_valid_reg && advance && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END;
+
+  // a parked sequence keeps the ended one's SSB and its place in the login count
+  a_park_keeps_ssb :
+  assert property (@(posedge clk) disable iff (rst)
+      d_end_pass && held_plan_reg[`CFX_PLAN_PARK] |-> !free_pop && dec_push_count == 2'd0 &&
+      !dec_inc_valid && dec_dec_count == 2'd0 && !dec_ssb_we);
+
+  // the SSB row of a parked sequence is written only with the ESB that clears the park
+  a_unpark_with_esb :
+  assert property (@(posedge clk) disable iff (rst)
+      d_end_pass && held_plan_reg[`CFX_PLAN_PARKED] && dec_ssb_we |-> dec_esb_we);
 
 endmodule

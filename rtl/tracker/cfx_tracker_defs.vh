@@ -204,10 +204,13 @@
 // ---- Record slots ------------------------------------------------------------------
 // Placement records of one operation, sent in slot order, which is the
 // order of completion entries of the interface specification (section 11.2).
-`define CFX_REC_MAIN            0
-`define CFX_REC_NEW_EXCHANGE    1
-`define CFX_REC_CHARGE_LOSS     2
-`define CFX_REC_CHARGE_RESULT   3
+// The entries of a sequence that the frame ends go ahead of its VERDICT, so
+// that the placement engine releases them before the frame's own write
+// responses, whose errors belong to the frame's sequence.
+`define CFX_REC_CHARGE_LOSS     0
+`define CFX_REC_CHARGE_RESULT   1
+`define CFX_REC_MAIN            2
+`define CFX_REC_NEW_EXCHANGE    3
 `define CFX_REC_LIMIT           4
 `define CFX_REC_LOSS            5
 `define CFX_REC_REJECT_LOSS     6

@@ -91,6 +91,7 @@ module cfx_tracker_end (
   reg                      abts_named;
   reg                      missing_first;
   reg [     `CFX_SQ_W-1:0] opened;
+  reg [   `CFX_PLOP_W-1:0] verdict;
   reg [              15:0] charge_first;
   reg [              15:0] charge_last;
 
@@ -605,19 +606,21 @@ module cfx_tracker_end (
     if (held_plan[`CFX_PLAN_KIND] != `CFX_PK_SEQ) commit_valid = held_plan[`CFX_PLAN_OPENS];
 
     // ---- VERDICT record
-    rec_valid[`CFX_REC_MAIN] = 1'b1;
-    rec_data[`CFX_PLOP_KIND] = `CFX_PL_VERDICT;
-    rec_data[`CFX_PLOP_HANDLE] = op_handle;
-    rec_data[`CFX_PLOP_WRITE] = write;
-    rec_data[`CFX_PLOP_LENGTH] = op_length;
-    rec_data[`CFX_PLOP_RING_SLOT] = uns_slot;
-    rec_data[`CFX_PLOP_RING_HDR] = held_hdr;
-    rec_data[`CFX_PLOP_RING_FLAGS] = held_flags;
-    rec_data[`CFX_PLOP_RING_RX_ID]   = (held_plan[`CFX_PLAN_KIND] == `CFX_PK_SEQ || abts_named) ?
+    verdict = {`CFX_PLOP_W{1'b0}};
+    verdict[`CFX_PLOP_KIND] = `CFX_PL_VERDICT;
+    verdict[`CFX_PLOP_HANDLE] = op_handle;
+    verdict[`CFX_PLOP_WRITE] = write;
+    verdict[`CFX_PLOP_LENGTH] = op_length;
+    verdict[`CFX_PLOP_RING_SLOT] = uns_slot;
+    verdict[`CFX_PLOP_RING_HDR] = held_hdr;
+    verdict[`CFX_PLOP_RING_FLAGS] = held_flags;
+    verdict[`CFX_PLOP_RING_RX_ID]   = (held_plan[`CFX_PLAN_KIND] == `CFX_PK_SEQ || abts_named) ?
                                      {4'd0, held_plan[`CFX_PLAN_ESB]} : `CFX_RX_ID_NONE;
-    rec_data[`CFX_PLOP_RING_CLASS]   = (held_plan[`CFX_PLAN_KIND] == `CFX_PK_FIRMWARE) ? `CFX_CLASS_FIRMWARE :
+    verdict[`CFX_PLOP_RING_CLASS]   = (held_plan[`CFX_PLAN_KIND] == `CFX_PK_FIRMWARE) ? `CFX_CLASS_FIRMWARE :
                                      (held_plan[`CFX_PLAN_KIND] == `CFX_PK_ABTS) ? `CFX_CLASS_ABTS :
                                      `CFX_CLASS_CONTEXT;
+    rec_valid[`CFX_REC_MAIN] = 1'b1;
+    rec_data[`CFX_REC_MAIN*`CFX_PLOP_W+:`CFX_PLOP_W] = verdict;
     drop_valid = !write;
     drop_reason = (reason == `CFX_DROP_NONE) ? `CFX_DROP_DISCARD : reason;
     accept_valid = write;

@@ -301,9 +301,9 @@ module cfx_tracker_header #(
             if (esb[`CFX_ESB_SEQCNT_CI] && any_open && has_ssb &&
                 policy != `CFX_POLICY_DISCARD_EXCH) begin
               split = ahead(seq_cnt, ssb_row[`CFX_SSB_EXPECTED]) ? seq_cnt - 16'd1 :
-                                                                   ssb_row[`CFX_SSB_EXPECTED];
-              plan[`CFX_PLAN_LOSS_FIRST]  = split;
-              plan[`CFX_PLAN_CHARGE]      = 1'b1;
+                  ssb_row[`CFX_SSB_EXPECTED];
+              plan[`CFX_PLAN_LOSS_FIRST] = split;
+              plan[`CFX_PLAN_CHARGE] = 1'b1;
               plan[`CFX_PLAN_CHARGE_SLOT] = youngest;
             end
           end

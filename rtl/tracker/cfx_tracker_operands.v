@@ -184,21 +184,21 @@ module cfx_tracker_operands #(
     input which;
     reg [`CFX_SQ_W-1:0] slot;
     begin
-      slot                              = which ? row[`CFX_ESB_SLOT1] : row[`CFX_ESB_SLOT0];
-      parked_row                        = {SSB_ROW_W{1'b0}};
-      parked_row[`CFX_SSB_VALID]        = 1'b1;
-      parked_row[`CFX_SSB_SEQ_ID]       = slot[`CFX_SQ_ID];
-      parked_row[`CFX_SSB_ESB]          = index;
-      parked_row[`CFX_SSB_RING]         = row[`CFX_ESB_PARK_RING];
-      parked_row[`CFX_SSB_EXPECTED]     = row[`CFX_ESB_PARK_EXPECTED];
-      parked_row[`CFX_SSB_OFFSET]       = row[`CFX_ESB_PARK_OFFSET];
+      slot = which ? row[`CFX_ESB_SLOT1] : row[`CFX_ESB_SLOT0];
+      parked_row = {SSB_ROW_W{1'b0}};
+      parked_row[`CFX_SSB_VALID] = 1'b1;
+      parked_row[`CFX_SSB_SEQ_ID] = slot[`CFX_SQ_ID];
+      parked_row[`CFX_SSB_ESB] = index;
+      parked_row[`CFX_SSB_RING] = row[`CFX_ESB_PARK_RING];
+      parked_row[`CFX_SSB_EXPECTED] = row[`CFX_ESB_PARK_EXPECTED];
+      parked_row[`CFX_SSB_OFFSET] = row[`CFX_ESB_PARK_OFFSET];
       parked_row[`CFX_SSB_FIRST]        = row[`CFX_ESB_PARK_EXPECTED] - 16'd1 -
                                           {15'd0, row[`CFX_ESB_PARK_FIRST_BACK]};
-      parked_row[`CFX_SSB_BYTES]        = {20'd0, row[`CFX_ESB_PARK_BYTES]};
-      parked_row[`CFX_SSB_LOSS]         = row[`CFX_ESB_PARK_LOSS];
-      parked_row[`CFX_SSB_DISCARDING]   = row[`CFX_ESB_PARK_DISCARDING];
-      parked_row[`CFX_SSB_UNS_SLOT]     = row[`CFX_ESB_PARK_UNS_SLOT];
-      parked_row[`CFX_SSB_TIME]         = row[`CFX_ESB_PARK_TIME];
+      parked_row[`CFX_SSB_BYTES] = {20'd0, row[`CFX_ESB_PARK_BYTES]};
+      parked_row[`CFX_SSB_LOSS] = row[`CFX_ESB_PARK_LOSS];
+      parked_row[`CFX_SSB_DISCARDING] = row[`CFX_ESB_PARK_DISCARDING];
+      parked_row[`CFX_SSB_UNS_SLOT] = row[`CFX_ESB_PARK_UNS_SLOT];
+      parked_row[`CFX_SSB_TIME] = row[`CFX_ESB_PARK_TIME];
       parked_row[`CFX_SSB_OFFSET_UNKNOWN] = row[`CFX_ESB_PARK_OFFSET_UNKNOWN];
     end
   endfunction

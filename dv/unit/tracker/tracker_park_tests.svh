@@ -32,7 +32,8 @@ endtask
 // Frames 0 to 2 of A at tick T_OPEN; returns A's SSB
 task automatic park_open_a(input int esb, input bit [15:0] ox_id, output int ssb);
   int n[3];
-  for (int i = 0; i < 3; i++) n[i] = send(seq_frame(SID_A, ox_id, esb, 8'(PARK_A), 1 + i, i, i == 0, 0));
+  for (int i = 0; i < 3; i++)
+    n[i] = send(seq_frame(SID_A, ox_id, esb, 8'(PARK_A), 1 + i, i, i == 0, 0));
   wait_idle();
   for (int i = 0; i < 3; i++) begin
     expect_frame(n[i], `CFX_DEST_DATA, ANY, esb, 64 * i);
@@ -57,9 +58,9 @@ task automatic park_b(input int esb, input bit [15:0] ox_id, input int ssb);
   n = send(seq_frame(SID_A, ox_id, esb, 8'(PARK_B), 5, 4, 1, 0));
   wait_idle();
   expect_frame(n, `CFX_DEST_DATA, ANY, esb, 256);
-  expect_verdict(n, 1'b1);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_A, 4, 4, ANY, 0, 0, esb));
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, PARK_A, 1, 3, 192, F_LOSS, F_LOSS, esb));
+  expect_verdict(n, 1'b1);
   expect_outcome(0);
   expect_access(n, 1, 1, 1, 0, 0);
   void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
@@ -81,9 +82,9 @@ task automatic test_park_tail_lost(int policy);
   if (policy == `CFX_POLICY_DISCARD_EXCH) begin
     // the loss discards the exchange, so nothing is parked
     expect_frame(n[0], `CFX_DEST_DROP);
-    expect_verdict(n[0], 1'b0);
     void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_A, 4, 4, ANY, 0, 0, esb));
     void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, PARK_A, ANY, ANY, ANY, 0, 0, esb));
+    expect_verdict(n[0], 1'b0);
     expect_outcome(`CFX_DROP_DISCARD);
     void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
     expect_no_wheel();
@@ -97,11 +98,11 @@ task automatic test_park_tail_lost(int policy);
     return;
   end
   expect_frame(n[0], `CFX_DEST_DATA, ANY, esb, 256);
-  expect_verdict(n[0], 1'b1);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_A, 4, 4, ANY, 0, 0, esb));
   if (policy == `CFX_POLICY_PROCESS)
     void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, PARK_A, 1, 3, 192, F_LOSS, F_LOSS, esb));
   else void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, PARK_A, ANY, ANY, ANY, 0, 0, esb));
+  expect_verdict(n[0], 1'b1);
   expect_outcome(0);
   void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
   void'(expect_wheel(1'b1, ssb, SLOT_PARK));
@@ -140,9 +141,9 @@ task automatic test_park_unflagged(int policy);
   expect_access(n[0], 1, 1, 1, 0, 0);
   expect_frame(n[0], policy == `CFX_POLICY_PROCESS ? `CFX_DEST_DATA : `CFX_DEST_DROP, ANY, esb,
                320);
-  expect_verdict(n[0], policy == `CFX_POLICY_PROCESS);
   if (policy == `CFX_POLICY_DISCARD_EXCH) begin
     // only the frame's own loss, then both sequences are discarded
+    expect_verdict(n[0], 1'b0);
     void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_FIRST_MISSING, PARK_B, 4, 5, ANY, 0, 0, esb));
     void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, PARK_B, ANY, ANY, ANY, 0, 0, esb));
     void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, PARK_A, ANY, ANY, ANY, 0, 0, esb));
@@ -157,6 +158,7 @@ task automatic test_park_unflagged(int policy);
   if (policy == `CFX_POLICY_PROCESS)
     void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, PARK_A, 1, 3, 192, F_LOSS, F_LOSS, esb));
   else void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, PARK_A, ANY, ANY, ANY, 0, 0, esb));
+  expect_verdict(n[0], policy == `CFX_POLICY_PROCESS);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_FIRST_MISSING, PARK_B, 5, 5, ANY, 0, 0, esb));
   expect_outcome(policy == `CFX_POLICY_PROCESS ? 0 : `CFX_DROP_DISCARD);
   void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
@@ -236,8 +238,9 @@ task automatic test_park_release(int how);
     // the highest SEQ_CNT comes from the record
     host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'h7100 + esb);
     wait_idle();
-    void'(expect_event(`CFX_CPL_ABORTED, ANY, PARK_A, 4, 5, ANY, F_SEQ_ID_VALID, F_SEQ_ID_VALID,
-                       esb));
+    void'(expect_event(
+        `CFX_CPL_ABORTED, ANY, PARK_A, 4, 5, ANY, F_SEQ_ID_VALID, F_SEQ_ID_VALID, esb
+    ));
     void'(expect_event(`CFX_CPL_COMMAND_DONE, ANY, ANY, ANY, ANY, ANY, 0, 0, esb));
     expect_delete(esb);
     close_exchange(esb, 1'b1);
@@ -274,10 +277,19 @@ task automatic test_park_crc(int policy);
   n[0] = send(seq_frame(SID_A, 16'h3500, esb, 8'(PARK_B), 5, 4, 1, 0));
   wait_idle();
   expect_frame(n[0], `CFX_DEST_DATA, ANY, esb, 256);
-  expect_verdict(n[0], 1'b1);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_A, 4, 4, ANY, 0, 0, esb));
-  void'(expect_event(policy == `CFX_POLICY_PROCESS ? `CFX_CPL_SEQ_DELIVERED : `CFX_CPL_SEQ_DISCARDED,
-                     ANY, PARK_A, ANY, ANY, ANY, 0, 0, esb));
+  void'(expect_event(
+      policy == `CFX_POLICY_PROCESS ? `CFX_CPL_SEQ_DELIVERED : `CFX_CPL_SEQ_DISCARDED,
+      ANY,
+      PARK_A,
+      ANY,
+      ANY,
+      ANY,
+      0,
+      0,
+      esb
+  ));
+  expect_verdict(n[0], 1'b1);
   expect_outcome(0);
   wheel_log.delete();
 
@@ -291,7 +303,8 @@ task automatic test_park_crc(int policy);
   expect_access(n[1], 1, 1, 0, 0, 0);
   expect_frame(n[0], `CFX_DEST_DATA, ANY, esb, 320);
   expect_verdict(n[0], 1'b0);
-  expect_frame(n[1], policy == `CFX_POLICY_PROCESS ? `CFX_DEST_DATA : `CFX_DEST_DROP, ANY, esb, 384);
+  expect_frame(n[1], policy == `CFX_POLICY_PROCESS ? `CFX_DEST_DATA : `CFX_DEST_DROP, ANY, esb,
+               384);
   expect_verdict(n[1], policy == `CFX_POLICY_PROCESS);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_B, 6, 6, ANY, 0, 0, esb));
   if (policy == `CFX_POLICY_PROCESS)
@@ -318,9 +331,9 @@ task automatic test_park_again();
   wait_idle();
   expect_access(n[0], 1, 1, 0, 0, 0);
   expect_frame(n[0], `CFX_DEST_DATA, ANY, esb, 448);
-  expect_verdict(n[0], 1'b1);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_B, 6, 7, ANY, 0, 0, esb));
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, PARK_B, 5, 5, 64, F_LOSS, F_LOSS, esb));
+  expect_verdict(n[0], 1'b1);
   expect_outcome(0);
   void'(expect_wheel(1'b0, ssb, SLOT_PARK));
   void'(expect_wheel(1'b1, ssb, (T_PARK + 3 + E_D_TOV + 1) % 64));
@@ -353,9 +366,9 @@ task automatic test_park_rules();
   wait_idle();
   expect_access(n[0], 1, 1, 1, 0, 0);
   expect_frame(n[0], `CFX_DEST_DATA, ANY, esb, 192);
-  expect_verdict(n[0], 1'b1);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_A, 4, 3, ANY, 0, 0, esb));
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, PARK_A, 1, 3, 192, F_LOSS, F_LOSS, esb));
+  expect_verdict(n[0], 1'b1);
   expect_outcome(0);
   void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
   void'(expect_wheel(1'b1, ssb, SLOT_PARK));
@@ -406,8 +419,17 @@ task automatic test_park_back_to_back();
   rx_gap_percent = 0;
   for (int i = 0; i < 6; i++) begin
     // B 5 to 7 after A's tail was lost, then C 8 to 10 with 8 lost
-    f = seq_frame(SID_A, 16'h3800, esb, 8'(i < 3 ? PARK_B : PARK_C), i < 3 ? 5 + i : 6 + i, 4 + i,
-                  i == 0, i == 2 || i == 5, 0);
+    f = seq_frame(
+        SID_A,
+        16'h3800,
+        esb,
+        8'(i < 3 ? PARK_B : PARK_C),
+        i < 3 ? 5 + i : 6 + i,
+        4 + i,
+        i == 0,
+        i == 2 || i == 5,
+        0
+    );
     f.rel_off = 1'b0;
     n[i] = send(f);
   end
@@ -415,11 +437,11 @@ task automatic test_park_back_to_back();
   rx_gap_percent = 20;
   for (int i = 0; i < 6; i++) begin
     expect_frame(n[i], `CFX_DEST_DATA, ANY, esb, 0);
-    expect_verdict(n[i], 1'b1, 0);
     if (i == 0) begin
       void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, PARK_A, 4, 4, ANY, 0, 0, esb));
       void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, PARK_A, 1, 3, 192, F_LOSS, F_LOSS, esb));
     end
+    expect_verdict(n[i], 1'b1, 0);
     if (i == 2) void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, PARK_B, 5, 7, 0, F_LOSS, 0, esb));
     if (i == 3) begin
       // the unflagged start of C has nothing of B to report

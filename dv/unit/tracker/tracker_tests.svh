@@ -428,9 +428,9 @@ task automatic test_seqcnt_ci();
   expect_verdict(n[2], 1'b1);
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 3, 3, 64, F_LOSS, 0));
   expect_frame(n[3], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 192);
-  expect_verdict(n[3], 1'b1);
   // a whole sequence was lost: one gap report, and sequence 4 itself is complete
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, ANY, 4, 4));
+  expect_verdict(n[3], 1'b1);
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 4, 5, 5, 64, F_LOSS, 0));
   for (int i = 0; i < 4; i++) expect_outcome(0);
   close_exchange(esb);
@@ -1006,9 +1006,9 @@ task automatic test_ce_s6();
   n = send(seq_frame(SID_A, 16'h0100, esb, 8'd3, 3, 3, 0, 1, 256));
   wait_idle();
   expect_frame(n, `CFX_DEST_DROP);
-  expect_verdict(n, 1'b0);
   // an unflagged frame reports its first frames missing before the limit check
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_FIRST_MISSING, ANY, 1, ANY));
+  expect_verdict(n, 1'b0);
   void'(expect_event(`CFX_CPL_LIMIT, ANY, 3));
   expect_outcome(`CFX_DROP_LIMIT);
   close_exchange(esb);
@@ -1029,8 +1029,8 @@ task automatic test_ce_s8();
   n = send(f);
   wait_idle();
   expect_frame(n, `CFX_DEST_DROP);
-  expect_verdict(n, 1'b0);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, ANY, 1, 1));
+  expect_verdict(n, 1'b0);
   expect_outcome(`CFX_DROP_DISCARD);
   close_exchange(esb);
   end_test();
@@ -1408,8 +1408,8 @@ function automatic void take_frame_records(int handle, longint offset);
       checks++;
       if (p[`CFX_PLOP_KIND] == `CFX_PL_FRAME &&
           (p[`CFX_PLOP_DEST] != `CFX_DEST_DATA || p[`CFX_PLOP_OFFSET] != 32'(offset)))
-        fail($sformatf("FRAME %0d dest %0d offset %0d", handle, p[`CFX_PLOP_DEST],
-                       p[`CFX_PLOP_OFFSET]));
+        fail($sformatf(
+             "FRAME %0d dest %0d offset %0d", handle, p[`CFX_PLOP_DEST], p[`CFX_PLOP_OFFSET]));
       if (p[`CFX_PLOP_KIND] == `CFX_PL_VERDICT && !p[`CFX_PLOP_WRITE])
         fail($sformatf("VERDICT %0d not written", handle));
       plop_log.delete(i);
@@ -1436,7 +1436,8 @@ task automatic test_timeout_charge(int offset);
   install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1, E_D_TOV));
   open_exchange(esb, 16'h2600, `CFX_POLICY_PROCESS);
   // the command had SEQ_CNT 0
-  for (int i = 0; i < 2; i++) n[i] = send(seq_frame(SID_A, 16'h2600, esb, 8'd2, 1 + i, i, i == 0, 0));
+  for (int i = 0; i < 2; i++)
+    n[i] = send(seq_frame(SID_A, 16'h2600, esb, 8'd2, 1 + i, i, i == 0, 0));
   wait_idle();
   for (int i = 0; i < 2; i++) begin
     expect_frame(n[i], `CFX_DEST_DATA, ANY, esb, 64 * i);
@@ -1665,7 +1666,7 @@ task automatic test_random(int frames, bit with_reset);
       if (f.end_seq) begin
         if (!ci_of[e]) next_cnt[e] = 0;
         seq_frames[e] = 0;
-        next_seq[e] = (next_seq[e] + 1) % 200 + 2;
+        next_seq[e]   = (next_seq[e] + 1) % 200 + 2;
       end
     end
     if (with_reset && frames_sent == frames / 2) begin
@@ -1722,8 +1723,9 @@ task automatic test_random(int frames, bit with_reset);
   commit_log.delete();
   delete_log.delete();
   free_log.delete();
-  $display("  %-40s done, %0d frames, %0d parked openings, %0d with four context accesses, %0d errors so far",
-           test_name, ends, parks, over_three, errors);
+  $display(
+      "  %-40s done, %0d frames, %0d parked openings, %0d past three context accesses, %0d errors so far",
+      test_name, ends, parks, over_three, errors);
 endtask
 
 // ---- Sequence of tests ------------------------------------------------------------------------------
