@@ -1395,6 +1395,22 @@ static void test_park_boundary_lost(void) {
   CHECK(park_frame(2, 6, ES, 0) == REF_DROP_DISCARD);
   EXPECT_NONE();
 
+  begin("gap charged to a discarding sequence is reported");
+  setup_login(16, 2, 0, 1, 0);
+  cur_ox = PARK_OX;
+  cur_policy = DISCARD_SEQ;
+  CHECK(fx(1, 0, FS, 1, 0, 256) == REF_ACCEPT);
+  bind_current(PARK_OX, PARK_RX, DISCARD_SEQ);
+  CHECK(fx(1, 1, FS, 0, 256, 2200) == REF_DROP_OVERSIZE);
+  CHECK(fx(1, 2, FS, 0, 512, 256) == REF_DROP_DISCARD);
+  CHECK(fx(3, 6, 0, 0, 0, 256) == REF_DROP_DISCARD);
+  EXPECT(W_NEW, W_LOSS(REF_LOSS_REJECTED, 1, 1, 1),
+         W_LOSS(REF_LOSS_GAP, 1, 3, 4), W_DISC(1),
+         W_LOSS(REF_LOSS_FIRST_MISSING, 3, 5, 5));
+  CHECK(fx(3, 7, ES, 0, 256, 256) == REF_DROP_DISCARD);
+  EXPECT(W_DISC(3));
+  CHECK(ref_open_sequences() == 0);
+
   begin("unflagged start with no SEQ_CNT missing");
   park_setup(PROCESS, 0);
   CHECK(fx(2, 3, 0, 0, 0, 256) == REF_ACCEPT);

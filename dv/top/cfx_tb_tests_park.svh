@@ -188,6 +188,35 @@ class ParkTests;
       env.close_exchange(x);
     end
 
+    // the range charged to a discarding sequence is still reported: frame 1
+    // rejected, 3 to 5 lost, 5 the first frame of SEQ_ID 3
+    begin
+      Frame rejected;
+      Frame dropped;
+      Frame b6;
+      Frame b7;
+      int   losses;
+      open_a(env, ci, 16'h2120, POLICY_DISCARD_SEQ, x, a);
+      losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id);
+      rejected = env.data(x, 1, 1, 256, 2200, 0, 0);
+      rejected.flags[FL_FIRST_SEQ] = 1'b1;
+      dropped = env.data(x, 1, 2, 512, 256, 0, 0);
+      dropped.flags[FL_FIRST_SEQ] = 1'b1;
+      b6 = env.data(x, 3, 6, 12288, 256);
+      b7 = env.data(x, 3, 7, 12544, 256, 1);
+      TestLib::expect_frame(env, rejected, 8, "A frame 1 too long");
+      TestLib::expect_frame(env, dropped, 12, "A frame 2 of a discarding sequence");
+      TestLib::expect_frame(env, b6, 12, "unflagged frame 6 ends the discarding A");
+      TestLib::expect_frame(env, b7, 12, "frame 7 of the discarding sequence");
+      env.wait_quiet();
+      checked = '{rejected, dropped, b6, b7};
+      check_frames(env, checked, "6.6.2, discarding A");
+      losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) - losses;
+      env.check(losses == 3, $sformatf("discarding A: %0d LOSS entries, expected 3", losses));
+      env.check_counters();
+      env.close_exchange(x);
+    end
+
     // an unflagged start with no SEQ_CNT missing: both ranges empty
     open_a(env, ci, 16'h2110, POLICY_PROCESS, x, a);
     b3 = env.data(x, 2, 3, 8192, 256);
