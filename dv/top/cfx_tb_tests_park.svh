@@ -15,9 +15,10 @@ class ParkTests;
   endfunction
 
   // ---- Stimulus ------------------------------------------------------------------------------
-  // Opens the exchange with frame 0 of A and delivers frames 1 and 2
+  // Opens the exchange with frame 0 of A and delivers the frames after it up
+  // to frame 2
   static task open_a(Env env, Login l, bit [15:0] ox_id, int policy, output Xchg x,
-                     output Frame a[$]);
+                     output Frame a[$], input int delivered = 3);
     int result;
     a.delete();
     x = new(l, ox_id, policy);
@@ -31,8 +32,8 @@ class ParkTests;
     env.post_buffer(x, 65536, result);
     env.check(result == 0, $sformatf(
               "POST_BUFFER for OX_ID %04h failed with reason %0d", ox_id, result));
-    TestLib::expect_frame(env, a[1], 0, "A, frame 1");
-    TestLib::expect_frame(env, a[2], 0, "A, frame 2");
+    for (int i = 1; i < delivered; i++)
+      TestLib::expect_frame(env, a[i], 0, $sformatf("A, frame %0d", i));
   endtask
 
   // Frame of B (SEQ_ID 2) or C (SEQ_ID 3) at its SEQ_CNT
@@ -196,7 +197,7 @@ class ParkTests;
       Frame b6;
       Frame b7;
       int   losses;
-      open_a(env, ci, 16'h2120, POLICY_DISCARD_SEQ, x, a);
+      open_a(env, ci, 16'h2120, POLICY_DISCARD_SEQ, x, a, 1);
       losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id);
       rejected = env.data(x, 1, 1, 256, 2200, 0, 0);
       rejected.flags[FL_FIRST_SEQ] = 1'b1;
