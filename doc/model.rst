@@ -240,7 +240,7 @@ The parts of the design that neither model covers are listed below.
        nothing is parked after it. The split ranges and ``FIRST_BACK`` are
        never reached there, and the pipeline model has no SEQ_CNT. The worked
        cases of the parked opening (Coalinga-FC2 Microarchitecture, section
-       6.6) are covered by the reference model's self-test and the directed
+       3.11.5) are covered by the reference model's self-test and the directed
        top-level tests named ``top_park_*``.
    * - Wheel slots, the per-login counter and the free SSB list of a parked
        sequence
@@ -343,7 +343,7 @@ model, and each has to go into the specification.
        check of its exchange.
 
 Decisions D15 to D17 describe the parked opening of the sequence tracker
-(Coalinga-FC2 Microarchitecture, section 6). Decisions D15 and D16 replace
+(Coalinga-FC2 Microarchitecture, section 3.11). Decisions D15 and D16 replace
 decision D2 in normal mode and decision D3 where a sequence is open, and they
 are given in the Interface Specification, sections 8.1 to 8.3.
 ``RULE_CI_START_ENDS`` is set by default in both models, and so are the

@@ -1330,7 +1330,7 @@ static int park_frame(uint8_t seq_id, uint16_t cnt, uint16_t flags, int sof) {
 }
 
 static void test_park_last_lost(void) {
-  begin("6.6.1 last frame of A lost");
+  begin("parked opening, last frame of A lost");
   park_setup(PROCESS, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   CHECK(verdict.frame_class == REF_FC_START_ENDS);
@@ -1345,7 +1345,7 @@ static void test_park_last_lost(void) {
   CHECK(ref_open_sequences() == 0);
   CHECK(fx(1, 3, FS | ES, 0, 768, 256) == REF_DROP_STALE);
 
-  begin("6.6.1 last frame of A lost, B a single frame");
+  begin("parked opening, last frame of A lost, B a single frame");
   park_setup(PROCESS, 0);
   CHECK(park_frame(2, 4, ES, 1) == REF_ACCEPT);
   CHECK(verdict.frame_class == REF_FC_START_ENDS);
@@ -1353,7 +1353,7 @@ static void test_park_last_lost(void) {
          W_DELIV_RANGE(2, 4, 4, 0, REF_FLAG_LOSS));
   CHECK(ref_open_sequences() == 0);
 
-  begin("6.6.1 last frame of A lost, Discard Sequence");
+  begin("parked opening, last frame of A lost, Discard Sequence");
   park_setup(DISCARD_SEQ, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1));
@@ -1364,7 +1364,7 @@ static void test_park_last_lost(void) {
 }
 
 static void test_park_boundary_lost(void) {
-  begin("6.6.2 frames 3 and 4 lost, Process");
+  begin("parked opening, frames 3 and 4 lost, Process");
   park_setup(PROCESS, 0);
   CHECK(park_frame(2, 5, 0, 0) == REF_ACCEPT);
   CHECK(verdict.frame_class == REF_FC_START_ENDS);
@@ -1377,7 +1377,7 @@ static void test_park_boundary_lost(void) {
   EXPECT(W_DELIV_RANGE(2, 4, 6, REF_FLAG_LOSS, 0));
   CHECK(ref_open_sequences() == 0);
 
-  begin("6.6.2 frames 3 and 4 lost, Discard Sequence");
+  begin("parked opening, frames 3 and 4 lost, Discard Sequence");
   park_setup(DISCARD_SEQ, 0);
   CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1),
@@ -1387,7 +1387,7 @@ static void test_park_boundary_lost(void) {
   EXPECT(W_DISC(2));
   CHECK(ref_open_sequences() == 0);
 
-  begin("6.6.2 frames 3 and 4 lost, Discard Exchange");
+  begin("parked opening, frames 3 and 4 lost, Discard Exchange");
   park_setup(DISCARD_EXCH, 0);
   CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
   EXPECT(W_LOSS(REF_LOSS_FIRST_MISSING, 2, 3, 4), W_DISC(2), W_DISC(1));
@@ -1421,7 +1421,7 @@ static void test_park_boundary_lost(void) {
 }
 
 static void test_park_timeout(void) {
-  begin("6.6.3 timeout of a parked sequence");
+  begin("parked opening, timeout of a parked sequence");
   park_setup(PROCESS, 1);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
@@ -1434,7 +1434,7 @@ static void test_park_timeout(void) {
   CHECK(verdict.frame_class == REF_FC_OPEN_SEQ);
   EXPECT_NONE();
 
-  begin("6.6.3 timeout of a parked sequence, Discard Sequence");
+  begin("parked opening, timeout of a parked sequence, Discard Sequence");
   park_setup(DISCARD_SEQ, 1);
   CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1),
@@ -1445,7 +1445,7 @@ static void test_park_timeout(void) {
 }
 
 static void test_park_held(void) {
-  begin("6.6.4 held delivery, normal mode, timeout");
+  begin("parked opening, held delivery, normal mode, timeout");
   setup_login(16, 2, 0, 0, 1);
   ref_advance_time(10);
   cur_ox = PARK_OX;
@@ -1463,7 +1463,7 @@ static void test_park_held(void) {
   EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, 2, 2), W_DISC(1), W_DISC(2));
   CHECK(ref_open_sequences() == 0);
 
-  begin("6.6.4 held delivery, normal mode, third sequence refused");
+  begin("parked opening, held delivery, normal mode, third sequence refused");
   setup_login(16, 2, 0, 0, 0);
   cur_ox = PARK_OX;
   cur_policy = DISCARD_EXCH;
@@ -1475,7 +1475,7 @@ static void test_park_held(void) {
   CHECK(fx(3, 0, 0, 1, 0, 256) == REF_DROP_LIMIT);
   EXPECT(W_NEW, W_LIMIT(3), W_DISC(1), W_DISC(2));
 
-  begin("6.6.4 continuously increasing, Discard Exchange");
+  begin("parked opening, continuously increasing, Discard Exchange");
   park_setup(DISCARD_EXCH, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_DROP_DISCARD);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1));
@@ -1485,7 +1485,7 @@ static void test_park_held(void) {
 }
 
 static void test_park_close(void) {
-  begin("6.6.5 close that finds a parked sequence");
+  begin("parked opening, close that finds a parked sequence");
   park_setup(PROCESS, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
@@ -1495,7 +1495,7 @@ static void test_park_close(void) {
   CHECK(ref_open_sequences() == 0);
   CHECK(ref_live_exchanges() == 0);
 
-  begin("6.6.5 abort that finds a parked sequence");
+  begin("parked opening, abort that finds a parked sequence");
   park_setup(PROCESS, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
@@ -1506,7 +1506,7 @@ static void test_park_close(void) {
   EXPECT({REF_CPL_ABORTED, ANY, 1, 3, 4, 0, 0}, W_DONE, W_DONE);
   CHECK(ref_open_sequences() == 0);
 
-  begin("6.6.5 terminate that finds a parked sequence");
+  begin("parked opening, terminate that finds a parked sequence");
   reclaim_on = 1;
   park_setup(PROCESS, 0);
   reclaim_on = 0;
@@ -1521,7 +1521,7 @@ static void test_park_close(void) {
 }
 
 static void test_park_crc(void) {
-  begin("6.6.6 CRC-bad frame in the middle, Process");
+  begin("parked opening, CRC-bad frame in the middle, Process");
   park_setup(PROCESS, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
@@ -1535,7 +1535,7 @@ static void test_park_crc(void) {
          W_DELIV_RANGE(2, 4, 6, REF_FLAG_LOSS, 0));
   CHECK(ref_open_sequences() == 0);
 
-  begin("6.6.6 CRC-bad frame in the middle, Discard Sequence");
+  begin("parked opening, CRC-bad frame in the middle, Discard Sequence");
   park_setup(DISCARD_SEQ, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1));
@@ -1548,7 +1548,7 @@ static void test_park_crc(void) {
 }
 
 static void test_park_second_loss(void) {
-  begin("6.6.7 second boundary loss while parked");
+  begin("parked opening, second boundary loss while parked");
   park_setup(PROCESS, 0);
   CHECK(park_frame(2, 4, 0, 1) == REF_ACCEPT);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DELIV_LOSS(1));
@@ -1561,7 +1561,7 @@ static void test_park_second_loss(void) {
   CHECK(verdict.frame_class == REF_FC_PARKED_CLOSE);
   EXPECT(W_DELIV_RANGE(3, 7, 8, 0, REF_FLAG_LOSS));
 
-  begin("6.6.7 second boundary loss while parked, Discard Sequence");
+  begin("parked opening, second boundary loss while parked, Discard Sequence");
   park_setup(DISCARD_SEQ, 0);
   CHECK(park_frame(2, 5, 0, 0) == REF_DROP_DISCARD);
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1),

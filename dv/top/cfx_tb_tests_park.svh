@@ -104,7 +104,7 @@ class ParkTests;
               ));
   endtask
 
-  // ---- 6.6.1 Last frame of A lost ------------------------------------------------------------
+  // ---- Last frame of A lost ------------------------------------------------------------------
   static task park_last_lost(Env env);
     Login ci;
     Xchg x;
@@ -133,7 +133,7 @@ class ParkTests;
                             name, ", frame 3 of A after B started"});
       env.wait_quiet();
       checked = '{b4, b5, b6, a[3]};
-      check_frames(env, checked, {"6.6.1, ", name});
+      check_frames(env, checked, {"last frame of A lost, ", name});
       env.check_counters();
       env.close_exchange(x);
 
@@ -147,13 +147,13 @@ class ParkTests;
       if (policy != POLICY_DISCARD_EXCH) check_class(env, b5, REF_FC_OPEN_SEQ, name);
       env.wait_quiet();
       checked = '{b4, b5};
-      check_frames(env, checked, {"6.6.1 single frame, ", name});
+      check_frames(env, checked, {"last frame of A lost, single-frame B, ", name});
       env.check_counters();
       env.close_exchange(x);
     end
   endtask
 
-  // ---- 6.6.2 Frames 3 and 4 lost -------------------------------------------------------------
+  // ---- Frames 3 and 4 lost -------------------------------------------------------------------
   static task park_boundary_lost(Env env);
     Login ci;
     Xchg x;
@@ -181,7 +181,7 @@ class ParkTests;
       end
       env.wait_quiet();
       checked = '{b5, b6};
-      check_frames(env, checked, {"6.6.2, ", name});
+      check_frames(env, checked, {"frames 3 and 4 lost, ", name});
       losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) - losses;
       env.check(losses == (policy == POLICY_DISCARD_EXCH ? 1 : 2), $sformatf(
                 "%s: %0d LOSS entries for the boundary", name, losses));
@@ -211,7 +211,7 @@ class ParkTests;
       TestLib::expect_frame(env, b7, 12, "frame 7 of the discarding sequence");
       env.wait_quiet();
       checked = '{rejected, dropped, b6, b7};
-      check_frames(env, checked, "6.6.2, discarding A");
+      check_frames(env, checked, "frames 3 and 4 lost, discarding A");
       losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) - losses;
       env.check(losses == 3, $sformatf("discarding A: %0d LOSS entries, expected 3", losses));
       env.check_counters();
@@ -228,12 +228,12 @@ class ParkTests;
     check_class(env, b4, REF_FC_PARKED_CLOSE, "its sequence ends");
     env.wait_quiet();
     checked = '{b3, b4};
-    check_frames(env, checked, "6.6.2, empty ranges");
+    check_frames(env, checked, "frames 3 and 4 lost, empty ranges");
     env.check_counters();
     env.close_exchange(x);
   endtask
 
-  // ---- 6.6.3 Timeout of a parked sequence ----------------------------------------------------
+  // ---- Timeout of a parked sequence ----------------------------------------------------------
   static task park_timeout(Env env);
     Login ci;
     Xchg x;
@@ -266,7 +266,7 @@ class ParkTests;
       check_class(env, c7, REF_FC_OPEN_SEQ, {name, ", C frame 7"});
       env.wait_quiet();
       checked = '{opener_frame, late, c7, c8};
-      check_frames(env, checked, {"6.6.3, ", name});
+      check_frames(env, checked, {"parked timeout, ", name});
       delivered = env.host.count_entries(`CFX_CPL_SEQ_DELIVERED, x.rx_id) - delivered;
       env.check(delivered == (policy == POLICY_PROCESS ? 3 : 1), $sformatf(
                 "%s: %0d SEQ_DELIVERED entries", name, delivered));
@@ -275,7 +275,7 @@ class ParkTests;
     end
   endtask
 
-  // ---- 6.6.4 Discard Exchange with a held delivery -------------------------------------------
+  // ---- Discard Exchange with a held delivery -------------------------------------------------
   static task park_held(Env env);
     Login normal;
     Login ci;
@@ -321,7 +321,7 @@ class ParkTests;
       env.check(env.host.count_entries(`CFX_CPL_SEQ_DELIVERED, x.rx_id) == delivered,
                 "a sequence was delivered after the opening command");
       checked = '{older[0], older[1], younger[0], younger[1], older[2]};
-      check_frames(env, checked, "6.6.4, normal mode");
+      check_frames(env, checked, "held delivery, normal mode");
       env.check_counters();
       env.close_exchange(x);
     end
@@ -332,13 +332,13 @@ class ParkTests;
     TestLib::expect_frame(env, f, 12, "B frame 4 finds the gap");
     env.wait_quiet();
     checked = '{f};
-    check_frames(env, checked, "6.6.4, continuously increasing");
+    check_frames(env, checked, "held delivery, continuously increasing");
     env.check(ref_dpi_open_sequences() == 0, "the model keeps a sequence open");
     env.check_counters();
     env.close_exchange(x);
   endtask
 
-  // ---- 6.6.5 Close, abort and terminate of a parked sequence ---------------------------------
+  // ---- Close, abort and terminate of a parked sequence ---------------------------------------
   // Each ending releases the parked sequence: the login's count, the SSB and
   // the wheel are free again.
   static task park_close(Env env);
@@ -387,8 +387,8 @@ class ParkTests;
         end
       endcase
       checked = '{f};
-      check_frames(env, checked, {"6.6.5, ", name});
-      check_wheel_empty(env, 16, {"6.6.5, ", name});
+      check_frames(env, checked, {"parked release, ", name});
+      check_wheel_empty(env, 16, {"parked release, ", name});
 
       // both of the login's sequences are free again
       TestLib::open_posted(env, two, 16'h2410 + 16'(ending), POLICY_PROCESS, 65536, y);
@@ -404,7 +404,7 @@ class ParkTests;
     end
   endtask
 
-  // ---- 6.6.6 CRC-bad frame in the middle -----------------------------------------------------
+  // ---- CRC-bad frame in the middle -----------------------------------------------------------
   static task park_crc(Env env);
     Login ci;
     Xchg x;
@@ -430,13 +430,13 @@ class ParkTests;
         check_class(env, b6, REF_FC_PARKED_CLOSE, {name, ", B frame 6"});
       env.wait_quiet();
       checked = '{b4, bad, b6};
-      check_frames(env, checked, {"6.6.6, ", name});
+      check_frames(env, checked, {"CRC-bad middle frame, ", name});
       env.check_counters();
       env.close_exchange(x);
     end
   endtask
 
-  // ---- 6.6.7 Second boundary loss while parked -----------------------------------------------
+  // ---- Second boundary loss while parked -----------------------------------------------------
   static task park_second_loss(Env env);
     Login ci;
     Xchg x;
@@ -463,7 +463,7 @@ class ParkTests;
       check_class(env, c8, REF_FC_PARKED_CLOSE, {name, ", C frame 8"});
       env.wait_quiet();
       checked = '{b, c7, c8};
-      check_frames(env, checked, {"6.6.7, ", name});
+      check_frames(env, checked, {"second boundary loss, ", name});
       env.check_counters();
       env.close_exchange(x);
     end
