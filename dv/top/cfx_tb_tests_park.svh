@@ -15,9 +15,10 @@ class ParkTests;
   endfunction
 
   // ---- Stimulus ------------------------------------------------------------------------------
-  // Opens the exchange with frame 0 of A and delivers frames 1 and 2
+  // Opens the exchange with frame 0 of A and delivers the frames after it up
+  // to frame 2
   static task open_a(Env env, Login l, bit [15:0] ox_id, int policy, output Xchg x,
-                     output Frame a[$]);
+                     output Frame a[$], input int delivered = 3);
     int result;
     a.delete();
     x = new(l, ox_id, policy);
@@ -31,8 +32,8 @@ class ParkTests;
     env.post_buffer(x, 65536, result);
     env.check(result == 0, $sformatf(
               "POST_BUFFER for OX_ID %04h failed with reason %0d", ox_id, result));
-    TestLib::expect_frame(env, a[1], 0, "A, frame 1");
-    TestLib::expect_frame(env, a[2], 0, "A, frame 2");
+    for (int i = 1; i < delivered; i++)
+      TestLib::expect_frame(env, a[i], 0, $sformatf("A, frame %0d", i));
   endtask
 
   // Frame of B (SEQ_ID 2) or C (SEQ_ID 3) at its SEQ_CNT
@@ -103,7 +104,7 @@ class ParkTests;
               ));
   endtask
 
-  // ---- 6.6.1 Last frame of A lost ------------------------------------------------------------
+  // ---- Last frame of A lost ------------------------------------------------------------------
   static task park_last_lost(Env env);
     Login ci;
     Xchg x;
@@ -132,7 +133,7 @@ class ParkTests;
                             name, ", frame 3 of A after B started"});
       env.wait_quiet();
       checked = '{b4, b5, b6, a[3]};
-      check_frames(env, checked, {"6.6.1, ", name});
+      check_frames(env, checked, {"last frame of A lost, ", name});
       env.check_counters();
       env.close_exchange(x);
 
@@ -146,13 +147,13 @@ class ParkTests;
       if (policy != POLICY_DISCARD_EXCH) check_class(env, b5, REF_FC_OPEN_SEQ, name);
       env.wait_quiet();
       checked = '{b4, b5};
-      check_frames(env, checked, {"6.6.1 single frame, ", name});
+      check_frames(env, checked, {"last frame of A lost, single-frame B, ", name});
       env.check_counters();
       env.close_exchange(x);
     end
   endtask
 
-  // ---- 6.6.2 Frames 3 and 4 lost -------------------------------------------------------------
+  // ---- Frames 3 and 4 lost -------------------------------------------------------------------
   static task park_boundary_lost(Env env);
     Login ci;
     Xchg x;
@@ -180,10 +181,39 @@ class ParkTests;
       end
       env.wait_quiet();
       checked = '{b5, b6};
-      check_frames(env, checked, {"6.6.2, ", name});
+      check_frames(env, checked, {"frames 3 and 4 lost, ", name});
       losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) - losses;
       env.check(losses == (policy == POLICY_DISCARD_EXCH ? 1 : 2), $sformatf(
                 "%s: %0d LOSS entries for the boundary", name, losses));
+      env.check_counters();
+      env.close_exchange(x);
+    end
+
+    // the range charged to a discarding sequence is still reported: frame 1
+    // rejected, 3 to 5 lost, 5 the first frame of SEQ_ID 3
+    begin
+      Frame rejected;
+      Frame dropped;
+      Frame b6;
+      Frame b7;
+      int   losses;
+      open_a(env, ci, 16'h2120, POLICY_DISCARD_SEQ, x, a, 1);
+      losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id);
+      rejected = env.data(x, 1, 1, 256, 2200, 0, 0);
+      rejected.flags[FL_FIRST_SEQ] = 1'b1;
+      dropped = env.data(x, 1, 2, 512, 256, 0, 0);
+      dropped.flags[FL_FIRST_SEQ] = 1'b1;
+      b6 = env.data(x, 3, 6, 12288, 256);
+      b7 = env.data(x, 3, 7, 12544, 256, 1);
+      TestLib::expect_frame(env, rejected, 8, "A frame 1 too long");
+      TestLib::expect_frame(env, dropped, 12, "A frame 2 of a discarding sequence");
+      TestLib::expect_frame(env, b6, 12, "unflagged frame 6 ends the discarding A");
+      TestLib::expect_frame(env, b7, 12, "frame 7 of the discarding sequence");
+      env.wait_quiet();
+      checked = '{rejected, dropped, b6, b7};
+      check_frames(env, checked, "frames 3 and 4 lost, discarding A");
+      losses = env.host.count_entries(`CFX_CPL_LOSS, x.rx_id) - losses;
+      env.check(losses == 3, $sformatf("discarding A: %0d LOSS entries, expected 3", losses));
       env.check_counters();
       env.close_exchange(x);
     end
@@ -198,12 +228,12 @@ class ParkTests;
     check_class(env, b4, REF_FC_PARKED_CLOSE, "its sequence ends");
     env.wait_quiet();
     checked = '{b3, b4};
-    check_frames(env, checked, "6.6.2, empty ranges");
+    check_frames(env, checked, "frames 3 and 4 lost, empty ranges");
     env.check_counters();
     env.close_exchange(x);
   endtask
 
-  // ---- 6.6.3 Timeout of a parked sequence ----------------------------------------------------
+  // ---- Timeout of a parked sequence ----------------------------------------------------------
   static task park_timeout(Env env);
     Login ci;
     Xchg x;
@@ -236,7 +266,7 @@ class ParkTests;
       check_class(env, c7, REF_FC_OPEN_SEQ, {name, ", C frame 7"});
       env.wait_quiet();
       checked = '{opener_frame, late, c7, c8};
-      check_frames(env, checked, {"6.6.3, ", name});
+      check_frames(env, checked, {"parked timeout, ", name});
       delivered = env.host.count_entries(`CFX_CPL_SEQ_DELIVERED, x.rx_id) - delivered;
       env.check(delivered == (policy == POLICY_PROCESS ? 3 : 1), $sformatf(
                 "%s: %0d SEQ_DELIVERED entries", name, delivered));
@@ -245,7 +275,7 @@ class ParkTests;
     end
   endtask
 
-  // ---- 6.6.4 Discard Exchange with a held delivery -------------------------------------------
+  // ---- Discard Exchange with a held delivery -------------------------------------------------
   static task park_held(Env env);
     Login normal;
     Login ci;
@@ -291,7 +321,7 @@ class ParkTests;
       env.check(env.host.count_entries(`CFX_CPL_SEQ_DELIVERED, x.rx_id) == delivered,
                 "a sequence was delivered after the opening command");
       checked = '{older[0], older[1], younger[0], younger[1], older[2]};
-      check_frames(env, checked, "6.6.4, normal mode");
+      check_frames(env, checked, "held delivery, normal mode");
       env.check_counters();
       env.close_exchange(x);
     end
@@ -302,13 +332,13 @@ class ParkTests;
     TestLib::expect_frame(env, f, 12, "B frame 4 finds the gap");
     env.wait_quiet();
     checked = '{f};
-    check_frames(env, checked, "6.6.4, continuously increasing");
+    check_frames(env, checked, "held delivery, continuously increasing");
     env.check(ref_dpi_open_sequences() == 0, "the model keeps a sequence open");
     env.check_counters();
     env.close_exchange(x);
   endtask
 
-  // ---- 6.6.5 Close, abort and terminate of a parked sequence ---------------------------------
+  // ---- Close, abort and terminate of a parked sequence ---------------------------------------
   // Each ending releases the parked sequence: the login's count, the SSB and
   // the wheel are free again.
   static task park_close(Env env);
@@ -357,8 +387,8 @@ class ParkTests;
         end
       endcase
       checked = '{f};
-      check_frames(env, checked, {"6.6.5, ", name});
-      check_wheel_empty(env, 16, {"6.6.5, ", name});
+      check_frames(env, checked, {"parked release, ", name});
+      check_wheel_empty(env, 16, {"parked release, ", name});
 
       // both of the login's sequences are free again
       TestLib::open_posted(env, two, 16'h2410 + 16'(ending), POLICY_PROCESS, 65536, y);
@@ -374,7 +404,7 @@ class ParkTests;
     end
   endtask
 
-  // ---- 6.6.6 CRC-bad frame in the middle -----------------------------------------------------
+  // ---- CRC-bad frame in the middle -----------------------------------------------------------
   static task park_crc(Env env);
     Login ci;
     Xchg x;
@@ -400,13 +430,13 @@ class ParkTests;
         check_class(env, b6, REF_FC_PARKED_CLOSE, {name, ", B frame 6"});
       env.wait_quiet();
       checked = '{b4, bad, b6};
-      check_frames(env, checked, {"6.6.6, ", name});
+      check_frames(env, checked, {"CRC-bad middle frame, ", name});
       env.check_counters();
       env.close_exchange(x);
     end
   endtask
 
-  // ---- 6.6.7 Second boundary loss while parked -----------------------------------------------
+  // ---- Second boundary loss while parked -----------------------------------------------------
   static task park_second_loss(Env env);
     Login ci;
     Xchg x;
@@ -433,7 +463,7 @@ class ParkTests;
       check_class(env, c8, REF_FC_PARKED_CLOSE, {name, ", C frame 8"});
       env.wait_quiet();
       checked = '{b, c7, c8};
-      check_frames(env, checked, {"6.6.7, ", name});
+      check_frames(env, checked, {"second boundary loss, ", name});
       env.check_counters();
       env.close_exchange(x);
     end
