@@ -779,9 +779,8 @@ exchange, so nothing is parked. Normal mode never parks.
 3.11.1 ESB row
 ^^^^^^^^^^^^^^
 
-The ESB row is 462 bits. The RAM wrapper builds the 4,096-row ESB RAM from two
-banks of twelve 2048 x 39 macros (468 bits), so the row fits the macros that a
-446-bit row used. The parked record shares bits 320:234 with the held delivery.
+The parked record adds bits 461:446 to the ESB row and shares bits 320:234
+with the held delivery.
 The held delivery exists only under Discard Exchange and a parked sequence only
 under Process and Discard Sequence, and the policy of an exchange never
 changes. ``CFX_ESB_HELD_VALID`` (bit 233) stays clear under Process and Discard
