@@ -2,6 +2,7 @@
 // tb_cfx_seq_tracker.sv : sequence tracker unit testbench
 // ============================================================================
 `include "cfx_defs.vh"
+`include "cfx_tracker_defs.vh"
 
 // Expected values are written as plain integers and compared with record
 // fields, so width warnings are off for the testbench.
@@ -191,5 +192,6 @@ function automatic void fail(string message);
 
   `include "tracker_env.svh"
   `include "tracker_tests.svh"
+  `include "tracker_park_tests.svh"
 
 endmodule

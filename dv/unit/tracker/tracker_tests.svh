@@ -428,9 +428,9 @@ task automatic test_seqcnt_ci();
   expect_verdict(n[2], 1'b1);
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 3, 3, 64, F_LOSS, 0));
   expect_frame(n[3], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 192);
-  expect_verdict(n[3], 1'b1);
   // a whole sequence was lost: one gap report, and sequence 4 itself is complete
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, ANY, 4, 4));
+  expect_verdict(n[3], 1'b1);
   void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 4, 5, 5, 64, F_LOSS, 0));
   for (int i = 0; i < 4; i++) expect_outcome(0);
   close_exchange(esb);
@@ -1006,9 +1006,9 @@ task automatic test_ce_s6();
   n = send(seq_frame(SID_A, 16'h0100, esb, 8'd3, 3, 3, 0, 1, 256));
   wait_idle();
   expect_frame(n, `CFX_DEST_DROP);
-  expect_verdict(n, 1'b0);
   // an unflagged frame reports its first frames missing before the limit check
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_FIRST_MISSING, ANY, 1, ANY));
+  expect_verdict(n, 1'b0);
   void'(expect_event(`CFX_CPL_LIMIT, ANY, 3));
   expect_outcome(`CFX_DROP_LIMIT);
   close_exchange(esb);
@@ -1029,8 +1029,8 @@ task automatic test_ce_s8();
   n = send(f);
   wait_idle();
   expect_frame(n, `CFX_DEST_DROP);
-  expect_verdict(n, 1'b0);
   void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, ANY, 1, 1));
+  expect_verdict(n, 1'b0);
   expect_outcome(`CFX_DROP_DISCARD);
   close_exchange(esb);
   end_test();
@@ -1408,8 +1408,8 @@ function automatic void take_frame_records(int handle, longint offset);
       checks++;
       if (p[`CFX_PLOP_KIND] == `CFX_PL_FRAME &&
           (p[`CFX_PLOP_DEST] != `CFX_DEST_DATA || p[`CFX_PLOP_OFFSET] != 32'(offset)))
-        fail($sformatf("FRAME %0d dest %0d offset %0d", handle, p[`CFX_PLOP_DEST],
-                       p[`CFX_PLOP_OFFSET]));
+        fail($sformatf(
+             "FRAME %0d dest %0d offset %0d", handle, p[`CFX_PLOP_DEST], p[`CFX_PLOP_OFFSET]));
       if (p[`CFX_PLOP_KIND] == `CFX_PL_VERDICT && !p[`CFX_PLOP_WRITE])
         fail($sformatf("VERDICT %0d not written", handle));
       plop_log.delete(i);
@@ -1420,15 +1420,15 @@ function automatic void take_frame_records(int handle, longint offset);
   if (found != 2) fail($sformatf("%0d FRAME and VERDICT records of frame %0d", found, handle));
 endfunction
 
-// Continuously increasing SEQ_CNT, sequences 2 and 3 open. Sequence 3 times
-// out while the first frame of sequence 4, with a gap before it, arrives
-// `offset` cycles after the check. Whichever reaches the pipeline first ends
-// sequence 3; the gap is charged to the youngest sequence still open then,
-// and no sequence is delivered twice.
+// Continuously increasing SEQ_CNT, sequence 2 open. It times out while the
+// first frame of sequence 4, with a gap before it, arrives `offset` cycles
+// after the check. Whichever reaches the pipeline first ends sequence 2: the
+// timeout reports SEQ_CNT 3, the frame the gap 3 to 4 and parks sequence 4.
+// No sequence is delivered twice.
 task automatic test_timeout_charge(int offset);
   int esb;
-  int ssb[2];
-  int n;
+  int ssb;
+  int n[2];
   bit [255:0] e;
   begin_test($sformatf("timeout against a charged gap, offset %0d", offset));
   manual_time = 1'b1;
@@ -1436,48 +1436,38 @@ task automatic test_timeout_charge(int offset);
   install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1, E_D_TOV));
   open_exchange(esb, 16'h2600, `CFX_POLICY_PROCESS);
   // the command had SEQ_CNT 0
+  for (int i = 0; i < 2; i++)
+    n[i] = send(seq_frame(SID_A, 16'h2600, esb, 8'd2, 1 + i, i, i == 0, 0));
+  wait_idle();
   for (int i = 0; i < 2; i++) begin
-    n = send(seq_frame(SID_A, 16'h2600, esb, 8'(2 + i), 1 + i, 16 * i, 1, 0));
-    wait_idle();
-    expect_frame(n, `CFX_DEST_DATA, ANY, esb, 1024 * i);
-    expect_verdict(n, 1'b1);
+    expect_frame(n[i], `CFX_DEST_DATA, ANY, esb, 64 * i);
+    expect_verdict(n[i], 1'b1);
     expect_outcome(0);
-    ssb[i] = expect_wheel(1'b1, ANY, SLOT_OPEN);
   end
+  ssb = expect_wheel(1'b1, ANY, SLOT_OPEN);
 
   manual_now = 16'(T_OPEN + E_D_TOV + 1);
   rx_gap_percent = 0;
-  send_check(ssb[1], SLOT_OPEN);
+  send_check(ssb, SLOT_OPEN);
   repeat (offset) @(posedge clk);
-  n = send(seq_frame(SID_A, 16'h2600, esb, 8'd4, 5, 32, 1, 0));
+  n[0] = send(seq_frame(SID_A, 16'h2600, esb, 8'd4, 5, 32, 1, 0));
   wait_idle();
   rx_gap_percent = 20;
   // the frame's records may come between or after the check's entries
-  take_frame_records(n, 2048);
+  take_frame_records(n[0], 2048);
   expect_outcome(0);
-  e = expect_event(`CFX_CPL_LOSS, ANY, 3, ANY, ANY, ANY, 0, 0, esb);
+  e = expect_event(`CFX_CPL_LOSS, ANY, 2, 3, ANY, ANY, 0, 0, esb);
   if (e[`CFX_CPL_REASON] == `CFX_LOSS_TIMEOUT) begin
-    // the check came first: sequence 2 is the youngest open one
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 2, 2, 64, F_LOSS, F_LOSS, esb));
-    void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 2, 4, ANY, 0, 0, esb));
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 1, 64, F_LOSS, F_LOSS, esb));
-    close_open_exchange(esb, 4, 1);
+    // the check came first; the timeout reported the tail
+    if (e[`CFX_CPL_SEQ_CNT_LAST] != 16'd3) fail("timeout of sequence 2 is not 3 to 3");
+    expect_access(n[0], 1, 1, 0, 1, 0);
+  end else if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_LAST] != 16'd4) begin
+    fail("loss of sequence 2 is neither its timeout nor the gap 3 to 4");
   end else begin
-    // the frame came first and charged sequence 3; the check found it ended
-    if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_FIRST] != 16'd3 ||
-        e[`CFX_CPL_SEQ_CNT_LAST] != 16'd4)
-      fail("loss of sequence 3 is neither its timeout nor the gap 3 to 4");
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 2, 2, 64, F_LOSS, F_LOSS, esb));
-    host_op(`CFX_CMD_CLOSE_EXCHANGE, esb, 32'h7000 + esb);
-    wait_idle();
-    void'(expect_event(`CFX_CPL_LOSS, ANY, 2));
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, ANY, ANY, ANY, F_LOSS, F_LOSS));
-    void'(expect_event(`CFX_CPL_LOSS, ANY, 4));
-    void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 4, ANY, ANY, ANY, F_LOSS, F_LOSS));
-    void'(expect_event(`CFX_CPL_COMMAND_DONE));
-    expect_delete(esb);
-    expect_free(esb);
+    expect_access(n[0], 1, 1, 1, 0, 0);
   end
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 2, 128, F_LOSS, F_LOSS, esb));
+  close_open_exchange(esb, 4, 1);
   wheel_log.delete();
   map_log.delete();
   timer_end();
@@ -1566,6 +1556,13 @@ task automatic test_reclaim();
   timer_end();
 endtask
 
+// end passes that park a sequence
+int parks;
+always @(posedge clk)
+  if (!rst && dut.d_valid_reg && dut.advance && dut.d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_END &&
+      dut.dec_esb_we && dut.held_plan_reg[`CFX_PLAN_PARK])
+    parks++;
+
 // ---- Random traffic with invariants --------------------------------------------------------------
 // Several exchanges with interleaved sequences, faults, host operations and
 // reset in mid-traffic. Checks the record stream structure, one outcome per
@@ -1574,6 +1571,8 @@ task automatic test_random(int frames, bit with_reset);
   int open_esb[$];
   int next_cnt[int];
   int next_seq[int];
+  int seq_frames[int];
+  bit ci_of[int];
   bit [15:0] ox_of[int];
   int frames_sent;
   int headers;
@@ -1583,6 +1582,7 @@ task automatic test_random(int frames, bit with_reset);
   int handle;
   int over_three;
   over_three = 0;
+  parks = 0;
   begin_test($sformatf("random traffic, reset %0d", with_reset));
   install_login(SLOT_A, SID_A, make_param(2112, 64, 2, 7, 1'b0, 1'b0));
   install_login(SLOT_B, SID_B, make_param(1024, 8, 1, 7, 1'b1, 1'b1));
@@ -1605,7 +1605,10 @@ task automatic test_random(int frames, bit with_reset);
       if (esb_of(sid, ox) >= 0 && !(esb_of(sid, ox) inside {open_esb})) begin
         open_esb.push_back(esb_of(sid, ox));
         ox_of[esb_of(sid, ox)] = ox;
-        next_cnt[esb_of(sid, ox)] = 0;
+        // the command frame was SEQ_CNT 0 of the exchange's counter
+        ci_of[esb_of(sid, ox)] = sid == SID_B;
+        next_cnt[esb_of(sid, ox)] = sid == SID_B ? 1 : 0;
+        seq_frames[esb_of(sid, ox)] = 0;
         next_seq[esb_of(sid, ox)] = 2;
       end
     end else if (action < 12) begin
@@ -1627,6 +1630,12 @@ task automatic test_random(int frames, bit with_reset);
       e   = open_esb[x];
       sid = esb_reserved[e] ? SID_A : SID_A;
       foreach (tag_of_key[k]) if (tag_of_key[k] == e) sid = k[39:16];
+      // continuously increasing mode: now and then the next sequence starts
+      // before the last frame of the open one
+      if (ci_of[e] && seq_frames[e] != 0 && $urandom_range(10) == 0) begin
+        seq_frames[e] = 0;
+        next_seq[e]   = (next_seq[e] + 1) % 200 + 2;
+      end
       f = seq_frame(
           sid,
           ox_of[e],
@@ -1634,7 +1643,7 @@ task automatic test_random(int frames, bit with_reset);
           8'(next_seq[e]),
           next_cnt[e],
           next_cnt[e],
-          next_cnt[e] == 0,
+          seq_frames[e] == 0,
           $urandom_range(
               4
           ) == 0,
@@ -1649,12 +1658,15 @@ task automatic test_random(int frames, bit with_reset);
       end
       if ($urandom_range(10) == 0) f.rx_id = 16'hFFFF;
       if ($urandom_range(20) == 0) f.window = $urandom_range(70);
+      if (ci_of[e] && f.sof && $urandom_range(8) == 0) f.sof = 1'b0;
       void'(send(f));
       frames_sent++;
       next_cnt[e]++;
+      seq_frames[e]++;
       if (f.end_seq) begin
-        next_cnt[e] = 0;
-        next_seq[e] = (next_seq[e] + 1) % 200 + 2;
+        if (!ci_of[e]) next_cnt[e] = 0;
+        seq_frames[e] = 0;
+        next_seq[e]   = (next_seq[e] + 1) % 200 + 2;
       end
     end
     if (with_reset && frames_sent == frames / 2) begin
@@ -1694,8 +1706,10 @@ task automatic test_random(int frames, bit with_reset);
     int total;
     total = 0;
     for (int i = 0; i < 6; i++) total += access_count[f][i];
-    if (total > 4) fail($sformatf("frame %0d made %0d context accesses", f, total));
-    if (total > 3) over_three++;
+    if (total > 3) begin
+      fail($sformatf("frame %0d made %0d context accesses", f, total));
+      over_three++;
+    end
   end
   if (use_ref) begin
     int counted;
@@ -1709,8 +1723,9 @@ task automatic test_random(int frames, bit with_reset);
   commit_log.delete();
   delete_log.delete();
   free_log.delete();
-  $display("  %-40s done, %0d frames, %0d with four context accesses, %0d errors so far",
-           test_name, ends, over_three, errors);
+  $display(
+      "  %-40s done, %0d frames, %0d parked openings, %0d past three context accesses, %0d errors so far",
+      test_name, ends, parks, over_three, errors);
 endtask
 
 // ---- Sequence of tests ------------------------------------------------------------------------------
@@ -1755,6 +1770,18 @@ initial begin
     test_ce_s11();
     for (int gap = 0; gap < 3; gap++) test_ce_p4(gap);
     test_ce_p5();
+  end
+  if (only == "all" || only == "directed" || only == "full" || only == "park") begin
+    for (int p = 0; p < 3; p++) test_park_tail_lost(p);
+    for (int p = 0; p < 3; p++) test_park_unflagged(p);
+    test_park_timeout();
+    for (int how = 0; how < 3; how++) test_park_release(how);
+    test_park_crc(`CFX_POLICY_PROCESS);
+    test_park_crc(`CFX_POLICY_DISCARD_SEQ);
+    test_park_again();
+    test_park_rules();
+    test_park_back_to_back();
+    for (int offset = 0; offset <= 8; offset++) test_park_check_race(offset);
   end
   if (only == "all" || only == "timer" || only == "full") begin
     for (int p = 0; p < 3; p++) test_timeout(p);
