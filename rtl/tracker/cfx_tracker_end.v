@@ -191,7 +191,7 @@ module cfx_tracker_end (
           uns_probe = 1'b1;
           write     = uns_ok;
           reason    = uns_ok ? `CFX_DROP_NONE : `CFX_DROP_RING_FULL;
-          abort_now = held_plan[`CFX_PLAN_ABORT] && !killed;
+          abort_now = held_plan[`CFX_PLAN_ABORT] && !killed && uns_ok;
         end
       end
       `CFX_PK_DROP: begin
