@@ -191,7 +191,9 @@ module cfx_tracker_end (
           uns_probe = 1'b1;
           write     = uns_ok;
           reason    = uns_ok ? `CFX_DROP_NONE : `CFX_DROP_RING_FULL;
-          abort_now = held_plan[`CFX_PLAN_ABORT] && !killed && uns_ok;
+          // an exchange that is discarding or ended is still aborted
+          abort_now = held_plan[`CFX_PLAN_ABORT] && uns_ok &&
+                      (!killed || killed_reason == `CFX_DROP_DISCARD);
         end
       end
       `CFX_PK_DROP: begin
