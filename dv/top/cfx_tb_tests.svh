@@ -2855,7 +2855,8 @@ class TestLib;
     env.login_command(`CFX_LOGIN_OP_INSTALL, 2, other.s_id, other.param, code);
     expect_frame(env, env.data(z, 1, 0, 0, 64, 1, 1), 3, "stale login through RX_ID");
     expect_frame(env, abts(env, z), 3, "ABTS of a stale login through RX_ID");
-    expect_frame(env, env.data(z, 1, 0, 0, 64, 1, 1, 0), 3, "stale login by key");
+    // the remove's reclaim pass has terminated the exchange and deleted its tag
+    expect_frame(env, env.data(z, 1, 0, 0, 64, 1, 1, 0), 5, "key of a reclaimed exchange");
 
     // refusal reasons: policy before no sequence
     f = env.command_frame(strict, 16'h0107, POLICY_DISCARD_EXCH);

@@ -232,7 +232,7 @@
       entry[`CFX_CPL_FLAG_SEQ_ID_VALID] = esb[`CFX_ESB_DELIV_VALID];
       entry[`CFX_CPL_SEQ_ID] = esb[`CFX_ESB_DELIV_SEQ_ID];
       entry[`CFX_CPL_SEQ_CNT_FIRST] = esb[`CFX_ESB_DELIV_NEXT];
-      entry[`CFX_CPL_SEQ_CNT_LAST] = has_ssb ? ssb_row[`CFX_SSB_EXPECTED] - 16'd1 :
+      entry[`CFX_CPL_SEQ_CNT_LAST] = has_ssb ? highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], ssb_row) :
                                                  esb[`CFX_ESB_HIGH_SEQ_CNT];
       put(`CFX_REC_EXCHANGE, entry);
       delete_valid = (esb[`CFX_ESB_STATE] != `CFX_XS_ENDED) && (kind == `CFX_CPL_ABORTED);

@@ -91,7 +91,8 @@
 `define CFX_SSB_UNS_SLOT        131:120
 `define CFX_SSB_TIME            147:132
 `define CFX_SSB_OFFSET_UNKNOWN  148
-`define CFX_SSB_ROW_W           149
+`define CFX_SSB_LEADS           149
+`define CFX_SSB_ROW_W           150
 
 // ---- Timer wheel ---------------------------------------------------------------
 // Arm or disarm request to the wheel; slot widths are in cfx_defs.vh

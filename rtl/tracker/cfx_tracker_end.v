@@ -247,6 +247,7 @@ module cfx_tracker_end (
                   held_plan[`CFX_PLAN_LOSS_LAST]
                   ));
             lost_ssb[`CFX_SSB_LOSS] = 1'b1;
+            esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], lost_ssb);
             if (policy == `CFX_POLICY_PROCESS) begin
               put(`CFX_REC_CHARGE_RESULT, result_entry(
                   entry_base,
@@ -335,6 +336,9 @@ module cfx_tracker_end (
               esb[`CFX_ESB_REFUSED_SEQ_ID] = seq_id;
               if (!behind(seq_cnt, esb[`CFX_ESB_NEXT_SEQ_CNT]))
                 esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
+              if (has_ssb)
+                esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], held_ssb);
+              esb[`CFX_ESB_HIGH_SEQ_CNT] = later(esb[`CFX_ESB_HIGH_SEQ_CNT], seq_cnt);
               if (policy == `CFX_POLICY_DISCARD_EXCH) discard_all(1'b0, 1'b0);
             end
             esb_we = 1'b1;
@@ -343,6 +347,8 @@ module cfx_tracker_end (
             reason = `CFX_DROP_DISCARD;
             if (!behind(seq_cnt, ssb[`CFX_SSB_EXPECTED])) ssb[`CFX_SSB_EXPECTED] = seq_cnt + 16'd1;
             ssb[`CFX_SSB_TIME] = timer_now;
+            ssb[`CFX_SSB_LEADS] = ssb[`CFX_SSB_LEADS] || ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
+            if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             if (flags[`CFX_FLAG_END_SEQ]) begin
               // the discarding sequence ends here and is reported
               put(`CFX_REC_RESULT, discard_entry(entry_base, seq_id));
@@ -430,7 +436,12 @@ module cfx_tracker_end (
               ssb[`CFX_SSB_UNS_SLOT] = uns_slot[`CFX_UNS_SLOT_INDEX];
             end
             ssb[`CFX_SSB_TIME]         = timer_now;
-            esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
+            // The highest SEQ_CNT follows a sequence from its first frame
+            // ahead of it, so that a chain of gaps wider than half the
+            // counter range is followed as each frame arrives.
+            ssb[`CFX_SSB_LEADS] = keep || ssb[`CFX_SSB_LEADS] ||
+                                  ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
+            if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             if (!write && reason == `CFX_DROP_NONE) reason = `CFX_DROP_DISCARD;
 
             // policy

@@ -23,6 +23,28 @@
     end
   endfunction
 
+  // the later of two SEQ_CNTs
+  function automatic [15:0] later;
+    input [15:0] a;
+    input [15:0] b;
+    begin
+      later = ahead(b, a) ? b : a;
+    end
+  endfunction
+
+  // The exchange's highest SEQ_CNT with that of an open sequence. A sequence
+  // that took the lead at its first frame, with nothing passing it since,
+  // is followed along its own chain of SEQ_CNTs.
+  function automatic [15:0] highest_with;
+    input [15:0] high;
+    input [`CFX_SSB_ROW_W-1:0] row;
+    begin
+      if (!row[`CFX_SSB_LEADS]) highest_with = high;
+      else if (high == row[`CFX_SSB_FIRST]) highest_with = row[`CFX_SSB_EXPECTED] - 16'd1;
+      else highest_with = later(high, row[`CFX_SSB_EXPECTED] - 16'd1);
+    end
+  endfunction
+
   function automatic policy_supported;
     input [1:0] value;
     input [2:0] mask;

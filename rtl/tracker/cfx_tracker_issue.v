@@ -75,8 +75,9 @@ module cfx_tracker_issue #(
   wire rx_header;
   wire [`CFX_XLU_RESULT_W-1:0] rx_result;
 
-  // A close is issued twice, back to back: the first pass ends the older
-  // open sequence, the second the younger one, and takes the command.
+  // A close or an abort is issued twice, back to back: the first pass ends
+  // the older open sequence (for an abort, takes its highest SEQ_CNT), the
+  // second the younger one, and takes the command.
   reg close_pass_reg;
   wire host_close;
 
@@ -105,7 +106,8 @@ module cfx_tracker_issue #(
                    held_esb_index == s_op_lookup[`CFX_XLU_ESB]) || rx_header_ahead ||
                    rx_timer_ahead);
 
-  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
+  assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE ||
+                      s_host_opcode == `CFX_CMD_ABORT_EXCHANGE;
 
   // Other sources share one issue slot in four under RX traffic: the second
   // pass of a close, the second pass of a check, terminations of replaced

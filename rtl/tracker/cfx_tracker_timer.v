@@ -88,6 +88,7 @@ module cfx_tracker_timer (
     if (!op_second_pass) begin
       second_valid = ssb_row[`CFX_SSB_VALID];
     end else if (current) begin
+      esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], ssb_row);
       if (held_activity || !expired(
               ssb_row[`CFX_SSB_TIME], esb_row[`CFX_ESB_E_D_TOV], timer_now
           )) begin
