@@ -293,10 +293,13 @@ module cfx_tracker_header #(
                                        esb[`CFX_ESB_REFUSED_SEQ_ID] == seq_id;
           end
 
-          // limits, after the gap check; a charged sequence gives up its place
+          // limits, after the gap check; a charged sequence gives up its
+          // place in the exchange and in the login
           if (plan[`CFX_PLAN_CHARGE]) open_count = open_count - 2'd1;
           limited = (open_count >= esb[`CFX_ESB_OPEN_LIMIT]) ||
-                    (login_count >= esb[`CFX_ESB_CONCURRENT]) || !ssb_available;
+                    (plan[`CFX_PLAN_CHARGE] ? login_count > esb[`CFX_ESB_CONCURRENT] :
+                                              login_count >= esb[`CFX_ESB_CONCURRENT]) ||
+                    !ssb_available;
           if (limited) begin
             plan[`CFX_PLAN_LIMIT]   = 1'b1;
             plan[`CFX_PLAN_NEW_SEQ] = 1'b0;
