@@ -128,11 +128,18 @@ module cfx_tracker_events #(
   integer                                   item;
 
   // ---- Record order ----------------------------------------------------------------
+  // The result of an older sequence ended by a frame, with its loss, goes
+  // ahead of that frame's verdict, so a write error on the frame's own data
+  // is never reported with it.
+  wire rec_before_main;
+
+  assign rec_before_main = rec_valid_reg[`CFX_REC_CHARGE_RESULT];
+
   always @(*) begin
     rec_pick    = {`CFX_REC_COUNT{1'b0}};
     m_plop_data = {`CFX_PLOP_W{1'b0}};
     for (index = `CFX_REC_COUNT - 1; index >= 0; index = index - 1) begin
-      if (rec_valid_reg[index]) begin
+      if (rec_valid_reg[index] && !(index == `CFX_REC_MAIN && rec_before_main)) begin
         rec_pick        = {`CFX_REC_COUNT{1'b0}};
         rec_pick[index] = 1'b1;
         m_plop_data     = rec_data_reg[index*`CFX_PLOP_W+:`CFX_PLOP_W];
