@@ -152,6 +152,7 @@ package cfx_tb_pkg;
     static int context_host[3][2];
     static int frame_class_of[int];
     static int frame_latest = -1;
+    static int end_tag = -1;
     static int context_max;
     static int ram_reads[string];
     static int ram_writes[string];

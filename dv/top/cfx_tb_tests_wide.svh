@@ -486,8 +486,21 @@ class WideTest;
   task hold(WideLogin w);
     w.holds++;
     while (!stop && w.last_sent != null && !w.last_sent.done) @(negedge env.ctrl.clk);
+    // A backlog in the block can keep the frame before its end pass long after
+    // the MAC took it, and a command must not reach the pipeline before that.
+    if (w.last_sent != null && !w.last_sent.aborted && w.last_sent.number >= 0)
+      for (int i = 0; i < 20000 && !stop && !end_passed(w.last_sent.number); i++)
+        @(negedge env.ctrl.clk);
     cycles(margin);
   endtask
+
+  function bit end_passed(int number);
+    int ahead;
+    if (!TbStats::tracker_observed) return 1'b1;
+    if (TbStats::end_tag < 0) return 1'b0;
+    ahead = (number - TbStats::end_tag) & 16'hFFFF;
+    return ahead == 0 || ahead >= 32768;
+  endfunction
 
   task release_login(WideLogin w);
     w.holds--;

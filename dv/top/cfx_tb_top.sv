@@ -238,6 +238,14 @@ module cfx_tb_top #(
       end
     end
   end
+
+  // Frame number of the latest end pass the sequence tracker has taken
+  always @(posedge clk) begin
+    if (rst) TbStats::end_tag = -1;
+    else if (`CFX_TB_TRACKER.s_op_valid === 1'b1 && `CFX_TB_TRACKER.s_op_ready === 1'b1 &&
+             `CFX_TB_TRACKER.s_op_data[`CFX_RXOP_KIND] === `CFX_OP_END)
+      TbStats::end_tag = int'(`CFX_TB_TRACKER.s_op_data[`CFX_RXOP_FRAME]);
+  end
 `else
   initial TbStats::tracker_observed = 1'b0;
 `endif
