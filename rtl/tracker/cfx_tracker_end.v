@@ -189,8 +189,8 @@ module cfx_tracker_end (
           reason = `CFX_DROP_NO_LOGIN;
         end else begin
           uns_probe = 1'b1;
-          write     = uns_ok;
-          reason    = uns_ok ? `CFX_DROP_NONE : `CFX_DROP_RING_FULL;
+          write = uns_ok;
+          reason = uns_ok ? `CFX_DROP_NONE : `CFX_DROP_RING_FULL;
           // an exchange that is discarding or ended is still aborted
           abort_now = held_plan[`CFX_PLAN_ABORT] && uns_ok &&
                       (!killed || killed_reason == `CFX_DROP_DISCARD);
@@ -435,12 +435,12 @@ module cfx_tracker_end (
               ssb[`CFX_SSB_BYTES]    = ssb[`CFX_SSB_BYTES] + {20'd0, data_length};
               ssb[`CFX_SSB_UNS_SLOT] = uns_slot[`CFX_UNS_SLOT_INDEX];
             end
-            ssb[`CFX_SSB_TIME]         = timer_now;
+            ssb[`CFX_SSB_TIME] = timer_now;
             // The highest SEQ_CNT follows a sequence from its first frame
             // ahead of it, so that a chain of gaps wider than half the
             // counter range is followed as each frame arrives.
             ssb[`CFX_SSB_LEADS] = keep || ssb[`CFX_SSB_LEADS] ||
-                                  ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
+                ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
             if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             if (!write && reason == `CFX_DROP_NONE) reason = `CFX_DROP_DISCARD;
 

@@ -131,7 +131,7 @@ module cfx_tracker_events #(
   // The result of an older sequence ended by a frame, with its loss, goes
   // ahead of that frame's verdict, so a write error on the frame's own data
   // is never reported with it.
-  wire rec_before_main;
+  wire                                      rec_before_main;
 
   assign rec_before_main = rec_valid_reg[`CFX_REC_CHARGE_RESULT];
 
