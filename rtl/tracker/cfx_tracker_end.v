@@ -216,11 +216,12 @@ module cfx_tracker_end (
         if (!op_crc_good || killed) begin
           reason = !op_crc_good ? `CFX_DROP_CRC : killed_reason;
           if (held_plan[`CFX_PLAN_RESERVED]) push_count = 2'd1;
-        end else if (held_plan[`CFX_PLAN_LIMIT] && held_plan[`CFX_PLAN_OPENS]) begin
+        end else if (held_plan[`CFX_PLAN_REFUSE]) begin
+          // an opening frame refused at a limit
           reason = `CFX_DROP_REFUSED;
           entry = {`CFX_CPL_W{1'b0}};
           entry[`CFX_CPL_TYPE] = `CFX_CPL_REFUSED;
-          entry[`CFX_CPL_REASON] = `CFX_REFUSE_NO_SEQUENCE;
+          entry[`CFX_CPL_REASON] = held_plan[`CFX_PLAN_REFUSE_REASON];
           entry[`CFX_CPL_HEADER] = held_hdr;
           put(`CFX_REC_LIMIT, entry);
         end else begin
