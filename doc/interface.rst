@@ -877,7 +877,10 @@ remove, and belongs to the new login after a re-login.
 
 From the cycle after the command is accepted, every frame of an exchange of
 the old login is dropped and counted (``NO_LOGIN``), whether the pass has
-reached its exchange or not. A first-sequence frame whose tag is that of an
+reached its exchange or not. From the same cycle the open and held sequences
+of those exchanges no longer count toward the ``CONCURRENT_SEQ`` limit of the
+slot (section 8.1), so after a re-login the limit counts only sequences of the
+new login. A first-sequence frame whose tag is that of an
 exchange of the old login replaces the tag and terminates the old exchange at
 once (section 7.2), and the pass then finds it terminated and leaves it. The
 ``TERMINATED`` entries of the old login are written as the context pipeline
