@@ -85,9 +85,10 @@ module cfx_tracker_host (
         close_with_loss(closing[0], `CFX_END_DISCARD);
       // first pass of an abort: the older open sequence's highest SEQ_CNT
       if (op_opcode == `CFX_CMD_ABORT_EXCHANGE && op_index_ok && esb[`CFX_ESB_VALID] &&
-          closing[1]) begin
+          closing[1] && esb[`CFX_ESB_STATE] != `CFX_XS_ABORTING &&
+          esb[`CFX_ESB_STATE] != `CFX_XS_TERMINATED) begin
         esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], ssb_row);
-        esb_we = 1'b1;
+        esb_we = esb[`CFX_ESB_HIGH_SEQ_CNT] != esb_row[`CFX_ESB_HIGH_SEQ_CNT];
       end
     end else begin
       if (op_opcode != `CFX_CMD_POST_BUFFER && op_opcode != `CFX_CMD_ABORT_EXCHANGE &&

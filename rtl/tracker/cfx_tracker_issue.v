@@ -109,6 +109,16 @@ module cfx_tracker_issue #(
   assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE ||
                       s_host_opcode == `CFX_CMD_ABORT_EXCHANGE;
 
+  // An ABTS header pass that reads its exchange follows a pass issued in its
+  // place, without taking the record, that works as the first pass of an
+  // abort command: the older open sequence's highest SEQ_CNT goes to the ESB.
+  reg  abts_first_reg;
+  wire abts_first;
+
+  assign abts_first = pick_rx && rx_reads_esb && !abts_first_reg &&
+                      s_op_data[`CFX_RXOP_CLASS] == `CFX_CLASS_ABTS &&
+                      (s_op_lookup[`CFX_XLU_ESB] >> EXCH_LOG2) == 0;
+
   // Other sources share one issue slot in four under RX traffic: the second
   // pass of a close, the second pass of a check, terminations of replaced
   // exchanges, new checks, host commands, and last the reclaim pass.
@@ -126,7 +136,7 @@ module cfx_tracker_issue #(
                      !(s_check_valid && !check_busy_reg) && !s_host_valid && s_term_valid;
   assign issue = init_done && advance &&
                  (pick_rx || pick_second || pick_bg || pick_check || pick_host || pick_term);
-  assign s_op_ready = init_done && advance && pick_rx;
+  assign s_op_ready = init_done && advance && pick_rx && !abts_first;
   assign s_host_ready = init_done && advance && pick_host && (!host_close || close_pass_reg);
   assign bg_ready = init_done && advance && pick_bg;
   assign s_check_ready = init_done && advance && pick_check;
@@ -201,6 +211,17 @@ module cfx_tracker_issue #(
       issue_op[`CFX_OPR_READS_ESB]   = (s_host_rx_id >> EXCH_LOG2) == 0;
       issue_op[`CFX_OPR_CLOSE_FIRST] = host_close && !close_pass_reg;
     end
+
+    if (abts_first) begin
+      issue_op                       = {OPR_W{1'b0}};
+      issue_op[`CFX_OPR_KIND]        = `CFX_TOP_HOST;
+      issue_op[`CFX_OPR_OPCODE]      = `CFX_CMD_ABORT_EXCHANGE;
+      issue_op[`CFX_OPR_ESB]         = s_op_lookup[`CFX_XLU_ESB];
+      issue_op[`CFX_OPR_INDEX_OK]    = 1'b1;
+      issue_op[`CFX_OPR_FRAME]       = `CFX_MON_NO_FRAME;
+      issue_op[`CFX_OPR_READS_ESB]   = 1'b1;
+      issue_op[`CFX_OPR_CLOSE_FIRST] = 1'b1;
+    end
   end
 
   assign issue_reads_esb   = issue && issue_op[`CFX_OPR_READS_ESB];
@@ -233,6 +254,11 @@ module cfx_tracker_issue #(
   always @(posedge clk) begin
     if (rst) close_pass_reg <= 1'b0;
     else if (issue && pick_host) close_pass_reg <= host_close && !close_pass_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) abts_first_reg <= 1'b0;
+    else if (issue && pick_rx) abts_first_reg <= abts_first;
   end
 
   always @(posedge clk) begin
