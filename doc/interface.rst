@@ -562,8 +562,10 @@ increasing mode a frame behind the exchange's next SEQ_CNT that matches no
 open sequence is also stale.
 
 The exchange's next SEQ_CNT is one more than the highest SEQ_CNT counted as
-received on the exchange: accepted frames, frames dropped because their
-sequence is discarding, and frames refused at a limit. A refused frame
+received on the exchange: accepted and rejected frames, frames dropped because
+their sequence is discarding, and frames refused at a limit. The highest value
+is kept as frames are counted, and a SEQ_CNT ahead of it (section 8.3) replaces
+it, so a run of gaps can carry it around the counter range. A refused frame
 therefore moves it even while another sequence of the exchange is open, and a
 later frame of another SEQ_ID behind it is stale.
 
@@ -813,9 +815,9 @@ exchange aborting. Every later frame of it is dropped and counted
 deleted. The ``ABORTED`` entry is written after every accepted frame of the
 exchange has been written and its responses have returned. It gives the last
 delivered SEQ_ID (flag ``SEQ_ID_VALID`` when one was delivered), the SEQ_CNT
-following that sequence and the highest SEQ_CNT received, for firmware's
-BA_ACC. An ABTS frame that names no exchange is only written to the
-unsolicited ring.
+following that sequence and the highest SEQ_CNT counted as received (section
+8.2), for firmware's BA_ACC. An ABTS frame that names no exchange is only
+written to the unsolicited ring.
 
 9.5 Termination
 ---------------
