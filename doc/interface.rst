@@ -570,8 +570,10 @@ increasing mode a frame behind the exchange's next SEQ_CNT that matches no
 open sequence is also stale.
 
 The exchange's next SEQ_CNT is one more than the highest SEQ_CNT counted as
-received on the exchange: accepted frames, frames dropped because their
-sequence is discarding, and frames refused at a limit. A refused frame
+received on the exchange: accepted and rejected frames, frames dropped because
+their sequence is discarding, and frames refused at a limit. The highest value
+is kept as frames are counted, and a SEQ_CNT ahead of it (section 8.3) replaces
+it, so a run of gaps can carry it around the counter range. A refused frame
 therefore moves it even while another sequence of the exchange is open, and a
 later frame of another SEQ_ID behind it is stale.
 
@@ -848,7 +850,8 @@ drops by one and its timer is disarmed. The ``ABORTED`` entry is written
 after every accepted frame of the exchange has been written and its
 responses have returned. It gives the last delivered SEQ_ID (flag
 ``SEQ_ID_VALID`` when one was delivered), the SEQ_CNT following that sequence
-and the highest SEQ_CNT received, for firmware's BA_ACC. An ABTS frame that names no exchange is only written to the
+and the highest SEQ_CNT counted as received (section 8.2), for firmware's
+BA_ACC. An ABTS frame that names no exchange is only written to the
 unsolicited ring.
 
 9.5 Termination
@@ -911,7 +914,10 @@ remove, and belongs to the new login after a re-login.
 
 From the cycle after the command is accepted, every frame of an exchange of
 the old login is dropped and counted (``NO_LOGIN``), whether the pass has
-reached its exchange or not. A first-sequence frame whose tag is that of an
+reached its exchange or not. From the same cycle the open and held sequences
+of those exchanges no longer count toward the ``CONCURRENT_SEQ`` limit of the
+slot (section 8.1), so after a re-login the limit counts only sequences of the
+new login. A first-sequence frame whose tag is that of an
 exchange of the old login replaces the tag and terminates the old exchange at
 once (section 7.2), and the pass then finds it terminated and leaves it. The
 ``TERMINATED`` entries of the old login are written as the context pipeline

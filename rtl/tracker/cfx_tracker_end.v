@@ -232,9 +232,11 @@ module cfx_tracker_end (
           reason = `CFX_DROP_NO_LOGIN;
         end else begin
           uns_probe = 1'b1;
-          write     = uns_ok;
-          reason    = uns_ok ? `CFX_DROP_NONE : `CFX_DROP_RING_FULL;
-          abort_now = held_plan[`CFX_PLAN_ABORT] && !killed;
+          write = uns_ok;
+          reason = uns_ok ? `CFX_DROP_NONE : `CFX_DROP_RING_FULL;
+          // an exchange that is discarding or ended is still aborted
+          abort_now = held_plan[`CFX_PLAN_ABORT] && uns_ok &&
+                      (!killed || killed_reason == `CFX_DROP_DISCARD);
         end
       end
       `CFX_PK_DROP: begin
@@ -257,11 +259,12 @@ module cfx_tracker_end (
         if (!op_crc_good || killed) begin
           reason = !op_crc_good ? `CFX_DROP_CRC : killed_reason;
           if (held_plan[`CFX_PLAN_RESERVED]) push_count = 2'd1;
-        end else if (held_plan[`CFX_PLAN_LIMIT] && held_plan[`CFX_PLAN_OPENS]) begin
+        end else if (held_plan[`CFX_PLAN_REFUSE]) begin
+          // an opening frame refused at a limit
           reason = `CFX_DROP_REFUSED;
           entry = {`CFX_CPL_W{1'b0}};
           entry[`CFX_CPL_TYPE] = `CFX_CPL_REFUSED;
-          entry[`CFX_CPL_REASON] = `CFX_REFUSE_NO_SEQUENCE;
+          entry[`CFX_CPL_REASON] = held_plan[`CFX_PLAN_REFUSE_REASON];
           entry[`CFX_CPL_HEADER] = held_hdr;
           put(`CFX_REC_LIMIT, entry);
         end else begin
@@ -287,6 +290,7 @@ module cfx_tracker_end (
             put(`CFX_REC_CHARGE_LOSS, loss_entry(
                 entry_base, `CFX_LOSS_GAP, lost_ssb[`CFX_SSB_SEQ_ID], charge_first, charge_last));
             lost_ssb[`CFX_SSB_LOSS] = 1'b1;
+            esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], lost_ssb);
             if (policy == `CFX_POLICY_PROCESS) begin
               put(`CFX_REC_CHARGE_RESULT, result_entry(
                   entry_base,
@@ -380,6 +384,9 @@ module cfx_tracker_end (
               esb[`CFX_ESB_REFUSED_SEQ_ID] = seq_id;
               if (!behind(seq_cnt, esb[`CFX_ESB_NEXT_SEQ_CNT]))
                 esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
+              if (has_ssb)
+                esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], held_ssb);
+              esb[`CFX_ESB_HIGH_SEQ_CNT] = later(esb[`CFX_ESB_HIGH_SEQ_CNT], seq_cnt);
               if (policy == `CFX_POLICY_DISCARD_EXCH) discard_all(1'b0, 1'b0);
             end
             esb_we = 1'b1;
@@ -388,6 +395,8 @@ module cfx_tracker_end (
             reason = `CFX_DROP_DISCARD;
             if (!behind(seq_cnt, ssb[`CFX_SSB_EXPECTED])) ssb[`CFX_SSB_EXPECTED] = seq_cnt + 16'd1;
             ssb[`CFX_SSB_TIME] = timer_now;
+            ssb[`CFX_SSB_LEADS] = ssb[`CFX_SSB_LEADS] || ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
+            if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             if (flags[`CFX_FLAG_END_SEQ]) begin
               // the discarding sequence ends here and is reported
               put(`CFX_REC_RESULT, discard_entry(entry_base, seq_id));
@@ -475,8 +484,13 @@ module cfx_tracker_end (
               ssb[`CFX_SSB_BYTES]    = ssb[`CFX_SSB_BYTES] + {20'd0, data_length};
               ssb[`CFX_SSB_UNS_SLOT] = uns_slot[`CFX_UNS_SLOT_INDEX];
             end
-            ssb[`CFX_SSB_TIME]         = timer_now;
-            esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
+            ssb[`CFX_SSB_TIME] = timer_now;
+            // The highest SEQ_CNT follows a sequence from its first frame
+            // ahead of it, so that a chain of gaps wider than half the
+            // counter range is followed as each frame arrives.
+            ssb[`CFX_SSB_LEADS] = keep || ssb[`CFX_SSB_LEADS] ||
+                ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
+            if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             if (!write && reason == `CFX_DROP_NONE) reason = `CFX_DROP_DISCARD;
 
             // policy
