@@ -51,6 +51,7 @@ tracker/cfx_tracker_operands.v
 tracker/cfx_tracker_store.v
 tracker/cfx_tracker_terminate.v
 tracker/cfx_tracker_timer.v
+tracker/cfx_tracker_transmit.v
 
 // ---- place -----------------------------------------------------------------
 place/cfx_place.v

@@ -278,6 +278,8 @@
 `define CFX_CMDERR_RANGE            8'h04
 `define CFX_CMDERR_READ             8'h05
 `define CFX_CMDERR_TERMINATED       8'h06
+`define CFX_CMDERR_INITIATIVE       8'h07
+`define CFX_CMDERR_STATE            8'h08
 
 // Loss reasons (completion reason byte of a LOSS entry)
 `define CFX_LOSS_GAP                8'h01
@@ -306,6 +308,13 @@
 `define CFX_CMD_SCATTER_BASE        140:128
 `define CFX_CMD_PAGE_COUNT          159:144
 `define CFX_CMD_LIST_ADDR           223:160
+`define CFX_CMD_TX_ADDR             223:160
+`define CFX_CMD_R_CTL               231:224
+`define CFX_CMD_TYPE                239:232
+`define CFX_CMD_DF_CTL              247:240
+`define CFX_CMD_TX_FLAGS            255:248
+`define CFX_CMD_PARAMETER           287:256
+`define CFX_CMD_FRAME_HEADER        511:320
 
 `define CFX_CMD_OPCODE_W            8
 `define CFX_CMD_POST_BUFFER         8'h01
@@ -313,6 +322,13 @@
 `define CFX_CMD_SEND_FRAME          8'h03
 `define CFX_CMD_ABORT_EXCHANGE      8'h04
 `define CFX_CMD_CLOSE_EXCHANGE      8'h05
+
+// Transmit commands
+`define CFX_TX_FLAG_FIRST_SEQ       0
+`define CFX_TX_FLAG_LAST_SEQ        1
+`define CFX_TX_FLAG_SEQ_INIT        2
+`define CFX_TX_FLAG_RO              3
+`define CFX_TX_LENGTH_MAX           24'hFFFFFF
 
 // ---- Unsolicited ring slots ---------------------------------------------------
 `define CFX_UNS_SLOT_SHIFT          12
@@ -381,6 +397,8 @@
 `define CFX_REG_LOGIN_STATUS        12'h0A0
 `define CFX_REG_TIMER_NOW           12'h0B0
 `define CFX_REG_TIMER_CHECKS        12'h0B4
+`define CFX_REG_TX_FRAMES           12'h0C0
+`define CFX_REG_TX_STATUS           12'h0C4
 `define CFX_REG_DROP_BASE           12'h100
 `define CFX_REG_RX_FRAMES           12'h140
 `define CFX_REG_ID_VALUE            32'h43465832
@@ -402,6 +420,8 @@
 `define CFX_LOGIN_STATUS_BUSY       0
 `define CFX_LOGIN_STATUS_DONE       1
 `define CFX_LOGIN_STATUS_ERROR      6:4
+`define CFX_TX_STATUS_ACTIVE        4:0
+`define CFX_TX_STATUS_WAITING       13:8
 
 // ---- Login reclaim -------------------------------------------------------------
 // Map entries per row, and the cycles a pass waits before its first row read

@@ -82,6 +82,39 @@ module cfx_seq_tracker #(
     output wire [        `CFX_ESB_W-1:0] m_map_esb,
     output wire [       `CFX_SLOT_W-1:0] m_map_slot,
     output wire                          m_map_set,
+    // transmit sequencer
+    input  wire                          s_start_valid,
+    output wire                          s_start_ready,
+    input  wire [                   3:0] s_start_slot,
+    input  wire [        `CFX_ESB_W-1:0] s_start_rx_id,
+    input  wire [                  31:0] s_start_tag,
+    output wire                          m_started_valid,
+    output wire [                   3:0] m_started_slot,
+    output wire                          m_started_ok,
+    output wire [                   7:0] m_started_seq_id,
+    output wire [                  15:0] m_started_seq_cnt,
+    output wire [                  15:0] m_started_ox_id,
+    output wire [                  23:0] m_started_d_id,
+    output wire [                  11:0] m_started_frame_size,
+    output wire [       `CFX_SLOT_W-1:0] m_started_login_slot,
+    output wire [                   7:0] m_started_concurrent,
+    output wire                          m_stop_valid,
+    output wire [        `CFX_ESB_W-1:0] m_stop_rx_id,
+    input  wire                          s_end_valid,
+    output wire                          s_end_ready,
+    input  wire                          s_end_frame_only,
+    input  wire [        `CFX_ESB_W-1:0] s_end_rx_id,
+    input  wire [                  31:0] s_end_tag,
+    input  wire [                   7:0] s_end_opcode,
+    input  wire [                   7:0] s_end_status,
+    input  wire [                   3:0] s_end_flags,
+    input  wire [                   7:0] s_end_seq_id,
+    input  wire [                  15:0] s_end_first_seq_cnt,
+    input  wire [                  15:0] s_end_last_seq_cnt,
+    input  wire [                  31:0] s_end_bytes,
+    input  wire [                  15:0] s_end_ox_id,
+    input  wire [                  23:0] s_end_d_id,
+    input  wire [       `CFX_SLOT_W-1:0] s_end_login_slot,
     output wire                          busy,
     output wire                          init_done
 );
@@ -332,6 +365,26 @@ module cfx_seq_tracker #(
       .s_term_ready      (s_term_ready),
       .s_term_esb        (s_term_esb),
       .check_busy        (check_busy),
+      .s_start_valid     (s_start_valid),
+      .s_start_ready     (s_start_ready),
+      .s_start_slot      (s_start_slot),
+      .s_start_rx_id     (s_start_rx_id),
+      .s_start_tag       (s_start_tag),
+      .s_end_valid       (s_end_valid),
+      .s_end_ready       (s_end_ready),
+      .s_end_frame_only  (s_end_frame_only),
+      .s_end_rx_id       (s_end_rx_id),
+      .s_end_tag         (s_end_tag),
+      .s_end_opcode      (s_end_opcode),
+      .s_end_status      (s_end_status),
+      .s_end_flags       (s_end_flags),
+      .s_end_seq_id      (s_end_seq_id),
+      .s_end_first       (s_end_first_seq_cnt),
+      .s_end_last        (s_end_last_seq_cnt),
+      .s_end_bytes       (s_end_bytes),
+      .s_end_ox_id       (s_end_ox_id),
+      .s_end_d_id        (s_end_d_id),
+      .s_end_login_slot  (s_end_login_slot),
       .end_ahead         (end_ahead),
       .rx_timer_ahead    (rx_timer_ahead),
       .rx_header_ahead   (rx_header_ahead),
@@ -504,6 +557,11 @@ module cfx_seq_tracker #(
   wire [`CFX_WREQ_COUNT*`CFX_WREQ_W-1:0] dec_wheel_data;
   wire                                   dec_map_valid;
   wire                                   dec_map_set;
+  wire                                   decide_esb_we;
+  wire [                  ESB_ROW_W-1:0] decide_esb_row;
+  wire [             `CFX_REC_COUNT-1:0] decide_rec_valid;
+  wire [                      REC_W-1:0] decide_rec_data;
+  wire                                   decide_delete_valid;
 
   // A check of the sequence whose frame is between its passes finds the
   // frame's activity, so it never times that sequence out.
@@ -556,17 +614,17 @@ module cfx_seq_tracker #(
       .plan              (dec_plan),
       .ssb_pop           (dec_ssb_pop),
       .uns_probe         (dec_uns_probe),
-      .esb_we            (dec_esb_we),
+      .esb_we            (decide_esb_we),
       .esb_write_index   (dec_esb_index),
-      .esb_write_row     (dec_esb_row),
+      .esb_write_row     (decide_esb_row),
       .ssb_we            (dec_ssb_we),
       .ssb_write_index   (dec_ssb_index),
       .ssb_write_row     (dec_ssb_row),
-      .rec_valid         (dec_rec_valid),
-      .rec_data          (dec_rec_data),
+      .rec_valid         (decide_rec_valid),
+      .rec_data          (decide_rec_data),
       .commit_valid      (dec_commit_valid),
       .commit_keep       (dec_commit_keep),
-      .delete_valid      (dec_delete_valid),
+      .delete_valid      (decide_delete_valid),
       .free_valid        (dec_free_valid),
       .inc_valid         (dec_inc_valid),
       .dec_count         (dec_dec_count),
@@ -586,6 +644,61 @@ module cfx_seq_tracker #(
       .map_valid         (dec_map_valid),
       .map_set           (dec_map_set)
   );
+
+  // ---- Transmit operations -------------------------------------------------------------------------
+  // Start and end decide here; the stop follows the decision of the other
+  // operations. Other operations leave these outputs idle, and the decision
+  // stage leaves its own idle for a start or an end.
+  wire                      tx_esb_we;
+  wire [     ESB_ROW_W-1:0] tx_esb_row;
+  wire [`CFX_REC_COUNT-1:0] tx_rec_valid;
+  wire [         REC_W-1:0] tx_rec_data;
+  wire                      tx_delete_valid;
+  wire                      tx_busy;
+  wire                      d_transmit;
+
+  cfx_tracker_transmit transmit (
+      .clk                 (clk),
+      .rst                 (rst),
+      .load                (d_valid_reg && advance),
+      .op_kind             (d_op_reg[`CFX_OPR_KIND]),
+      .op_record           (d_op_reg),
+      .op_opcode           (d_op_reg[`CFX_OPR_OPCODE]),
+      .op_tag              (d_op_reg[`CFX_OPR_TAG]),
+      .op_index_ok         (d_op_reg[`CFX_OPR_INDEX_OK]),
+      .op_esb_index        (d_op_reg[`CFX_OPR_ESB]),
+      .op_close_first      (d_op_reg[`CFX_OPR_CLOSE_FIRST]),
+      .esb_row             (d_esb),
+      .held_esb            (held_esb_reg),
+      .decided_esb_index   (dec_esb_index),
+      .decided_esb_row     (decide_esb_row),
+      .esb_we              (tx_esb_we),
+      .esb_write_row       (tx_esb_row),
+      .rec_valid           (tx_rec_valid),
+      .rec_data            (tx_rec_data),
+      .delete_valid        (tx_delete_valid),
+      .m_started_valid     (m_started_valid),
+      .m_started_slot      (m_started_slot),
+      .m_started_ok        (m_started_ok),
+      .m_started_seq_id    (m_started_seq_id),
+      .m_started_seq_cnt   (m_started_seq_cnt),
+      .m_started_ox_id     (m_started_ox_id),
+      .m_started_d_id      (m_started_d_id),
+      .m_started_frame_size(m_started_frame_size),
+      .m_started_login_slot(m_started_login_slot),
+      .m_started_concurrent(m_started_concurrent),
+      .m_stop_valid        (m_stop_valid),
+      .m_stop_rx_id        (m_stop_rx_id),
+      .busy                (tx_busy)
+  );
+
+  assign d_transmit = d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TX_START ||
+                      d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TX_END;
+  assign dec_esb_we = decide_esb_we || tx_esb_we;
+  assign dec_esb_row = d_transmit ? tx_esb_row : decide_esb_row;
+  assign dec_rec_valid = decide_rec_valid | tx_rec_valid;
+  assign dec_rec_data = decide_rec_data | tx_rec_data;
+  assign dec_delete_valid = decide_delete_valid || tx_delete_valid;
 
   cfx_tracker_events #(
       .SSB_LOG2(SSB_LOG2)
@@ -784,7 +897,9 @@ module cfx_seq_tracker #(
     end
   end
 
-  assign busy = init_running || e_valid_reg || s_valid_reg || d_valid_reg || w_valid ||                esb_wb_valid_reg || ssb_wb_valid_reg || held_valid_reg || bg_valid || check_busy;
+  assign busy = init_running || e_valid_reg || s_valid_reg || d_valid_reg || w_valid ||
+                esb_wb_valid_reg || ssb_wb_valid_reg || held_valid_reg || bg_valid || check_busy ||
+                tx_busy;
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -234,7 +234,14 @@
       entry[`CFX_CPL_SEQ_CNT_FIRST] = esb[`CFX_ESB_DELIV_NEXT];
       entry[`CFX_CPL_SEQ_CNT_LAST] = has_ssb ? ssb_row[`CFX_SSB_EXPECTED] - 16'd1 :
                                                  esb[`CFX_ESB_HIGH_SEQ_CNT];
-      put(`CFX_REC_EXCHANGE, entry);
+      // An active transmit sequence is stopped first, and the transmit end
+      // writes the entry, taking its last SEQ_CNT from HIGH_SEQ_CNT.
+      if (esb[`CFX_ESB_TX_ACTIVE]) begin
+        esb[`CFX_ESB_TX_WAIT] = 1'b1;
+        esb[`CFX_ESB_HIGH_SEQ_CNT] = entry[`CFX_CPL_SEQ_CNT_LAST];
+      end else begin
+        put(`CFX_REC_EXCHANGE, entry);
+      end
       delete_valid = (esb[`CFX_ESB_STATE] != `CFX_XS_ENDED) && (kind == `CFX_CPL_ABORTED);
       close_sequences(1'b0, 1'b0, 1'b0);
       esb[`CFX_ESB_STATE] = (kind == `CFX_CPL_ABORTED) ? `CFX_XS_ABORTING : `CFX_XS_TERMINATED;

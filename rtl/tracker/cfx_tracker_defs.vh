@@ -60,7 +60,11 @@
 `define CFX_ESB_DELIV_NEXT      421:406
 `define CFX_ESB_HIGH_SEQ_CNT    437:422
 `define CFX_ESB_CONCURRENT      445:438
-`define CFX_ESB_ROW_W           446
+`define CFX_ESB_TX_INITIATIVE   462
+`define CFX_ESB_TX_ACTIVE       463
+`define CFX_ESB_TX_WAIT         464
+`define CFX_ESB_TX_SEQ_ID       472:465
+`define CFX_ESB_ROW_W           473
 
 // Buffer descriptor fields within the ESB row
 `define CFX_ESB_BUFD_VALID      387
@@ -136,6 +140,19 @@
 `define CFX_OPR_SECOND_PASS     454
 `define CFX_OPR_STALE_ONLY      455
 `define CFX_OPR_W               456
+
+// Transmit start and end requests, carried in the header field of the record
+`define CFX_OPR_TX_SLOT         20:17
+`define CFX_OPR_TX_FRAME_ONLY   21
+`define CFX_OPR_TX_STATUS       29:22
+`define CFX_OPR_TX_FLAGS        33:30
+`define CFX_OPR_TX_SEQ_ID       41:34
+`define CFX_OPR_TX_FIRST        57:42
+`define CFX_OPR_TX_LAST         73:58
+`define CFX_OPR_TX_BYTES        105:74
+`define CFX_OPR_TX_OX_ID        121:106
+`define CFX_OPR_TX_D_ID         145:122
+`define CFX_OPR_TX_LOGIN        154:146
 
 // ---- Monitor --------------------------------------------------------------------
 `define CFX_MON_RAM_W           2

@@ -81,7 +81,8 @@ module cfx_tracker_host (
       // first pass of a close: the older open sequence reports its loss
       // and takes its policy; the second pass completes the command
       if (op_opcode == `CFX_CMD_CLOSE_EXCHANGE && op_index_ok && esb[`CFX_ESB_VALID] &&
-          closing[1] && (esb[`CFX_ESB_STATE] == `CFX_XS_OPEN || esb[`CFX_ESB_STATE] == `CFX_XS_ENDED))
+          !esb[`CFX_ESB_TX_ACTIVE] && closing[1] &&
+          (esb[`CFX_ESB_STATE] == `CFX_XS_OPEN || esb[`CFX_ESB_STATE] == `CFX_XS_ENDED))
         close_with_loss(closing[0], `CFX_END_DISCARD);
     end else begin
       if (op_opcode != `CFX_CMD_POST_BUFFER && op_opcode != `CFX_CMD_ABORT_EXCHANGE &&
@@ -91,6 +92,10 @@ module cfx_tracker_host (
       end else if (!op_index_ok || !esb[`CFX_ESB_VALID]) begin
         command[`CFX_CPL_TYPE]   = `CFX_CPL_COMMAND_ERROR;
         command[`CFX_CPL_REASON] = `CFX_CMDERR_RX_ID;
+      end else if (op_opcode == `CFX_CMD_CLOSE_EXCHANGE && esb[`CFX_ESB_TX_ACTIVE]) begin
+        // the transmit sequence is stopped and the close is repeated later
+        command[`CFX_CPL_TYPE]   = `CFX_CPL_COMMAND_ERROR;
+        command[`CFX_CPL_REASON] = `CFX_CMDERR_BUSY;
       end else if (op_opcode == `CFX_CMD_POST_BUFFER) begin
         if (esb[`CFX_ESB_STATE] == `CFX_XS_TERMINATED) begin
           command[`CFX_CPL_TYPE]   = `CFX_CPL_COMMAND_ERROR;

@@ -43,6 +43,27 @@ module cfx_tracker_issue #(
     output wire                         s_term_ready,
     input  wire [       `CFX_ESB_W-1:0] s_term_esb,
     output wire                         check_busy,
+    // transmit starts and ends
+    input  wire                         s_start_valid,
+    output wire                         s_start_ready,
+    input  wire [                  3:0] s_start_slot,
+    input  wire [       `CFX_ESB_W-1:0] s_start_rx_id,
+    input  wire [                 31:0] s_start_tag,
+    input  wire                         s_end_valid,
+    output wire                         s_end_ready,
+    input  wire                         s_end_frame_only,
+    input  wire [       `CFX_ESB_W-1:0] s_end_rx_id,
+    input  wire [                 31:0] s_end_tag,
+    input  wire [                  7:0] s_end_opcode,
+    input  wire [                  7:0] s_end_status,
+    input  wire [                  3:0] s_end_flags,
+    input  wire [                  7:0] s_end_seq_id,
+    input  wire [                 15:0] s_end_first,
+    input  wire [                 15:0] s_end_last,
+    input  wire [                 31:0] s_end_bytes,
+    input  wire [                 15:0] s_end_ox_id,
+    input  wire [                 23:0] s_end_d_id,
+    input  wire [      `CFX_SLOT_W-1:0] s_end_login_slot,
     // end passes ahead and the held frame
     input  wire                         end_ahead,
     input  wire                         rx_timer_ahead,
@@ -72,6 +93,7 @@ module cfx_tracker_issue #(
   wire pick_second;
   wire pick_check;
   wire pick_term;
+  wire pick_tx;
   wire rx_header;
   wire [`CFX_XLU_RESULT_W-1:0] rx_result;
 
@@ -107,28 +129,55 @@ module cfx_tracker_issue #(
 
   assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
 
+  // Transmit starts and ends share one source, which comes after host
+  // commands. An end goes first unless it passed a waiting start last time.
+  // A request that has waited TX_PATIENCE cycles goes ahead of every source
+  // but the second passes of a close or a check, so it is served within a
+  // bounded time under any mix of other operations.
+  localparam [3:0] TX_PATIENCE = 4'd8;
+
+  reg  [3:0] tx_wait_reg;
+  reg        tx_start_turn_reg;
+  wire       tx_valid;
+  wire       tx_first;
+  wire       tx_end_first;
+  wire       tx_index_ok;
+
+  assign tx_valid = s_start_valid || s_end_valid;
+  assign tx_first = tx_valid && tx_wait_reg == TX_PATIENCE;
+  assign tx_end_first = s_end_valid && !(s_start_valid && tx_start_turn_reg);
+  assign tx_index_ok = ((tx_end_first ? s_end_rx_id : s_start_rx_id) >> EXCH_LOG2) == 0;
+
   // Other sources share one issue slot in four under RX traffic: the second
   // pass of a close, the second pass of a check, terminations of replaced
   // exchanges, new checks, host commands, and last the reclaim pass.
   assign other_waiting = bg_valid || s_host_valid || second_pending_reg ||
-                         (s_check_valid && !check_busy_reg) || s_term_valid;
+                         (s_check_valid && !check_busy_reg) || s_term_valid || tx_valid;
   assign pick_rx = s_op_valid && !rx_wait && !close_pass_reg &&
                    !(other_waiting && rx_streak_reg == RX_BURST[1:0]);
   assign pick_second = !pick_rx && !close_pass_reg && second_pending_reg;
-  assign pick_bg = !pick_rx && !close_pass_reg && !second_pending_reg && bg_valid;
-  assign pick_check = !pick_rx && !close_pass_reg && !second_pending_reg && !bg_valid &&
-                      s_check_valid && !check_busy_reg;
+  assign pick_bg = !pick_rx && !close_pass_reg && !second_pending_reg && !tx_first && bg_valid;
+  assign pick_check = !pick_rx && !close_pass_reg && !second_pending_reg && !tx_first &&
+                      !bg_valid && s_check_valid && !check_busy_reg;
   assign pick_host = !pick_rx && (close_pass_reg || (!second_pending_reg && !bg_valid &&
-                     !(s_check_valid && !check_busy_reg) && !host_timer_ahead)) && s_host_valid;
+                     !(s_check_valid && !check_busy_reg) && !host_timer_ahead && !tx_first)) &&
+                     s_host_valid;
+  assign pick_tx = !pick_rx && !close_pass_reg && !second_pending_reg && tx_valid &&
+                   (tx_first || (!bg_valid && !(s_check_valid && !check_busy_reg) &&
+                    !s_host_valid));
   assign pick_term = !pick_rx && !close_pass_reg && !second_pending_reg && !bg_valid &&
-                     !(s_check_valid && !check_busy_reg) && !s_host_valid && s_term_valid;
+                     !(s_check_valid && !check_busy_reg) && !s_host_valid && !tx_valid &&
+                     s_term_valid;
   assign issue = init_done && advance &&
-                 (pick_rx || pick_second || pick_bg || pick_check || pick_host || pick_term);
+                 (pick_rx || pick_second || pick_bg || pick_check || pick_host || pick_tx ||
+                  pick_term);
   assign s_op_ready = init_done && advance && pick_rx;
   assign s_host_ready = init_done && advance && pick_host && (!host_close || close_pass_reg);
   assign bg_ready = init_done && advance && pick_bg;
   assign s_check_ready = init_done && advance && pick_check;
   assign s_term_ready = init_done && advance && pick_term;
+  assign s_start_ready = init_done && advance && pick_tx && !tx_end_first;
+  assign s_end_ready = init_done && advance && pick_tx && tx_end_first;
   assign check_busy = check_busy_reg;
   assign rx_header = s_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
   assign rx_result = s_op_lookup[`CFX_XLU_RESULT];
@@ -181,6 +230,31 @@ module cfx_tracker_issue #(
       issue_op[`CFX_OPR_FRAME]      = `CFX_MON_NO_FRAME;
       issue_op[`CFX_OPR_CHECK_SSB]  = s_check_ssb;
       issue_op[`CFX_OPR_CHECK_SLOT] = s_check_slot;
+    end else if (pick_tx) begin
+      issue_op[`CFX_OPR_KIND]     = tx_end_first ? `CFX_TOP_TX_END : `CFX_TOP_TX_START;
+      issue_op[`CFX_OPR_ESB]      = tx_end_first ? s_end_rx_id : s_start_rx_id;
+      issue_op[`CFX_OPR_INDEX_OK] = tx_index_ok;
+      issue_op[`CFX_OPR_FRAME]    = `CFX_MON_NO_FRAME;
+      if (tx_end_first) begin
+        issue_op[`CFX_OPR_OPCODE]        = s_end_opcode;
+        issue_op[`CFX_OPR_TAG]           = s_end_tag;
+        issue_op[`CFX_OPR_READS_ESB]     = tx_index_ok && !s_end_frame_only;
+        issue_op[`CFX_OPR_TX_FRAME_ONLY] = s_end_frame_only;
+        issue_op[`CFX_OPR_TX_STATUS]     = s_end_status;
+        issue_op[`CFX_OPR_TX_FLAGS]      = s_end_flags;
+        issue_op[`CFX_OPR_TX_SEQ_ID]     = s_end_seq_id;
+        issue_op[`CFX_OPR_TX_FIRST]      = s_end_first;
+        issue_op[`CFX_OPR_TX_LAST]       = s_end_last;
+        issue_op[`CFX_OPR_TX_BYTES]      = s_end_bytes;
+        issue_op[`CFX_OPR_TX_OX_ID]      = s_end_ox_id;
+        issue_op[`CFX_OPR_TX_D_ID]       = s_end_d_id;
+        issue_op[`CFX_OPR_TX_LOGIN]      = s_end_login_slot;
+      end else begin
+        issue_op[`CFX_OPR_OPCODE]    = `CFX_CMD_SEND_SEQUENCE;
+        issue_op[`CFX_OPR_TAG]       = s_start_tag;
+        issue_op[`CFX_OPR_READS_ESB] = tx_index_ok;
+        issue_op[`CFX_OPR_TX_SLOT]   = s_start_slot;
+      end
     end else if (pick_term) begin
       issue_op[`CFX_OPR_KIND]       = `CFX_TOP_TERMINATE;
       issue_op[`CFX_OPR_ESB]        = s_term_esb;
@@ -224,6 +298,20 @@ module cfx_tracker_issue #(
       if (issue && pick_second) begin
         second_pending_reg <= 1'b0;
         check_busy_reg     <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tx_wait_reg       <= 4'd0;
+      tx_start_turn_reg <= 1'b0;
+    end else begin
+      if (issue && pick_tx) begin
+        tx_wait_reg       <= 4'd0;
+        tx_start_turn_reg <= tx_end_first && s_start_valid;
+      end else if (tx_valid && tx_wait_reg != TX_PATIENCE) begin
+        tx_wait_reg <= tx_wait_reg + 4'd1;
       end
     end
   end

@@ -89,6 +89,38 @@ module tb_cfx_seq_tracker
   logic  [        `CFX_ESB_W-1:0] m_map_esb;
   logic  [       `CFX_SLOT_W-1:0] m_map_slot;
   logic                           m_map_set;
+  logic                           s_start_valid;
+  logic                           s_start_ready;
+  logic  [                   3:0] s_start_slot;
+  logic  [        `CFX_ESB_W-1:0] s_start_rx_id;
+  logic  [                  31:0] s_start_tag;
+  logic                           m_started_valid;
+  logic  [                   3:0] m_started_slot;
+  logic                           m_started_ok;
+  logic  [                   7:0] m_started_seq_id;
+  logic  [                  15:0] m_started_seq_cnt;
+  logic  [                  15:0] m_started_ox_id;
+  logic  [                  23:0] m_started_d_id;
+  logic  [                  11:0] m_started_frame_size;
+  logic  [       `CFX_SLOT_W-1:0] m_started_login_slot;
+  logic  [                   7:0] m_started_concurrent;
+  logic                           m_stop_valid;
+  logic  [        `CFX_ESB_W-1:0] m_stop_rx_id;
+  logic                           s_end_valid;
+  logic                           s_end_ready;
+  logic                           s_end_frame_only;
+  logic  [        `CFX_ESB_W-1:0] s_end_rx_id;
+  logic  [                  31:0] s_end_tag;
+  logic  [                   7:0] s_end_opcode;
+  logic  [                   7:0] s_end_status;
+  logic  [                   3:0] s_end_flags;
+  logic  [                   7:0] s_end_seq_id;
+  logic  [                  15:0] s_end_first_seq_cnt;
+  logic  [                  15:0] s_end_last_seq_cnt;
+  logic  [                  31:0] s_end_bytes;
+  logic  [                  15:0] s_end_ox_id;
+  logic  [                  23:0] s_end_d_id;
+  logic  [       `CFX_SLOT_W-1:0] s_end_login_slot;
 logic                           busy;
   logic                           init_done;
 
@@ -156,6 +188,38 @@ logic                           busy;
       .m_map_esb          (m_map_esb),
       .m_map_slot         (m_map_slot),
       .m_map_set          (m_map_set),
+      .s_start_valid      (s_start_valid),
+      .s_start_ready      (s_start_ready),
+      .s_start_slot       (s_start_slot),
+      .s_start_rx_id      (s_start_rx_id),
+      .s_start_tag        (s_start_tag),
+      .m_started_valid    (m_started_valid),
+      .m_started_slot     (m_started_slot),
+      .m_started_ok       (m_started_ok),
+      .m_started_seq_id   (m_started_seq_id),
+      .m_started_seq_cnt  (m_started_seq_cnt),
+      .m_started_ox_id    (m_started_ox_id),
+      .m_started_d_id     (m_started_d_id),
+      .m_started_frame_size(m_started_frame_size),
+      .m_started_login_slot(m_started_login_slot),
+      .m_started_concurrent(m_started_concurrent),
+      .m_stop_valid       (m_stop_valid),
+      .m_stop_rx_id       (m_stop_rx_id),
+      .s_end_valid        (s_end_valid),
+      .s_end_ready        (s_end_ready),
+      .s_end_frame_only   (s_end_frame_only),
+      .s_end_rx_id        (s_end_rx_id),
+      .s_end_tag          (s_end_tag),
+      .s_end_opcode       (s_end_opcode),
+      .s_end_status       (s_end_status),
+      .s_end_flags        (s_end_flags),
+      .s_end_seq_id       (s_end_seq_id),
+      .s_end_first_seq_cnt(s_end_first_seq_cnt),
+      .s_end_last_seq_cnt (s_end_last_seq_cnt),
+      .s_end_bytes        (s_end_bytes),
+      .s_end_ox_id        (s_end_ox_id),
+      .s_end_d_id         (s_end_d_id),
+      .s_end_login_slot   (s_end_login_slot),
 .busy               (busy),
       .init_done          (init_done)
   );
@@ -189,5 +253,6 @@ function automatic void fail(string message);
 
   `include "tracker_env.svh"
   `include "tracker_tests.svh"
+  `include "tracker_tx_tests.svh"
 
 endmodule

@@ -668,7 +668,7 @@ task automatic wait_idle(int quiet = 40);
     @(posedge clk);
     if (rx_queue.size() != 0 || host_queue.size() != 0 || s_op_valid || s_host_valid ||
         check_queue.size() != 0 || term_queue.size() != 0 || s_check_valid || s_term_valid ||
-        busy || m_plop_valid)
+        busy || m_plop_valid || tx_busy())
       still = 0;
     else still++;
   end

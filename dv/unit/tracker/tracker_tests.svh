@@ -1769,6 +1769,10 @@ initial begin
     test_timeout_ci();
     test_reclaim();
   end
+  if (only == "all" || only == "transmit") begin
+    run_tx_tests();
+    $display("  longest wait of a transmit request: %0d cycles", tx_wait_max);
+  end
   if (only == "all" || only == "wrap") test_seqcnt_wrap();
   if (only == "all" || only == "random") begin
     test_random(3000, 1'b0);

@@ -15,7 +15,7 @@ tracker_full_SOURCES := $(tracker_SOURCES)
 tracker_full_FLAGS   := -Idv/unit/tracker -GEXCH_LOG2=12 -GLOGIN_LOG2=9
 
 TESTS += tracker_directed tracker_timer tracker_wrap tracker_random tracker_random_seed2 tracker_reference \
-         tracker_reference_seed3 tracker_full
+         tracker_reference_seed3 tracker_full tracker_transmit
 
 tracker_directed_MODEL := tracker
 tracker_directed_ARGS  := +test=directed
@@ -26,6 +26,10 @@ tracker_timer_ARGS  := +test=timer
 
 tracker_wrap_MODEL := tracker
 tracker_wrap_ARGS  := +test=wrap
+
+# Transmit start, end and stop decisions
+tracker_transmit_MODEL := tracker
+tracker_transmit_ARGS  := +test=transmit
 
 tracker_random_MODEL := tracker
 tracker_random_ARGS  := +test=random
