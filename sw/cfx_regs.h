@@ -44,6 +44,8 @@
 #define CFX_REG_LOGIN_STATUS        0x0A0u
 #define CFX_REG_TIMER_NOW           0x0B0u
 #define CFX_REG_TIMER_CHECKS        0x0B4u
+#define CFX_REG_TX_FRAMES           0x0C0u
+#define CFX_REG_TX_STATUS           0x0C4u
 #define CFX_REG_DROP_BASE           0x100u
 #define CFX_REG_DROP_COUNT(reason)  (CFX_REG_DROP_BASE + 4u * (unsigned)(reason))
 #define CFX_REG_RX_FRAMES           0x140u
@@ -77,6 +79,11 @@
 #define CFX_TICK_PERIOD_MASK        0x00FFFFFFu
 #define CFX_TICK_PERIOD_RESET       320u
 #define CFX_TIMER_NOW_MASK          0x0000FFFFu
+
+#define CFX_TX_STATUS_ACTIVE_SHIFT  0
+#define CFX_TX_STATUS_ACTIVE_MASK   0x0000001Fu
+#define CFX_TX_STATUS_WAITING_SHIFT 8
+#define CFX_TX_STATUS_WAITING_MASK  0x00003F00u
 
 #define CFX_IRQ_W                   4
 #define CFX_IRQ_COMPLETION_SHIFT    0
@@ -357,6 +364,44 @@
 #define CFX_CMD_LIST_ADDR_LSB       160
 #define CFX_CMD_LIST_ADDR_WIDTH     64
 
+/* Transmit commands */
+#define CFX_CMD_TX_ADDR_LSB         160
+#define CFX_CMD_TX_ADDR_WIDTH       64
+#define CFX_CMD_R_CTL_LSB           224
+#define CFX_CMD_R_CTL_WIDTH         8
+#define CFX_CMD_R_CTL_WORD          7
+#define CFX_CMD_R_CTL_SHIFT         0
+#define CFX_CMD_R_CTL_MASK          0x000000FFu
+#define CFX_CMD_TYPE_LSB            232
+#define CFX_CMD_TYPE_WIDTH          8
+#define CFX_CMD_TYPE_WORD           7
+#define CFX_CMD_TYPE_SHIFT          8
+#define CFX_CMD_TYPE_MASK           0x0000FF00u
+#define CFX_CMD_DF_CTL_LSB          240
+#define CFX_CMD_DF_CTL_WIDTH        8
+#define CFX_CMD_DF_CTL_WORD         7
+#define CFX_CMD_DF_CTL_SHIFT        16
+#define CFX_CMD_DF_CTL_MASK         0x00FF0000u
+#define CFX_CMD_TX_FLAGS_LSB        248
+#define CFX_CMD_TX_FLAGS_WIDTH      8
+#define CFX_CMD_TX_FLAGS_WORD       7
+#define CFX_CMD_TX_FLAGS_SHIFT      24
+#define CFX_CMD_TX_FLAGS_MASK       0xFF000000u
+#define CFX_CMD_PARAMETER_LSB       256
+#define CFX_CMD_PARAMETER_WIDTH     32
+#define CFX_CMD_PARAMETER_WORD      8
+#define CFX_CMD_PARAMETER_SHIFT     0
+#define CFX_CMD_PARAMETER_MASK      0xFFFFFFFFu
+#define CFX_CMD_FRAME_HEADER_LSB    320
+#define CFX_CMD_FRAME_HEADER_WIDTH  192
+
+/* Flags of SEND_SEQUENCE, bit numbers within CFX_CMD_TX_FLAGS */
+#define CFX_TX_FLAG_FIRST_SEQ       0
+#define CFX_TX_FLAG_LAST_SEQ        1
+#define CFX_TX_FLAG_SEQ_INIT        2
+#define CFX_TX_FLAG_RO              3
+#define CFX_TX_LENGTH_MAX           0xFFFFFFu
+
 #define CFX_CMD_OPCODE_W            8
 #define CFX_CMD_POST_BUFFER         0x01u
 #define CFX_CMD_SEND_SEQUENCE       0x02u
@@ -514,6 +559,8 @@
 #define CFX_CMDERR_RANGE            0x04u
 #define CFX_CMDERR_READ             0x05u
 #define CFX_CMDERR_TERMINATED       0x06u
+#define CFX_CMDERR_INITIATIVE       0x07u
+#define CFX_CMDERR_STATE            0x08u
 
 /* Reasons of LOSS entries */
 #define CFX_LOSS_GAP                0x01u

@@ -39,6 +39,9 @@ module cfx_host_queues_checker (
     input logic [ 11:0] m_host_rx_id,
     input logic [ 31:0] m_host_tag,
     input logic [ 65:0] m_host_bufd,
+    input logic         m_send_valid,
+    input logic         m_send_ready,
+    input logic [511:0] m_send_data,
     input logic         s_event_valid,
     input logic         s_event_ready,
     input logic [255:0] s_event_data,
@@ -67,6 +70,8 @@ module cfx_host_queues_checker (
   logic         load_held_reg;
   logic         host_held_reg;
   logic         event_held_reg;
+  logic         send_held_reg;
+  logic [511:0] send_reg;
   logic [ 63:0] ar_reg;
   logic [ 63:0] aw_reg;
   logic [255:0] w_reg;
@@ -81,6 +86,8 @@ module cfx_host_queues_checker (
     load_held_reg  <= !rst && m_load_valid && !m_load_ready;
     host_held_reg  <= !rst && m_host_valid && !m_host_ready;
     event_held_reg <= !rst && s_event_valid && !s_event_ready;
+    send_held_reg  <= !rst && m_send_valid && !m_send_ready;
+    send_reg       <= m_send_data;
     ar_reg         <= m_cr_ar_addr;
     aw_reg         <= m_cw_aw_addr;
     w_reg          <= m_cw_w_data;
@@ -105,6 +112,13 @@ module cfx_host_queues_checker (
   assert property (@(posedge clk) disable iff (rst)
       host_held_reg |-> m_host_valid &&
       {m_host_opcode, m_host_rx_id, m_host_tag, m_host_bufd} == host_reg);
+  a_send_held :
+  assert property (@(posedge clk) disable iff (rst)
+      send_held_reg |-> m_send_valid && m_send_data == send_reg);
+  a_send_opcode :
+  assert property (@(posedge clk) disable iff (rst)
+      m_send_valid |-> m_send_data[7:0] == `CFX_CMD_SEND_SEQUENCE ||
+                       m_send_data[7:0] == `CFX_CMD_SEND_FRAME);
   a_event_input_held :
   assert property (@(posedge clk) disable iff (rst)
       event_held_reg |-> s_event_valid && s_event_data == event_reg);
@@ -123,7 +137,8 @@ module cfx_host_queues_checker (
   assert property (@(posedge clk) disable iff (rst) m_cr_r_ready && m_cw_b_ready);
   a_idle_in_reset :
   assert property (@(posedge clk) rst && reset_cycles > 0 |->
-      !m_cr_ar_valid && !m_cw_aw_valid && !m_cw_w_valid && !m_load_valid && !m_host_valid);
+      !m_cr_ar_valid && !m_cw_aw_valid && !m_cw_w_valid && !m_load_valid && !m_host_valid &&
+      !m_send_valid);
 
   // ---- Completion ring space ----------------------------------------------------------
   // No entry is written at the slot before the consumer, which would make the
@@ -149,7 +164,8 @@ module cfx_host_queues_checker (
   assert property (@(posedge clk) disable iff (rst) command_done |-> tracker_pending != 0);
   a_busy :
   assert property (@(posedge clk) disable iff (rst)
-      m_cr_ar_valid || m_cw_aw_valid || m_cw_w_valid || m_load_valid || m_host_valid |-> busy);
+      m_cr_ar_valid || m_cw_aw_valid || m_cw_w_valid || m_load_valid || m_host_valid ||
+      m_send_valid |-> busy);
 
   // Unused here, carried for the binding
   wire unused_checker = &{1'b0, cfg_cmd_base, s_uns_reserve_valid, s_uns_reserve_ready,

@@ -4,16 +4,16 @@
 `include "cfx_defs.vh"
 
 module cfx_cmd_exec #(
-    parameter EXCH_LOG2 = 12,
-    parameter ENTRY_W   = 224
+    parameter EXCH_LOG2   = 12,
+    parameter MAX_PAYLOAD = 2112
 ) (
     input wire clk,
     input wire rst,
 
     // ---- Entries from the fetcher --------------------------------------------
-    input  wire             s_entry_valid,
-    output wire             s_entry_ready,
-    input  wire [ENTRY_W:0] s_entry_data,
+    input  wire                s_entry_valid,
+    output wire                s_entry_ready,
+    input  wire [`CFX_CMD_W:0] s_entry_data,
 
     // ---- Scatter load --------------------------------------------------------
     output wire                       m_load_valid,
@@ -31,6 +31,11 @@ module cfx_cmd_exec #(
     output wire [       `CFX_ESB_W-1:0] m_host_rx_id,
     output wire [                 31:0] m_host_tag,
     output wire [      `CFX_BUFD_W-1:0] m_host_bufd,
+
+    // ---- Transmit sequencer --------------------------------------------------
+    output wire                  m_send_valid,
+    input  wire                  m_send_ready,
+    output wire [`CFX_CMD_W-1:0] m_send_data,
 
     // ---- Own command errors --------------------------------------------------
     output wire                  m_error_valid,
@@ -56,6 +61,11 @@ module cfx_cmd_exec #(
   localparam [STATE_W-1:0] STATE_LOAD_WAIT = 3'd4;
   localparam [STATE_W-1:0] STATE_HOST = 3'd5;
   localparam [STATE_W-1:0] STATE_ERROR = 3'd6;
+  localparam [STATE_W-1:0] STATE_SEND = 3'd7;
+
+  localparam ENTRY_W = `CFX_CMD_W;
+  localparam [31:0] FRAME_LIMIT = MAX_PAYLOAD;
+  localparam [31:0] SEQUENCE_LIMIT = {8'd0, `CFX_TX_LENGTH_MAX};
 
   // ---- Command fields --------------------------------------------------------------
   reg  [          ENTRY_W-1:0] entry_reg;
@@ -89,6 +99,8 @@ module cfx_cmd_exec #(
   reg                       first_ok_reg;
   reg                       count_ok_reg;
   reg                       rx_id_ok_reg;
+  reg                       sequence_length_ok_reg;
+  reg                       frame_length_ok_reg;
 
   wire [              31:0] page_bytes;
   wire [              15:0] first_page_rest;
@@ -105,6 +117,8 @@ module cfx_cmd_exec #(
     first_ok_reg <= first_page_rest == 16'd0;
     count_ok_reg <= page_count != 16'd0;
     rx_id_ok_reg <= (rx_id >> EXCH_LOG2) == 16'd0;
+    sequence_length_ok_reg <= (length != 32'd0) && (length <= SEQUENCE_LIMIT);
+    frame_length_ok_reg <= length <= FRAME_LIMIT;
   end
 
   // ---- Range checks, second stage --------------------------------------------------
@@ -128,12 +142,18 @@ module cfx_cmd_exec #(
   wire                 load_take;
   wire                 is_post;
   wire                 is_tracker_op;
+  wire                 is_sequence;
+  wire                 is_frame;
+  wire                 send_take;
 
   assign entry_take = s_entry_valid && (state_reg == STATE_IDLE);
   assign load_take = (state_reg == STATE_LOAD) && m_load_ready;
   assign host_take = (state_reg == STATE_HOST) && (pending_reg != PENDING_MAX) && m_host_ready;
   assign is_post = opcode == `CFX_CMD_POST_BUFFER;
   assign is_tracker_op = (opcode == `CFX_CMD_ABORT_EXCHANGE) || (opcode == `CFX_CMD_CLOSE_EXCHANGE);
+  assign is_sequence = opcode == `CFX_CMD_SEND_SEQUENCE;
+  assign is_frame = opcode == `CFX_CMD_SEND_FRAME;
+  assign send_take = (state_reg == STATE_SEND) && m_send_ready;
 
   always @(*) begin
     state_next  = state_reg;
@@ -152,12 +172,15 @@ module cfx_cmd_exec #(
         state_next = STATE_ERROR;
         if (read_error_reg) begin
           reason_next = `CFX_CMDERR_READ;
-        end else if (!is_post && !is_tracker_op) begin
+        end else if (!is_post && !is_tracker_op && !is_sequence && !is_frame) begin
           reason_next = `CFX_CMDERR_OPCODE;
-        end else if (!rx_id_ok_reg) begin
+        end else if (!is_frame && !rx_id_ok_reg) begin
           reason_next = `CFX_CMDERR_RX_ID;
-        end else if (is_post && !range_ok) begin
+        end else if ((is_post && !range_ok) || (is_sequence && !sequence_length_ok_reg) ||
+                     (is_frame && !frame_length_ok_reg)) begin
           reason_next = `CFX_CMDERR_RANGE;
+        end else if (is_sequence || is_frame) begin
+          state_next = STATE_SEND;
         end else if (is_post) begin
           state_next = STATE_LOAD;
         end else begin
@@ -184,6 +207,12 @@ module cfx_cmd_exec #(
 
       STATE_HOST: begin
         if (host_take) begin
+          state_next = STATE_IDLE;
+        end
+      end
+
+      STATE_SEND: begin
+        if (send_take) begin
           state_next = STATE_IDLE;
         end
       end
@@ -252,13 +281,16 @@ module cfx_cmd_exec #(
   assign m_host_bufd      = is_post ? {1'b1, length, page_shift, first_offset, scatter_base} :
       {`CFX_BUFD_W{1'b0}};
 
+  // Transmit commands are not counted as pending: their TX_DONE or
+  // COMMAND_ERROR entries do not keep ring order with other commands.
+  assign m_send_valid = state_reg == STATE_SEND;
+  assign m_send_data = entry_reg;
+
   assign m_error_valid = (state_reg == STATE_ERROR) && (pending_reg == {PENDING_W{1'b0}});
   assign m_error_data = error_entry;
 
   assign load_error = (state_reg == STATE_LOAD_WAIT) && s_load_done && s_load_error;
   assign busy = (state_reg != STATE_IDLE) || (pending_reg != {PENDING_W{1'b0}});
 
-  // Reserved bytes of the entry
-  wire unused_exec = &{1'b0, entry_reg[15:8], entry_reg[111:100], entry_reg[143:141]};
 
 endmodule

@@ -4,8 +4,7 @@
 `include "cfx_defs.vh"
 
 module cfx_cmd_fetch #(
-    parameter INDEX_W = 12,
-    parameter ENTRY_W = 224
+    parameter INDEX_W = 12
 ) (
     input wire clk,
     input wire rst,
@@ -29,15 +28,17 @@ module cfx_cmd_fetch #(
     input  wire                       m_cr_r_last,
 
     // ---- Entries, read error in the top bit ----------------------------------
-    output wire             m_entry_valid,
-    input  wire             m_entry_ready,
-    output wire [ENTRY_W:0] m_entry_data,
+    output wire                m_entry_valid,
+    input  wire                m_entry_ready,
+    output wire [`CFX_CMD_W:0] m_entry_data,
 
     output wire read_error,
     output wire busy
 );
 
   localparam ADDR_W = `CFX_AXI_ADDR_W;
+  localparam ENTRY_W = `CFX_CMD_W;
+  localparam BEAT_W = `CFX_AXI_DATA_W;
   localparam ENTRY_SHIFT = 6;
   localparam ENTRY_BEATS_LEN = 8'd1;
   localparam DEPTH = 4;
@@ -71,8 +72,8 @@ module cfx_cmd_fetch #(
   reg                beat_next;
   reg                error_reg;
   reg                error_next;
-  reg  [ENTRY_W-1:0] first_beat_reg;
-  reg  [ENTRY_W-1:0] first_beat_next;
+  reg  [ BEAT_W-1:0] first_beat_reg;
+  reg  [ BEAT_W-1:0] first_beat_next;
   reg                read_error_reg;
 
   wire [COUNT_W-1:0] buffered;
@@ -81,7 +82,7 @@ module cfx_cmd_fetch #(
   wire               beat_taken;
   wire               beat_error;
   wire               entry_done;
-  wire [ENTRY_W-1:0] entry_first_beat;
+  wire [ENTRY_W-1:0] entry;
 
   assign issue = !ar_valid_reg && init_done && cfg_cmd_enable &&
       (fetch_index_reg != (cfg_cmd_producer & index_mask)) &&
@@ -90,7 +91,7 @@ module cfx_cmd_fetch #(
   assign beat_taken = m_cr_r_valid;
   assign beat_error = m_cr_r_resp != `CFX_AXI_RESP_OKAY;
   assign entry_done = beat_taken && m_cr_r_last;
-  assign entry_first_beat = beat_reg ? first_beat_reg : m_cr_r_data[ENTRY_W-1:0];
+  assign entry = beat_reg ? {m_cr_r_data, first_beat_reg} : {{BEAT_W{1'b0}}, m_cr_r_data};
 
   always @(*) begin
     ar_valid_next    = ar_valid_reg;
@@ -115,7 +116,7 @@ module cfx_cmd_fetch #(
 
     if (beat_taken) begin
       if (!beat_reg) begin
-        first_beat_next = m_cr_r_data[ENTRY_W-1:0];
+        first_beat_next = m_cr_r_data;
       end
       beat_next  = !m_cr_r_last;
       error_next = entry_done ? 1'b0 : (error_reg || beat_error);
@@ -173,16 +174,16 @@ module cfx_cmd_fetch #(
       .rst    (rst),
       .s_valid(entry_done),
       .s_ready(buffer_ready),
-      .s_data ({error_reg || beat_error, entry_first_beat}),
+      .s_data ({error_reg || beat_error, entry}),
       .m_valid(m_entry_valid),
       .m_ready(m_entry_ready),
       .m_data (m_entry_data),
       .count  (buffered)
   );
 
-  // Beat 1 and the top of beat 0 hold no command field. The buffer always has
-  // room for a completed entry, so its ready is only checked by the checker.
-  wire unused_fetch = &{1'b0, m_cr_r_data[`CFX_AXI_DATA_W-1:ENTRY_W], buffer_ready};
+  // The buffer always has room for a completed entry, so its ready is only
+  // checked by the checker.
+  wire unused_fetch = &{1'b0, buffer_ready};
 
   assign busy = ar_valid_reg || (in_flight_reg != {COUNT_W{1'b0}}) ||
       (buffered != {COUNT_W{1'b0}}) || read_error_reg || issue;

@@ -82,6 +82,7 @@ module cfx_cpl_writer #(
   reg  [   `CFX_CPL_W-1:0] entry_with_phase;
   wire [       ADDR_W-1:0] entry_addr;
   wire [              7:0] event_type;
+  wire [              7:0] event_opcode;
 
   assign ring_full = ((issue_index_reg + 1'b1) & index_mask) == (cfg_cpl_consumer & index_mask);
   assign can_issue = aw_ready && w_ready && !ring_full && (outstanding_reg != OUTSTANDING_MAX);
@@ -102,8 +103,12 @@ module cfx_cpl_writer #(
                                       {ENTRY_SHIFT{1'b0}}};
 
   assign event_type = s_event_data[`CFX_CPL_TYPE];
+  // A refused transmit start also writes COMMAND_ERROR, but transmit commands
+  // are not counted as pending tracker commands.
+  assign event_opcode = s_event_data[`CFX_CPL_CMD_OPCODE];
   assign command_done = s_event_valid && s_event_ready &&
-      ((event_type == `CFX_CPL_COMMAND_DONE) || (event_type == `CFX_CPL_COMMAND_ERROR));
+      ((event_type == `CFX_CPL_COMMAND_DONE) || (event_type == `CFX_CPL_COMMAND_ERROR)) &&
+      (event_opcode != `CFX_CMD_SEND_SEQUENCE) && (event_opcode != `CFX_CMD_SEND_FRAME);
 
   // ---- Indices -------------------------------------------------------------------
   // The issue index runs ahead of the producer by the writes in flight. The

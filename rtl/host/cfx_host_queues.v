@@ -4,7 +4,8 @@
 `include "cfx_defs.vh"
 
 module cfx_host_queues #(
-    parameter EXCH_LOG2 = 12
+    parameter EXCH_LOG2   = 12,
+    parameter MAX_PAYLOAD = 2112
 ) (
     input wire clk,
     input wire rst,
@@ -71,6 +72,11 @@ module cfx_host_queues #(
     output wire [                 31:0] m_host_tag,
     output wire [      `CFX_BUFD_W-1:0] m_host_bufd,
 
+    // ---- Transmit commands to the transmit sequencer -----------------------
+    output wire                  m_send_valid,
+    input  wire                  m_send_ready,
+    output wire [`CFX_CMD_W-1:0] m_send_data,
+
     // ---- Completion entries from the placement engine ----------------------
     input  wire                  s_event_valid,
     output wire                  s_event_ready,
@@ -89,7 +95,7 @@ module cfx_host_queues #(
   localparam CMD_INDEX_W = 12;
   localparam CPL_INDEX_W = 15;
   localparam UNS_INDEX_W = 12;
-  localparam ENTRY_W = 224;
+  localparam ENTRY_W = `CFX_CMD_W;
 
   wire                  entry_valid;
   wire                  entry_ready;
@@ -110,8 +116,7 @@ module cfx_host_queues #(
 
   // ---- Command fetch -------------------------------------------------------------
   cfx_cmd_fetch #(
-      .INDEX_W(CMD_INDEX_W),
-      .ENTRY_W(ENTRY_W)
+      .INDEX_W(CMD_INDEX_W)
   ) fetch (
       .clk             (clk),
       .rst             (rst),
@@ -139,8 +144,8 @@ module cfx_host_queues #(
 
   // ---- Command execution ---------------------------------------------------------
   cfx_cmd_exec #(
-      .EXCH_LOG2(EXCH_LOG2),
-      .ENTRY_W  (ENTRY_W)
+      .EXCH_LOG2  (EXCH_LOG2),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
   ) exec (
       .clk             (clk),
       .rst             (rst),
@@ -160,6 +165,9 @@ module cfx_host_queues #(
       .m_host_rx_id    (m_host_rx_id),
       .m_host_tag      (m_host_tag),
       .m_host_bufd     (m_host_bufd),
+      .m_send_valid    (m_send_valid),
+      .m_send_ready    (m_send_ready),
+      .m_send_data     (m_send_data),
       .m_error_valid   (error_valid),
       .m_error_ready   (error_ready),
       .m_error_data    (error_data),

@@ -58,6 +58,11 @@ module cfx_regs #(
     input wire [`CFX_TIMER_NOW_W-1:0] timer_now,
     input wire                        s_timer_check_valid,
 
+    // ---- Transmit sequencer ------------------------------------------------
+    input wire       tx_frame,
+    input wire [4:0] tx_active_count,
+    input wire [5:0] tx_waiting_count,
+
     // ---- Login commands ----------------------------------------------------
     output wire                          m_cmd_valid,
     input  wire                          m_cmd_ready,
@@ -134,7 +139,8 @@ module cfx_regs #(
       `CFX_REG_CPL_PRODUCER, `CFX_REG_CPL_CONSUMER, `CFX_REG_UNS_BASE_LO, `CFX_REG_UNS_BASE_HI,
       `CFX_REG_UNS_SIZE, `CFX_REG_UNS_PRODUCER, `CFX_REG_UNS_CONSUMER, `CFX_REG_LOGIN_CMD,
       `CFX_REG_LOGIN_S_ID, `CFX_REG_LOGIN_PARAM_LO, `CFX_REG_LOGIN_PARAM_HI,
-      `CFX_REG_LOGIN_STATUS, `CFX_REG_TIMER_NOW, `CFX_REG_TIMER_CHECKS, `CFX_REG_RX_FRAMES:
+      `CFX_REG_LOGIN_STATUS, `CFX_REG_TIMER_NOW, `CFX_REG_TIMER_CHECKS, `CFX_REG_RX_FRAMES,
+      `CFX_REG_TX_FRAMES, `CFX_REG_TX_STATUS:
       mapped = 1'b1;
       default: mapped = drop_window;
     endcase
@@ -312,6 +318,8 @@ module cfx_regs #(
   reg [`CFX_DROP_W-1:0] tracker_drop_reason_reg;
   reg                   accept_valid_reg;
   reg                   timer_check_valid_reg;
+  reg                   tx_frame_reg;
+  reg [           31:0] tx_frames_reg;
 
   reg [  COUNTER_W-1:0] drop_count_reg          [0:DROPS-1];
   reg [  COUNTER_W-1:0] rx_frames_reg;
@@ -445,6 +453,11 @@ module cfx_regs #(
           `CFX_REG_TIMER_NOW:      prdata_next[`CFX_TIMER_NOW_W-1:0] = timer_now;
           `CFX_REG_TIMER_CHECKS:   prdata_next = timer_checks_reg;
           `CFX_REG_RX_FRAMES:      prdata_next = rx_frames_reg;
+          `CFX_REG_TX_FRAMES:      prdata_next = tx_frames_reg;
+          `CFX_REG_TX_STATUS: begin
+            prdata_next[`CFX_TX_STATUS_ACTIVE]  = tx_active_count;
+            prdata_next[`CFX_TX_STATUS_WAITING] = tx_waiting_count;
+          end
           default: begin
             if (drop_window) begin
               prdata_next = drop_count_reg[drop_index];
@@ -495,6 +508,8 @@ module cfx_regs #(
       timer_check_valid_reg   <= 1'b0;
       rx_frames_reg           <= {COUNTER_W{1'b0}};
       timer_checks_reg        <= {COUNTER_W{1'b0}};
+      tx_frame_reg            <= 1'b0;
+      tx_frames_reg           <= 32'd0;
     end else begin
       pready_reg              <= pready_next;
       prdata_reg              <= prdata_next;
@@ -533,6 +548,8 @@ module cfx_regs #(
       timer_check_valid_reg   <= s_timer_check_valid;
       rx_frames_reg           <= rx_frames_next;
       timer_checks_reg        <= timer_checks_next;
+      tx_frame_reg            <= tx_frame;
+      tx_frames_reg           <= tx_frames_reg + {31'd0, tx_frame_reg};
     end
   end
 
@@ -554,6 +571,6 @@ module cfx_regs #(
 
   assign irq = irq_reg;
   assign busy = pready_reg || cmd_valid_reg || rx_drop_valid_reg || tracker_drop_valid_reg ||
-      accept_valid_reg || timer_check_valid_reg;
+      accept_valid_reg || timer_check_valid_reg || tx_frame_reg;
 
 endmodule

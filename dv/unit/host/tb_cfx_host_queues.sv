@@ -9,7 +9,8 @@
 /* verilator lint_off MULTIDRIVENPROC */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_cfx_host_queues #(
-    parameter int EXCH_LOG2 = 12
+    parameter int EXCH_LOG2   = 12,
+    parameter int MAX_PAYLOAD = 2112
 );
 
   localparam int CYCLES = 80000;
@@ -71,6 +72,9 @@ module tb_cfx_host_queues #(
   logic [ 11:0] host_rx_id;
   logic [ 31:0] host_tag;
   logic [ 65:0] host_bufd;
+  logic         send_valid;
+  logic         send_ready;
+  logic [511:0] send_data;
   logic         event_valid;
   logic         event_ready;
   logic [255:0] event_data;
@@ -82,7 +86,8 @@ module tb_cfx_host_queues #(
   logic         busy;
 
   cfx_host_queues #(
-      .EXCH_LOG2(EXCH_LOG2)
+      .EXCH_LOG2  (EXCH_LOG2),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
   ) dut (
       .clk                (clk),
       .rst                (rst),
@@ -136,6 +141,9 @@ module tb_cfx_host_queues #(
       .m_host_rx_id       (host_rx_id),
       .m_host_tag         (host_tag),
       .m_host_bufd        (host_bufd),
+      .m_send_valid       (send_valid),
+      .m_send_ready       (send_ready),
+      .m_send_data        (send_data),
       .s_event_valid      (event_valid),
       .s_event_ready      (event_ready),
       .s_event_data       (event_data),
@@ -179,16 +187,19 @@ module tb_cfx_host_queues #(
 
   // ---- Command model ---------------------------------------------------------------
   // Outcome of every command, from the interface specification, with the
-  // precedence read error, opcode, RX_ID, range, scatter load.
+  // precedence read error, opcode, RX_ID, range, scatter load. Transmit
+  // commands that pass go to the sequencer and have no entry in ring order.
   typedef enum int {
     BY_ENGINE,
     BY_LOAD,
-    BY_TRACKER
+    BY_TRACKER,
+    BY_SEQUENCER
   } route_t;
 
   typedef struct {
     int           number;
     logic [255:0] beat;
+    logic [255:0] beat_high;
     route_t       route;
     logic [7:0]   reason;
     bit           resolved;
@@ -199,6 +210,7 @@ module tb_cfx_host_queues #(
   int       completion_order[ $];
   int       load_order      [ $];
   int       tracker_order   [ $];
+  int       sequencer_order [ $];
   int       next_command;
   int       cmd_producer;
   int       cmd_fetched;
@@ -246,9 +258,27 @@ module tb_cfx_host_queues #(
         opcode = ($urandom_range(1) == 0) ? `CFX_CMD_ABORT_EXCHANGE : `CFX_CMD_CLOSE_EXCHANGE;
       end
       3: begin
+        // transmit commands at and around their length limits
         opcode = 8'($urandom_range(2, 3));
-        route  = BY_ENGINE;
-        reason = `CFX_CMDERR_OPCODE;
+        route  = BY_SEQUENCER;
+        case ($urandom_range(5))
+          0: length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'd1 : 32'd0;
+          1: length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'h00FF_FFFF : 32'(MAX_PAYLOAD);
+          2: begin
+            length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'd0 : 32'(MAX_PAYLOAD + 1);
+            route  = BY_ENGINE;
+            reason = `CFX_CMDERR_RANGE;
+          end
+          3: begin
+            length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'h0100_0000 : 32'hFFFF_FFFF;
+            route  = BY_ENGINE;
+            reason = `CFX_CMDERR_RANGE;
+          end
+          default: begin
+            length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'($urandom_range(1, 100000)) :
+                                                           32'($urandom_range(0, MAX_PAYLOAD));
+          end
+        endcase
       end
       4: begin
         opcode = ($urandom_range(1) == 0) ? 8'h00 : 8'($urandom_range(6, 255));
@@ -256,10 +286,18 @@ module tb_cfx_host_queues #(
         reason = `CFX_CMDERR_OPCODE;
       end
       5: begin
+        // RX_ID comes before the range, and a SEND_FRAME has no RX_ID
         opcode = 8'($urandom_range(1, 5));
         rx_id  = 16'($urandom_range(1 << EXCH_LOG2, 65535));
-        route  = (opcode == 8'd2 || opcode == 8'd3) ? BY_ENGINE : BY_ENGINE;
-        reason = (opcode == 8'd2 || opcode == 8'd3) ? `CFX_CMDERR_OPCODE : `CFX_CMDERR_RX_ID;
+        route  = BY_ENGINE;
+        reason = `CFX_CMDERR_RX_ID;
+        if (opcode == `CFX_CMD_SEND_FRAME) begin
+          length = 32'($urandom_range(0, MAX_PAYLOAD + 2));
+          route  = (length > MAX_PAYLOAD) ? BY_ENGINE : BY_SEQUENCER;
+          reason = (length > MAX_PAYLOAD) ? `CFX_CMDERR_RANGE : 8'd0;
+        end else if (opcode == `CFX_CMD_SEND_SEQUENCE && $urandom_range(1) == 0) begin
+          length = 32'd0;
+        end
       end
       6: begin
         shift  = ($urandom_range(0, 1) != 0) ? 5'($urandom_range(0, 11)) : 5'($urandom_range(17, 31));
@@ -349,9 +387,10 @@ module tb_cfx_host_queues #(
     command.beat[`CFX_CMD_TAG] = 32'(command.number);
     addr = cfg_cmd_base + 64'(cmd_producer * 64);
     memory[addr>>5] = command.beat;
-    memory[(addr>>5)+1] = {
+    command.beat_high = {
       $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
     };
+    memory[(addr>>5)+1] = command.beat_high;
     read_fault.delete(addr >> 5);
     read_fault.delete((addr >> 5) + 1);
     if ($urandom_range(15) == 0) begin
@@ -364,8 +403,12 @@ module tb_cfx_host_queues #(
       command.completion = engine_error(command.beat, command.reason);
     end
     commands[command.number] = command;
-    completion_order.push_back(command.number);
-    if (command.route != BY_ENGINE) begin
+    if (command.route == BY_SEQUENCER) begin
+      sequencer_order.push_back(command.number);
+    end else begin
+      completion_order.push_back(command.number);
+    end
+    if (command.route == BY_LOAD || command.route == BY_TRACKER) begin
       load_order.push_back(command.number);
     end
     cmd_producer = (cmd_producer + 1) & int'(mask);
@@ -508,6 +551,8 @@ module tb_cfx_host_queues #(
 
   // ---- Placement engine stand-in: completion entries -------------------------------
   logic [255:0] event_queue    [$];
+  int           sequencer_ops;
+  bit           sequencer_tags [logic [31:0]];
   logic [255:0] expected_events[$];
   int           events_sent;
 
@@ -581,6 +626,50 @@ module tb_cfx_host_queues #(
     end
   end
 
+  // ---- Transmit sequencer stand-in -------------------------------------------------
+  // It takes whole entries in ring order, and its own TX_DONE or start
+  // refusal comes back later as an engine entry outside ring order.
+  always @(posedge clk) begin
+    if (rst) begin
+      send_ready <= 1'b0;
+    end else begin
+      if (send_valid && send_ready) begin
+        int number;
+        logic [255:0] entry;
+        if (sequencer_order.size() == 0) begin
+          $display("FAIL tb_cfx_host_queues: transmit command with none expected");
+          errors++;
+        end else begin
+          number = sequencer_order.pop_front();
+          if (send_data !== {commands[number].beat_high, commands[number].beat}) begin
+            $display("FAIL tb_cfx_host_queues: transmit command %h, expected command %0d",
+                     send_data, number);
+            errors++;
+          end
+          entry = {
+            $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+          };
+          entry[`CFX_CPL_TYPE] = chance(50) ? `CFX_CPL_TX_DONE : `CFX_CPL_COMMAND_ERROR;
+          entry[`CFX_CPL_CMD_TAG] = commands[number].beat[`CFX_CMD_TAG];
+          entry[`CFX_CPL_CMD_OPCODE] = commands[number].beat[`CFX_CMD_OPCODE];
+          event_queue.push_back(entry);
+          sequencer_tags[entry[`CFX_CPL_CMD_TAG]] = 1'b1;
+          commands.delete(number);
+          sequencer_ops++;
+        end
+      end
+      send_ready <= chance(percent_ready);
+    end
+  end
+
+  // An entry of the sequencer stand-in, which the executor's own errors of
+  // transmit commands are not
+  function automatic bit transmit_entry(logic [255:0] entry);
+    return (entry[`CFX_CPL_CMD_OPCODE] == `CFX_CMD_SEND_SEQUENCE ||
+            entry[`CFX_CPL_CMD_OPCODE] == `CFX_CMD_SEND_FRAME) &&
+           sequencer_tags.exists(entry[`CFX_CPL_CMD_TAG]);
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       event_valid <= 1'b0;
@@ -589,7 +678,8 @@ module tb_cfx_host_queues #(
       if (event_valid && event_ready) begin
         logic [7:0] kind;
         kind = event_data[`CFX_CPL_TYPE];
-        if (kind != `CFX_CPL_COMMAND_DONE && kind != `CFX_CPL_COMMAND_ERROR) begin
+        if ((kind != `CFX_CPL_COMMAND_DONE && kind != `CFX_CPL_COMMAND_ERROR) ||
+            transmit_entry(event_data)) begin
           expected_events.push_back(event_data);
         end
         events_sent++;
@@ -732,7 +822,8 @@ module tb_cfx_host_queues #(
                  entry[`CFX_CPL_PHASE], cpl_phase);
         errors++;
       end
-      if (kind == `CFX_CPL_COMMAND_DONE || kind == `CFX_CPL_COMMAND_ERROR) begin
+      if ((kind == `CFX_CPL_COMMAND_DONE || kind == `CFX_CPL_COMMAND_ERROR) &&
+          !transmit_entry(entry)) begin
         int number;
         if (completion_order.size() == 0) begin
           $display("FAIL tb_cfx_host_queues: command completion with no command open");
@@ -915,6 +1006,7 @@ module tb_cfx_host_queues #(
     completion_order.delete();
     load_order.delete();
     tracker_order.delete();
+    sequencer_order.delete();
     expected_events.delete();
     resets++;
     rst = 1'b0;
@@ -933,6 +1025,7 @@ module tb_cfx_host_queues #(
     load_faults = 0;
     events_sent = 0;
     tracker_ops = 0;
+    sequencer_ops = 0;
     b_faults = 0;
     responses = 0;
     full_stalls = 0;
@@ -1060,11 +1153,12 @@ module tb_cfx_host_queues #(
         errors++;
       end
     end
-    if (commands_done < 500 || tracker_ops < 150 || full_stalls < 100 || ring_full_seen < 100 ||
-        resets < 4 || phase_flips < 50) begin
+    if (commands_done < 500 || tracker_ops < 150 || sequencer_ops < 30 || full_stalls < 100 ||
+        ring_full_seen < 100 || resets < 4 || phase_flips < 50) begin
       $display(
-          "FAIL tb_cfx_host_queues: coverage: %0d commands, %0d tracker commands, %0d full stalls, %0d reserve stalls, %0d resets, %0d phase flips",
-          commands_done, tracker_ops, full_stalls, ring_full_seen, resets, phase_flips);
+          "FAIL tb_cfx_host_queues: coverage: %0d commands, %0d tracker commands, %0d transmit commands, %0d full stalls, %0d reserve stalls, %0d resets, %0d phase flips",
+          commands_done, tracker_ops, sequencer_ops, full_stalls, ring_full_seen, resets,
+          phase_flips);
       errors++;
     end
 
@@ -1119,6 +1213,9 @@ bind cfx_host_queues cfx_host_queues_checker host_queues_checker (
     .m_host_rx_id       (m_host_rx_id),
     .m_host_tag         (m_host_tag),
     .m_host_bufd        (m_host_bufd),
+    .m_send_valid       (m_send_valid),
+    .m_send_ready       (m_send_ready),
+    .m_send_data        (m_send_data),
     .s_event_valid      (s_event_valid),
     .s_event_ready      (s_event_ready),
     .s_event_data       (s_event_data),

@@ -62,6 +62,9 @@ module tb_cfx_regs #(
   logic        tracker_accept_valid;
   logic [15:0] timer_now;
   logic        timer_check_valid;
+  logic        tx_frame;
+  logic [ 4:0] tx_active_count;
+  logic [ 5:0] tx_waiting_count;
   logic        m_cmd_valid;
   logic        m_cmd_ready;
   logic [ 1:0] m_cmd_op;
@@ -117,6 +120,9 @@ module tb_cfx_regs #(
       .s_tracker_accept_valid(tracker_accept_valid),
       .timer_now             (timer_now),
       .s_timer_check_valid   (timer_check_valid),
+      .tx_frame              (tx_frame),
+      .tx_active_count       (tx_active_count),
+      .tx_waiting_count      (tx_waiting_count),
       .m_cmd_valid           (m_cmd_valid),
       .m_cmd_ready           (m_cmd_ready),
       .m_cmd_op              (m_cmd_op),
@@ -136,7 +142,8 @@ module tb_cfx_regs #(
     READ_ONLY,
     CLEAR_ON_ONE,
     WRITE_ONLY,
-    COUNTER
+    COUNTER,
+    WRAPPING
   } kind_t;
 
   typedef struct {
@@ -206,6 +213,8 @@ module tb_cfx_regs #(
     add(12'h0A0, READ_ONLY, 32'h0000_0073, 0);
     add(12'h0B0, READ_ONLY, 32'h0000_FFFF, 0);
     add(12'h0B4, COUNTER, '1, 0);
+    add(12'h0C0, WRAPPING, '1, 0);
+    add(12'h0C4, READ_ONLY, 32'h0000_3F1F, 0);
     for (int i = 0; i < 16; i++) begin
       add(12'(12'h100 + 4 * i), COUNTER, '1, 0);
     end
@@ -225,6 +234,8 @@ module tb_cfx_regs #(
   int            previous_increment[COUNTERS];
   logic   [98:0] expected_command  [       $];
   int            commands_started;
+  logic   [31:0] model_tx_frames;
+  logic   [31:0] tx_history        [ HISTORY];
   int            commands_done;
 
   function automatic int counter_index(logic [11:0] addr);
@@ -262,6 +273,10 @@ module tb_cfx_regs #(
       end
     end
     expected_command.delete();
+    model_tx_frames = '0;
+    for (int h = 0; h < HISTORY; h++) begin
+      tx_history[h] = '0;
+    end
   endfunction
 
   function automatic longint saturate(longint value);
@@ -282,6 +297,14 @@ module tb_cfx_regs #(
         history[h] = history[h-1];
       end
       history[0] = model_count;
+      for (int h = HISTORY - 1; h > 0; h--) begin
+        tx_history[h] = tx_history[h-1];
+      end
+      tx_history[0] = model_tx_frames;
+      // TX_FRAMES is read-only and wraps
+      if (tx_frame) begin
+        model_tx_frames = model_tx_frames + 32'd1;
+      end
 
       // counters
       previous_increment = increment;
@@ -396,6 +419,7 @@ module tb_cfx_regs #(
           12'h05C: return 32'(cpl_producer) & ring_mask(model_rw[12'h058], 15);
           12'h07C: return 32'(uns_producer) & ring_mask(model_rw[12'h078], 12);
           12'h0B0: return 32'(timer_now);
+          12'h0C4: return {18'd0, tx_waiting_count, 3'd0, tx_active_count};
           default: return {25'd0, model_login_error, 2'd0, model_login_done, model_login_busy};
         endcase
       end
@@ -469,6 +493,7 @@ module tb_cfx_regs #(
     tracker_drop_valid <= ($urandom_range(99) < drop_percent);
     tracker_accept_valid <= ($urandom_range(99) < drop_percent);
     timer_check_valid <= ($urandom_range(99) < drop_percent);
+    tx_frame <= ($urandom_range(99) < drop_percent);
     rx_drop_reason <= (fixed_reason >= 0) ? 4'(fixed_reason) : 4'($urandom_range(15));
     tracker_drop_reason  <= (fixed_reason >= 0) ? 4'(fixed_reason) :
         (same_reason ? rx_drop_reason : 4'($urandom_range(
@@ -515,7 +540,7 @@ module tb_cfx_regs #(
     read_data = prdata;
     error = pslverr;
     slot = find(addr);
-    is_counter = slot >= 0 && registers[slot].kind == COUNTER;
+    is_counter = slot >= 0 && (registers[slot].kind == COUNTER || registers[slot].kind == WRAPPING);
     if (error != (slot < 0)) begin
       $display("FAIL tb_cfx_regs: access to %h PSLVERR %0b", addr, error);
       errors++;
@@ -523,10 +548,17 @@ module tb_cfx_regs #(
     if (!write && is_counter) begin
       bit found;
       found = 1'b0;
-      for (int h = 0; h < HISTORY; h++) begin
-        found |= longint'(read_data) == history[h][counter_index(addr)];
+      if (registers[slot].kind == WRAPPING) begin
+        for (int h = 0; h < HISTORY; h++) begin
+          found |= read_data == tx_history[h];
+        end
+        found |= read_data == model_tx_frames;
+      end else begin
+        for (int h = 0; h < HISTORY; h++) begin
+          found |= longint'(read_data) == history[h][counter_index(addr)];
+        end
+        found |= longint'(read_data) == model_count[counter_index(addr)];
       end
-      found |= longint'(read_data) == model_count[counter_index(addr)];
       if (!found) begin
         $display("FAIL tb_cfx_regs: counter %h read %h, model %h", addr, read_data,
                  model_count[counter_index(addr)]);
@@ -657,6 +689,8 @@ module tb_cfx_regs #(
     idle = 1'b1;
     cmd_consumer = 12'h123;
     timer_now = 16'hBEEF;
+    tx_active_count = 5'd16;
+    tx_waiting_count = 6'd32;
     cpl_producer = 15'h4567;
     uns_producer = 12'h89A;
     psel = 1'b0;
@@ -679,6 +713,7 @@ module tb_cfx_regs #(
     read_check(12'h05C, 32'h1);
     read_check(12'h07C, 32'h0);
     read_check(12'h0B0, 32'hBEEF);
+    read_check(12'h0C4, 32'h0000_2010);
     write_reg(12'h038, 32'd12);
     write_reg(12'h058, 32'd15);
     write_reg(12'h078, 32'd12);
@@ -714,6 +749,8 @@ module tb_cfx_regs #(
       end
       cmd_consumer = 12'($urandom());
       timer_now = 16'($urandom());
+      tx_active_count = 5'($urandom_range(16));
+      tx_waiting_count = 6'($urandom_range(32));
       cpl_producer = 15'($urandom());
       uns_producer = 12'($urandom());
       idle = 1'($urandom());
@@ -774,6 +811,25 @@ module tb_cfx_regs #(
     quiet(4);
     for (int i = 0; i < COUNTERS; i++) begin
       read_check(counter_addr(i), 32'hFFFF_FFFF);
+    end
+
+    // TX_FRAMES wraps at 32 bits and ignores writes
+    drop_percent = 0;
+    quiet(4);
+    dut.tx_frames_reg = 32'hFFFF_FFFD;
+    model_tx_frames = 32'hFFFF_FFFD;
+    for (int h = 0; h < HISTORY; h++) begin
+      tx_history[h] = 32'hFFFF_FFFD;
+    end
+    drop_percent = 100;
+    repeat (5) @(negedge clk);
+    drop_percent = 0;
+    quiet(4);
+    write_reg(12'h0C0, 32'h1234_5678);
+    read_reg(12'h0C0, data);
+    if (data > 32'd8) begin
+      $display("FAIL tb_cfx_regs: TX_FRAMES read %h after its wrap", data);
+      errors++;
     end
 
     // a clearing write with events in its own cycles, which count after it
