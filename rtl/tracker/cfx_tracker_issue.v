@@ -130,14 +130,13 @@ module cfx_tracker_issue #(
   assign host_close = s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE;
 
   // Transmit starts and ends share one source, which comes after host
-  // commands. An end goes first unless it passed a waiting start last time.
-  // A request that has waited TX_PATIENCE cycles goes ahead of every source
-  // but the second passes of a close or a check, so it is served within a
-  // bounded time under any mix of other operations.
+  // commands. An end goes before a start, so that a start the sequencer
+  // sends after an end of its exchange finds that end's row. A request that
+  // has waited TX_PATIENCE cycles goes ahead of every source but the second
+  // passes of a close or a check, so it is served within a bounded time.
   localparam [3:0] TX_PATIENCE = 4'd8;
 
   reg  [3:0] tx_wait_reg;
-  reg        tx_start_turn_reg;
   wire       tx_valid;
   wire       tx_first;
   wire       tx_end_first;
@@ -145,7 +144,7 @@ module cfx_tracker_issue #(
 
   assign tx_valid = s_start_valid || s_end_valid;
   assign tx_first = tx_valid && tx_wait_reg == TX_PATIENCE;
-  assign tx_end_first = s_end_valid && !(s_start_valid && tx_start_turn_reg);
+  assign tx_end_first = s_end_valid;
   assign tx_index_ok = ((tx_end_first ? s_end_rx_id : s_start_rx_id) >> EXCH_LOG2) == 0;
 
   // Other sources share one issue slot in four under RX traffic: the second
@@ -304,12 +303,10 @@ module cfx_tracker_issue #(
 
   always @(posedge clk) begin
     if (rst) begin
-      tx_wait_reg       <= 4'd0;
-      tx_start_turn_reg <= 1'b0;
+      tx_wait_reg <= 4'd0;
     end else begin
       if (issue && pick_tx) begin
-        tx_wait_reg       <= 4'd0;
-        tx_start_turn_reg <= tx_end_first && s_start_valid;
+        tx_wait_reg <= 4'd0;
       end else if (tx_valid && tx_wait_reg != TX_PATIENCE) begin
         tx_wait_reg <= tx_wait_reg + 4'd1;
       end
