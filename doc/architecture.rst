@@ -280,11 +280,13 @@ deletes wait in a write buffer that later lookups read first.
 --------------------
 
 The sequence tracker receives the records with both results, host operations,
-timer checks from the wheel, terminations from the reclaim unit and the
-unsolicited slot reservation. It drives the placement records, the lookup
-commits, deletes and frees, the login RAM reads and sequence counter updates,
-the wheel arms and disarms, the login map updates and the drop events. Its
-ports are listed in the table of section 3.7.
+timer checks from the wheel, terminations from the reclaim unit, transmit
+starts and ends from the transmit sequencer and the unsolicited slot
+reservation. It drives the placement records, the lookup commits, deletes and
+frees, the login RAM reads and sequence counter updates, the wheel arms and
+disarms, the login map updates, the drop events, the answers to transmit
+starts and the transmit stops. Its ports are listed in the table of section
+3.7.
 
 The context pipeline issues one operation per cycle through the stages E (ESB
 read), S (SSB read), D (decide) and W (write and side effects). Its modules
@@ -309,6 +311,8 @@ are listed below.
      - header pass plan and end pass decision of a received frame
    * - ``cfx_tracker_host``, ``cfx_tracker_terminate``, ``cfx_tracker_timer``
      - host commands, terminations, timer checks
+   * - ``cfx_tracker_transmit``
+     - transmit start and end decisions, start answers and stops
    * - ``cfx_tracker_events``
      - stage W: placement records in entry order, free-list returns, counter updates, wheel and map requests
    * - ``cfx_tracker_free_list``
@@ -317,8 +321,12 @@ are listed below.
 RX operations have priority. The other sources share one issue slot in four
 while RX operations wait, in this order: the second pass of a close, the
 second pass of a timer check, terminations of replaced exchanges, new timer
-checks, host commands and reclaim terminations. A close is issued as two
-back-to-back passes. One timer check at a time is between its passes, and
+checks, host commands, transmit starts and ends, and reclaim terminations. A
+transmit request that has waited 8 cycles moves up to just behind the second
+passes, so it is issued within a bounded time whatever the other sources do.
+An end goes before a start, so a start that the transmit sequencer sends after
+the end of its exchange's previous sequence finds the row that end left. A
+close is issued as two back-to-back passes. One timer check at a time is between its passes, and
 its second pass is issued once its first pass has left D with the exchange
 found in the SSB.
 
@@ -336,6 +344,65 @@ decide stage turns every SSB it returns to the free list into a disarm when
 the SSB was open in the row before the operation, and the end pass that opens
 a sequence and a check that finds it alive each add one arm. W sends them in
 that order, at most three per operation.
+
+Transmit operations read the ESB at E, read no SSB and decide at D. They
+travel in the operation record with their request fields in the bits of the
+frame header, which no other field of a transmit operation uses. The ESB
+fields they keep are listed below. They take the row to 473 bits, and bits
+446 to 461 are kept for the parked opening of section 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``TX_INITIATIVE``
+     - 462
+     - the port holds the sequence initiative
+   * - ``TX_ACTIVE``
+     - 463
+     - a transmit sequence of the exchange is started and not ended
+   * - ``TX_WAIT``
+     - 464
+     - an abort or a termination waits for the transmit sequence to end
+   * - ``TX_SEQ_ID``
+     - 472:465
+     - SEQ_ID of the last transmitted sequence
+
+The decisions of the transmit operations and the changes that other
+operations make for them are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Decision
+   * - transmit start
+     - refused with ``COMMAND_ERROR`` when the index is out of range or the ESB is not valid (``RX_ID``), the exchange is terminated (``TERMINATED``), it is not open or ``TX_ACTIVE`` is set (``STATE``), or ``TX_INITIATIVE`` is clear (``INITIATIVE``); otherwise sets ``TX_ACTIVE``, advances ``TX_SEQ_ID`` and answers with it, the first SEQ_CNT (0, or ``NEXT_SEQ_CNT`` in continuously increasing mode), the OX_ID, the peer, ``RX_SIZE``, the login slot and its concurrent-sequence limit. A refusal for ``RX_ID`` carries only RX_ID, tag and opcode
+   * - transmit end of a sequence
+     - clears ``TX_ACTIVE``; with status 0, clears ``TX_INITIATIVE`` when ``SEQ_INIT`` was asked and ends an open exchange when ``LAST_SEQ`` was asked (state ENDED, tag deleted); sets ``NEXT_SEQ_CNT`` to the last SEQ_CNT plus one in continuously increasing mode; writes ``TX_DONE``; when ``TX_WAIT`` is set, clears it and writes the waiting ``ABORTED`` or ``TERMINATED`` after ``TX_DONE``
+   * - transmit end of a ``SEND_FRAME``
+     - reads no ESB and writes ``TX_DONE`` from the request
+   * - end pass that completes a sequence
+     - sets ``TX_INITIATIVE`` when the frame has the sequence initiative flag
+   * - ABTS, ``ABORT_EXCHANGE``, termination
+     - when ``TX_ACTIVE`` is set, sets ``TX_WAIT``, keeps the entry's last SEQ_CNT in ``HIGH_SEQ_CNT`` and writes no ``ABORTED`` or ``TERMINATED``; the stop is sent
+   * - ``CLOSE_EXCHANGE``
+     - when ``TX_ACTIVE`` is set, both passes change nothing, the second fails with ``BUSY`` and the stop is sent
+
+The waiting entry is built at the transmit end from the ESB: the type from the
+state (``TERMINATED`` when terminated, else ``ABORTED``), the delivered
+sequence fields as an abort writes them, and ``HIGH_SEQ_CNT`` as the last
+SEQ_CNT. A termination that meets an abort already waiting replaces it, so only
+``TERMINATED`` is written for that exchange. The exchange cannot be freed
+while ``TX_ACTIVE`` is set, because a close fails, so the end always finds its
+ESB.
+
+The start answer and the stop are registered at the cycle where the operation
+leaves D, so each is a one-cycle pulse in the cycle after. ``TX_DONE``,
+``COMMAND_ERROR`` and the waiting entries go through the placement records
+like every other entry, so they follow the earlier writes of their exchange.
 
 3.5 Placement engine
 --------------------
@@ -581,6 +648,26 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out
      - 1, 4, 1
      - one drop or accept event per frame, at its end pass
+   * - ``s_start_valid``, ``s_start_ready``, ``s_start_slot``, ``s_start_rx_id``, ``s_start_tag``
+     - in/out/in/in/in
+     - 1, 1, 4, 12, 32
+     - transmit start of a ``SEND_SEQUENCE``
+   * - ``m_started_valid``, ``m_started_slot``, ``m_started_ok``, ``m_started_seq_id``, ``m_started_seq_cnt``, ``m_started_ox_id``, ``m_started_d_id``, ``m_started_frame_size``, ``m_started_login_slot``, ``m_started_concurrent``
+     - out
+     - 1, 4, 1, 8, 16, 16, 24, 12, 9, 8
+     - one answer per start, no ready; with ok 0 the refusal entry is already on its way
+   * - ``m_stop_valid``, ``m_stop_rx_id``
+     - out
+     - 1, 12
+     - one-cycle pulse: stop the active transmit sequence of the exchange at its next frame boundary
+   * - ``s_end_valid``, ``s_end_ready``, ``s_end_frame_only``, ``s_end_rx_id``, ``s_end_tag``, ``s_end_opcode``, ``s_end_status``, ``s_end_flags``
+     - in/out/in/in/in/in/in/in
+     - 1, 1, 1, 12, 32, 8, 8, 4
+     - transmit end of a sequence or of a ``SEND_FRAME`` (frame only); status 0 sent, 1 read error, 2 stopped
+   * - ``s_end_seq_id``, ``s_end_first_seq_cnt``, ``s_end_last_seq_cnt``, ``s_end_bytes``, ``s_end_ox_id``, ``s_end_d_id``, ``s_end_login_slot``
+     - in
+     - 8, 16, 16, 32, 16, 24, 9
+     - the ``TX_DONE`` fields of the end
    * - ``busy``, ``init_done``
      - out
      - 
@@ -598,7 +685,15 @@ exchange commands to the sequence tracker and scatter loads to the placement
 engine, writes completion entries through the ``cw`` requester, and keeps the
 unsolicited ring's reserved, filled and consumer indices. Commands it rejects
 itself (unknown opcode, range, read error) get their ``COMMAND_ERROR`` entry
-directly.
+directly. The fetcher passes the whole 64-byte entry on. Transmit commands that
+pass their checks go whole to the transmit sequencer on ``m_send_valid``,
+``m_send_ready`` and ``m_send_data[511:0]``, and the executor stalls while the
+sequencer holds them back. They are not counted among the commands whose
+completion an error entry waits for, and the completion writer does not count
+a ``COMMAND_DONE`` or ``COMMAND_ERROR`` of a transmit opcode as the completion
+of such a command. ``TX_FRAMES`` counts the sequencer's ``tx_frame`` pulses
+after one register stage, and ``TX_STATUS`` reads ``tx_active_count`` and
+``tx_waiting_count`` directly.
 
 3.9 Login reclaim
 -----------------
@@ -772,9 +867,33 @@ reads to check the idle target.
    * - 8
      - timer wheel
    * - 9
-     - transmit sequencer (not built)
+     - transmit sequencer
    * - 10
      - login reclaim
+
+The transmit sequencer ``cfx_tx`` runs on bit 9. Its enable is ``rst``, its
+``busy``, a transmit command from the host queues, a start answer or a stop
+from the sequence tracker, or read data on the ``tr`` requester. The sequence
+tracker's enable also includes the sequencer's start and end valids, the AXI
+manager's includes the ``tr`` read address valid, and the registers' includes
+the ``tx_frame`` pulse. The sequencer's connections in ``cfx_top`` are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports of ``cfx_tx``
+     - Connected to
+   * - ``s_cmd_*``
+     - ``m_send_*`` of the host queues
+   * - ``m_start_*``, ``s_started_*``, ``s_stop_*``, ``m_end_*``
+     - the transmit ports of the sequence tracker
+   * - ``m_tr_ar_*``, ``m_tr_r_*``
+     - the ``tr`` read requester of the AXI manager (ID 2)
+   * - ``m_tx_*``
+     - the MAC transmit port of ``cfx_top``
+   * - ``cfg_port_id``, ``tx_frame``, ``tx_active_count``, ``tx_waiting_count``
+     - ``PORT_ID``, ``TX_FRAMES`` and ``TX_STATUS`` of the registers
 
 5 Verification Observation Points
 =================================

@@ -316,11 +316,55 @@ module cfx_top #(
   wire [    `CFX_AXI_DATA_W-1:0] sr_r_data;
   wire [                    1:0] sr_r_resp;
   wire                           sr_r_last;
+  wire                           tr_ar_valid;
+  wire                           tr_ar_ready;
+  wire [    `CFX_AXI_ADDR_W-1:0] tr_ar_addr;
+  wire [                    7:0] tr_ar_len;
   wire                           tr_r_valid;
+  wire                           tr_r_ready;
   wire [    `CFX_AXI_DATA_W-1:0] tr_r_data;
   wire [                    1:0] tr_r_resp;
   wire                           tr_r_last;
-  wire                           tr_ar_ready;
+
+  // ---- Transmit sequencer ---------------------------------------------------------
+  wire                           send_valid;
+  wire                           send_ready;
+  wire [         `CFX_CMD_W-1:0] send_data;
+  wire                           start_valid;
+  wire                           start_ready;
+  wire [                    3:0] start_slot;
+  wire [         `CFX_ESB_W-1:0] start_rx_id;
+  wire [                   31:0] start_tag;
+  wire                           started_valid;
+  wire [                    3:0] started_slot;
+  wire                           started_ok;
+  wire [                    7:0] started_seq_id;
+  wire [                   15:0] started_seq_cnt;
+  wire [                   15:0] started_ox_id;
+  wire [                   23:0] started_d_id;
+  wire [                   11:0] started_frame_size;
+  wire [        `CFX_SLOT_W-1:0] started_login_slot;
+  wire [                    7:0] started_concurrent;
+  wire                           stop_valid;
+  wire [         `CFX_ESB_W-1:0] stop_rx_id;
+  wire                           end_valid;
+  wire                           end_ready;
+  wire                           end_frame_only;
+  wire [         `CFX_ESB_W-1:0] end_rx_id;
+  wire [                   31:0] end_tag;
+  wire [                    7:0] end_opcode;
+  wire [                    7:0] end_status;
+  wire [                    3:0] end_flags;
+  wire [                    7:0] end_seq_id;
+  wire [                   15:0] end_first_seq_cnt;
+  wire [                   15:0] end_last_seq_cnt;
+  wire [                   31:0] end_bytes;
+  wire [                   15:0] end_ox_id;
+  wire [                   23:0] end_d_id;
+  wire [        `CFX_SLOT_W-1:0] end_login_slot;
+  wire                           tx_frame;
+  wire [                    4:0] tx_active_count;
+  wire [                    5:0] tx_waiting_count;
 
   assign init_done = login_init_done & lookup_init_done & tracker_init_done;
 
@@ -336,25 +380,24 @@ module cfx_top #(
   assign unit_clock_enable[UNIT_LOOKUP] = rst | unit_busy[UNIT_LOOKUP] | login_op_valid |
       commit_valid | delete_valid | free_valid;
   assign unit_clock_enable[UNIT_TRACKER] = rst | unit_busy[UNIT_TRACKER] | lookup_op_valid |
-      host_valid | timer_check_valid | term_valid;
+      host_valid | timer_check_valid | term_valid | start_valid | end_valid;
   assign unit_clock_enable[UNIT_PLACE] = rst | unit_busy[UNIT_PLACE] | plop_valid | load_valid |
       pbuf_rd_data_valid | dw_b_valid | rw_b_valid | sr_r_valid;
   assign unit_clock_enable[UNIT_AXI] = rst | unit_busy[UNIT_AXI] | dw_aw_valid | dw_w_valid |
       rw_aw_valid | rw_w_valid | cw_aw_valid | cw_w_valid | cr_ar_valid | sr_ar_valid |
-      m_axi_bvalid | m_axi_rvalid;
+      tr_ar_valid | m_axi_bvalid | m_axi_rvalid;
   assign unit_clock_enable[UNIT_HOST] = rst | unit_busy[UNIT_HOST] | event_valid |
       uns_reserve_valid | uns_filled_valid | load_done | cr_r_valid | cw_b_valid;
   assign unit_clock_enable[UNIT_REGS] = rst | unit_busy[UNIT_REGS] | s_apb_psel | rx_drop_valid |
       tracker_drop_valid | tracker_accept_valid | login_cmd_done | event_completion |
-      event_unsolicited | event_axi_error | timer_check_valid;
+      event_unsolicited | event_axi_error | timer_check_valid | tx_frame;
 
   assign unit_clock_enable[UNIT_RECLAIM] = rst | unit_busy[UNIT_RECLAIM] | stale_valid | map_valid;
 
   assign unit_clock_enable[UNIT_TIMER] = rst | unit_busy[UNIT_TIMER] | timer_tick | timer_arm_valid;
 
-  // The transmit sequencer is not built; its enable stays low.
-  assign unit_clock_enable[UNIT_TX] = 1'b0;
-  assign unit_busy[UNIT_TX] = 1'b0;
+  assign unit_clock_enable[UNIT_TX] = rst | unit_busy[UNIT_TX] | send_valid | started_valid |
+      stop_valid | tr_r_valid;
 
   // ---- Timer wheel ------------------------------------------------------------------
   // The prescaler is the only logic on the ungated clock.
@@ -522,68 +565,100 @@ module cfx_top #(
       .LOGIN_LOG2 (LOGIN_LOG2),
       .MAX_PAYLOAD(MAX_PAYLOAD)
   ) u_tracker (
-      .clk                (unit_clock[UNIT_TRACKER]),
-      .rst                (rst),
-      .s_op_valid         (lookup_op_valid),
-      .s_op_ready         (lookup_op_ready),
-      .s_op_data          (lookup_op_data),
-      .s_op_login         (lookup_op_login),
-      .s_op_lookup        (lookup_op_lookup),
-      .live_valid         (live_valid),
-      .live_gen           (live_gen),
-      .m_param_rd_valid   (param_rd_valid),
-      .m_param_rd_slot    (param_rd_slot),
-      .s_param_rd_data    (param_rd_data),
-      .m_seq_inc_valid    (seq_inc_valid),
-      .m_seq_inc_slot     (seq_inc_slot),
-      .m_seq_dec_valid    (seq_dec_valid),
-      .m_seq_dec_slot     (seq_dec_slot),
-      .m_seq_query_slot   (seq_query_slot),
-      .s_seq_query_count  (seq_query_count),
-      .m_commit_valid     (commit_valid),
-      .m_commit_keep      (commit_keep),
-      .m_delete_valid     (delete_valid),
-      .m_delete_esb       (delete_esb),
-      .m_delete_set       (delete_set),
-      .m_delete_way       (delete_way),
-      .m_delete_in_cam    (delete_in_cam),
-      .m_free_valid       (free_valid),
-      .m_free_esb         (free_esb),
-      .s_host_valid       (host_valid),
-      .s_host_ready       (host_ready),
-      .s_host_opcode      (host_opcode),
-      .s_host_rx_id       (host_rx_id),
-      .s_host_tag         (host_tag),
-      .s_host_bufd        (host_bufd),
-      .m_uns_reserve_valid(uns_reserve_valid),
-      .s_uns_reserve_ready(uns_reserve_ready),
-      .s_uns_slot         (uns_reserve_slot),
-      .timer_now          (timer_now),
-      .s_check_valid      (timer_check_valid),
-      .s_check_ready      (timer_check_ready),
-      .s_check_ssb        (timer_check_ssb),
-      .s_check_slot       (timer_check_slot),
-      .m_arm_valid        (timer_arm_valid),
-      .m_arm_ready        (timer_arm_ready),
-      .m_arm_set          (timer_arm_set),
-      .m_arm_ssb          (timer_arm_ssb),
-      .m_arm_slot         (timer_arm_slot),
-      .s_term_valid       (term_valid),
-      .s_term_ready       (term_ready),
-      .s_term_esb         (term_esb),
-      .m_map_valid        (map_valid),
-      .m_map_ready        (map_ready),
-      .m_map_esb          (map_esb),
-      .m_map_slot         (map_slot),
-      .m_map_set          (map_set),
-      .m_plop_valid       (plop_valid),
-      .m_plop_ready       (plop_ready),
-      .m_plop_data        (plop_data),
-      .m_drop_valid       (tracker_drop_valid),
-      .m_drop_reason      (tracker_drop_reason),
-      .m_accept_valid     (tracker_accept_valid),
-      .init_done          (tracker_init_done),
-      .busy               (unit_busy[UNIT_TRACKER])
+      .clk                 (unit_clock[UNIT_TRACKER]),
+      .rst                 (rst),
+      .s_op_valid          (lookup_op_valid),
+      .s_op_ready          (lookup_op_ready),
+      .s_op_data           (lookup_op_data),
+      .s_op_login          (lookup_op_login),
+      .s_op_lookup         (lookup_op_lookup),
+      .live_valid          (live_valid),
+      .live_gen            (live_gen),
+      .m_param_rd_valid    (param_rd_valid),
+      .m_param_rd_slot     (param_rd_slot),
+      .s_param_rd_data     (param_rd_data),
+      .m_seq_inc_valid     (seq_inc_valid),
+      .m_seq_inc_slot      (seq_inc_slot),
+      .m_seq_dec_valid     (seq_dec_valid),
+      .m_seq_dec_slot      (seq_dec_slot),
+      .m_seq_query_slot    (seq_query_slot),
+      .s_seq_query_count   (seq_query_count),
+      .m_commit_valid      (commit_valid),
+      .m_commit_keep       (commit_keep),
+      .m_delete_valid      (delete_valid),
+      .m_delete_esb        (delete_esb),
+      .m_delete_set        (delete_set),
+      .m_delete_way        (delete_way),
+      .m_delete_in_cam     (delete_in_cam),
+      .m_free_valid        (free_valid),
+      .m_free_esb          (free_esb),
+      .s_host_valid        (host_valid),
+      .s_host_ready        (host_ready),
+      .s_host_opcode       (host_opcode),
+      .s_host_rx_id        (host_rx_id),
+      .s_host_tag          (host_tag),
+      .s_host_bufd         (host_bufd),
+      .m_uns_reserve_valid (uns_reserve_valid),
+      .s_uns_reserve_ready (uns_reserve_ready),
+      .s_uns_slot          (uns_reserve_slot),
+      .timer_now           (timer_now),
+      .s_check_valid       (timer_check_valid),
+      .s_check_ready       (timer_check_ready),
+      .s_check_ssb         (timer_check_ssb),
+      .s_check_slot        (timer_check_slot),
+      .m_arm_valid         (timer_arm_valid),
+      .m_arm_ready         (timer_arm_ready),
+      .m_arm_set           (timer_arm_set),
+      .m_arm_ssb           (timer_arm_ssb),
+      .m_arm_slot          (timer_arm_slot),
+      .s_term_valid        (term_valid),
+      .s_term_ready        (term_ready),
+      .s_term_esb          (term_esb),
+      .m_map_valid         (map_valid),
+      .m_map_ready         (map_ready),
+      .m_map_esb           (map_esb),
+      .m_map_slot          (map_slot),
+      .m_map_set           (map_set),
+      .s_start_valid       (start_valid),
+      .s_start_ready       (start_ready),
+      .s_start_slot        (start_slot),
+      .s_start_rx_id       (start_rx_id),
+      .s_start_tag         (start_tag),
+      .m_started_valid     (started_valid),
+      .m_started_slot      (started_slot),
+      .m_started_ok        (started_ok),
+      .m_started_seq_id    (started_seq_id),
+      .m_started_seq_cnt   (started_seq_cnt),
+      .m_started_ox_id     (started_ox_id),
+      .m_started_d_id      (started_d_id),
+      .m_started_frame_size(started_frame_size),
+      .m_started_login_slot(started_login_slot),
+      .m_started_concurrent(started_concurrent),
+      .m_stop_valid        (stop_valid),
+      .m_stop_rx_id        (stop_rx_id),
+      .s_end_valid         (end_valid),
+      .s_end_ready         (end_ready),
+      .s_end_frame_only    (end_frame_only),
+      .s_end_rx_id         (end_rx_id),
+      .s_end_tag           (end_tag),
+      .s_end_opcode        (end_opcode),
+      .s_end_status        (end_status),
+      .s_end_flags         (end_flags),
+      .s_end_seq_id        (end_seq_id),
+      .s_end_first_seq_cnt (end_first_seq_cnt),
+      .s_end_last_seq_cnt  (end_last_seq_cnt),
+      .s_end_bytes         (end_bytes),
+      .s_end_ox_id         (end_ox_id),
+      .s_end_d_id          (end_d_id),
+      .s_end_login_slot    (end_login_slot),
+      .m_plop_valid        (plop_valid),
+      .m_plop_ready        (plop_ready),
+      .m_plop_data         (plop_data),
+      .m_drop_valid        (tracker_drop_valid),
+      .m_drop_reason       (tracker_drop_reason),
+      .m_accept_valid      (tracker_accept_valid),
+      .init_done           (tracker_init_done),
+      .busy                (unit_busy[UNIT_TRACKER])
   );
 
   // ---- Placement engine --------------------------------------------------------------------------
@@ -711,13 +786,12 @@ module cfx_top #(
       .s_sr_r_data  (sr_r_data),
       .s_sr_r_resp  (sr_r_resp),
       .s_sr_r_last  (sr_r_last),
-      // Transmit payload reads come with the transmit sequencer
-      .s_tr_ar_valid(1'b0),
+      .s_tr_ar_valid(tr_ar_valid),
       .s_tr_ar_ready(tr_ar_ready),
-      .s_tr_ar_addr ({`CFX_AXI_ADDR_W{1'b0}}),
-      .s_tr_ar_len  (8'd0),
+      .s_tr_ar_addr (tr_ar_addr),
+      .s_tr_ar_len  (tr_ar_len),
       .s_tr_r_valid (tr_r_valid),
-      .s_tr_r_ready (1'b1),
+      .s_tr_r_ready (tr_r_ready),
       .s_tr_r_data  (tr_r_data),
       .s_tr_r_resp  (tr_r_resp),
       .s_tr_r_last  (tr_r_last),
@@ -759,7 +833,8 @@ module cfx_top #(
 
   // ---- Host queues ---------------------------------------------------------------------------------
   cfx_host_queues #(
-      .EXCH_LOG2(EXCH_LOG2)
+      .EXCH_LOG2  (EXCH_LOG2),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
   ) u_host (
       .clk                (unit_clock[UNIT_HOST]),
       .rst                (rst),
@@ -813,6 +888,9 @@ module cfx_top #(
       .m_host_rx_id       (host_rx_id),
       .m_host_tag         (host_tag),
       .m_host_bufd        (host_bufd),
+      .m_send_valid       (send_valid),
+      .m_send_ready       (send_ready),
+      .m_send_data        (send_data),
       .s_event_valid      (event_valid),
       .s_event_ready      (event_ready),
       .s_event_data       (event_data),
@@ -869,6 +947,9 @@ module cfx_top #(
       .s_tracker_accept_valid(tracker_accept_valid),
       .timer_now             (timer_now),
       .s_timer_check_valid   (timer_check_valid && timer_check_ready),
+      .tx_frame              (tx_frame),
+      .tx_active_count       (tx_active_count),
+      .tx_waiting_count      (tx_waiting_count),
       .m_cmd_valid           (login_cmd_valid),
       .m_cmd_ready           (login_cmd_ready),
       .m_cmd_op              (login_cmd_op),
@@ -880,21 +961,6 @@ module cfx_top #(
       .irq                   (irq),
       .busy                  (unit_busy[UNIT_REGS])
   );
-
-  // ---- Inputs for units not yet built ----------------------------------------------------------------
-  // The timer wheel, the reclaim pass and the transmit sequencer will use
-  // these; until then they are collected here so lint sees them consumed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{
-    1'b0,
-    m_tx_ready,
-    tr_ar_ready,
-    tr_r_valid,
-    tr_r_data,
-    tr_r_resp,
-    tr_r_last
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Login reclaim ---------------------------------------------------------------------
 
@@ -918,26 +984,81 @@ module cfx_top #(
       .busy         (unit_busy[UNIT_RECLAIM])
   );
 
-  // ---- Transmit sequencer, not built --------------------------------------------------------------------
-  // The MAC transmit stream stays idle until the transmit sequencer lands.
-  assign m_tx_valid        = 1'b0;
-  assign m_tx_header       = 1'b0;
-  assign m_tx_r_ctl        = 8'd0;
-  assign m_tx_d_id         = 24'd0;
-  assign m_tx_cs_ctl       = 8'd0;
-  assign m_tx_s_id         = 24'd0;
-  assign m_tx_type         = 8'd0;
-  assign m_tx_f_ctl        = 24'd0;
-  assign m_tx_seq_id       = 8'd0;
-  assign m_tx_df_ctl       = 8'd0;
-  assign m_tx_seq_cnt      = 16'd0;
-  assign m_tx_ox_id        = 16'd0;
-  assign m_tx_rx_id        = 16'd0;
-  assign m_tx_parameter    = 32'd0;
-  assign m_tx_flags        = 11'd0;
-  assign m_tx_sof_initiate = 1'b0;
-  assign m_tx_data         = 256'd0;
-  assign m_tx_bytes        = 6'd0;
-  assign m_tx_last         = 1'b0;
+  // ---- Transmit sequencer ------------------------------------------------------------------------
+  cfx_tx #(
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_tx (
+      .clk                 (unit_clock[UNIT_TX]),
+      .rst                 (rst),
+      .cfg_port_id         (cfg_port_id),
+      .s_cmd_valid         (send_valid),
+      .s_cmd_ready         (send_ready),
+      .s_cmd_data          (send_data),
+      .m_start_valid       (start_valid),
+      .m_start_ready       (start_ready),
+      .m_start_slot        (start_slot),
+      .m_start_rx_id       (start_rx_id),
+      .m_start_tag         (start_tag),
+      .s_started_valid     (started_valid),
+      .s_started_slot      (started_slot),
+      .s_started_ok        (started_ok),
+      .s_started_seq_id    (started_seq_id),
+      .s_started_seq_cnt   (started_seq_cnt),
+      .s_started_ox_id     (started_ox_id),
+      .s_started_d_id      (started_d_id),
+      .s_started_frame_size(started_frame_size),
+      .s_started_login_slot(started_login_slot),
+      .s_started_concurrent(started_concurrent),
+      .s_stop_valid        (stop_valid),
+      .s_stop_rx_id        (stop_rx_id),
+      .m_end_valid         (end_valid),
+      .m_end_ready         (end_ready),
+      .m_end_frame_only    (end_frame_only),
+      .m_end_rx_id         (end_rx_id),
+      .m_end_tag           (end_tag),
+      .m_end_opcode        (end_opcode),
+      .m_end_status        (end_status),
+      .m_end_flags         (end_flags),
+      .m_end_seq_id        (end_seq_id),
+      .m_end_first_seq_cnt (end_first_seq_cnt),
+      .m_end_last_seq_cnt  (end_last_seq_cnt),
+      .m_end_bytes         (end_bytes),
+      .m_end_ox_id         (end_ox_id),
+      .m_end_d_id          (end_d_id),
+      .m_end_login_slot    (end_login_slot),
+      .m_tr_ar_valid       (tr_ar_valid),
+      .m_tr_ar_ready       (tr_ar_ready),
+      .m_tr_ar_addr        (tr_ar_addr),
+      .m_tr_ar_len         (tr_ar_len),
+      .m_tr_r_valid        (tr_r_valid),
+      .m_tr_r_ready        (tr_r_ready),
+      .m_tr_r_data         (tr_r_data),
+      .m_tr_r_resp         (tr_r_resp),
+      .m_tr_r_last         (tr_r_last),
+      .m_tx_valid          (m_tx_valid),
+      .m_tx_ready          (m_tx_ready),
+      .m_tx_header         (m_tx_header),
+      .m_tx_r_ctl          (m_tx_r_ctl),
+      .m_tx_d_id           (m_tx_d_id),
+      .m_tx_cs_ctl         (m_tx_cs_ctl),
+      .m_tx_s_id           (m_tx_s_id),
+      .m_tx_type           (m_tx_type),
+      .m_tx_f_ctl          (m_tx_f_ctl),
+      .m_tx_seq_id         (m_tx_seq_id),
+      .m_tx_df_ctl         (m_tx_df_ctl),
+      .m_tx_seq_cnt        (m_tx_seq_cnt),
+      .m_tx_ox_id          (m_tx_ox_id),
+      .m_tx_rx_id          (m_tx_rx_id),
+      .m_tx_parameter      (m_tx_parameter),
+      .m_tx_flags          (m_tx_flags),
+      .m_tx_sof_initiate   (m_tx_sof_initiate),
+      .m_tx_data           (m_tx_data),
+      .m_tx_bytes          (m_tx_bytes),
+      .m_tx_last           (m_tx_last),
+      .tx_frame            (tx_frame),
+      .tx_active_count     (tx_active_count),
+      .tx_waiting_count    (tx_waiting_count),
+      .busy                (unit_busy[UNIT_TX])
+  );
 
 endmodule
