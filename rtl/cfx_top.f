@@ -87,5 +87,15 @@ reclaim/cfx_reclaim_map.v
 timer/cfx_timer_tick.v
 timer/cfx_timer_wheel.v
 
+// ---- tx --------------------------------------------------------------------
++incdir+tx
+tx/cfx_tx.v
+tx/cfx_tx_align.v
+tx/cfx_tx_buffer.v
+tx/cfx_tx_fetch.v
+tx/cfx_tx_frame.v
+tx/cfx_tx_queue.v
+tx/cfx_tx_sched.v
+
 // ---- top -------------------------------------------------------------------
 cfx_top.v

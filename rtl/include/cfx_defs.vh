@@ -306,6 +306,13 @@
 `define CFX_CMD_SCATTER_BASE        140:128
 `define CFX_CMD_PAGE_COUNT          159:144
 `define CFX_CMD_LIST_ADDR           223:160
+`define CFX_CMD_TX_ADDR             223:160
+`define CFX_CMD_R_CTL               231:224
+`define CFX_CMD_TYPE                239:232
+`define CFX_CMD_DF_CTL              247:240
+`define CFX_CMD_TX_FLAGS            255:248
+`define CFX_CMD_PARAMETER           287:256
+`define CFX_CMD_FRAME_HEADER        511:320
 
 `define CFX_CMD_OPCODE_W            8
 `define CFX_CMD_POST_BUFFER         8'h01
@@ -313,6 +320,17 @@
 `define CFX_CMD_SEND_FRAME          8'h03
 `define CFX_CMD_ABORT_EXCHANGE      8'h04
 `define CFX_CMD_CLOSE_EXCHANGE      8'h05
+
+// Send command flags and limits
+`define CFX_TX_FLAG_FIRST_SEQ       0
+`define CFX_TX_FLAG_LAST_SEQ        1
+`define CFX_TX_FLAG_SEQ_INIT        2
+`define CFX_TX_FLAG_RO              3
+`define CFX_TX_LENGTH_MAX           24'hFFFFFF
+
+// ---- Transmit sequencer -------------------------------------------------------
+`define CFX_TX_SLOTS                16
+`define CFX_TX_QUEUE                32
 
 // ---- Unsolicited ring slots ---------------------------------------------------
 `define CFX_UNS_SLOT_SHIFT          12

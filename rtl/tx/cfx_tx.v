@@ -1,0 +1,354 @@
+// ============================================================================
+// cfx_tx.v : transmit sequencer
+// ============================================================================
+`include "cfx_defs.vh"
+`include "cfx_tx.vh"
+
+module cfx_tx #(
+    parameter MAX_PAYLOAD = 2112,
+    parameter FRAME_DEPTH = 32
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [23:0] cfg_port_id,
+
+    // ---- Commands from the command executor ------------------------------------
+    input  wire                  s_cmd_valid,
+    output wire                  s_cmd_ready,
+    input  wire [`CFX_CMD_W-1:0] s_cmd_data,
+
+    // ---- Start operation -------------------------------------------------------
+    output wire                      m_start_valid,
+    input  wire                      m_start_ready,
+    output wire [`CFX_TX_SLOT_W-1:0] m_start_slot,
+    output wire [    `CFX_ESB_W-1:0] m_start_rx_id,
+    output wire [              31:0] m_start_tag,
+    input  wire                      s_started_valid,
+    input  wire [`CFX_TX_SLOT_W-1:0] s_started_slot,
+    input  wire                      s_started_ok,
+    input  wire [               7:0] s_started_seq_id,
+    input  wire [              15:0] s_started_seq_cnt,
+    input  wire [              15:0] s_started_ox_id,
+    input  wire [              23:0] s_started_d_id,
+    input  wire [              11:0] s_started_frame_size,
+    input  wire [   `CFX_SLOT_W-1:0] s_started_login_slot,
+    input  wire [               7:0] s_started_concurrent,
+
+    // ---- Stop ------------------------------------------------------------------
+    input wire                  s_stop_valid,
+    input wire [`CFX_ESB_W-1:0] s_stop_rx_id,
+
+    // ---- End operation ---------------------------------------------------------
+    output wire                        m_end_valid,
+    input  wire                        m_end_ready,
+    output wire                        m_end_frame_only,
+    output wire [      `CFX_ESB_W-1:0] m_end_rx_id,
+    output wire [                31:0] m_end_tag,
+    output wire [                 7:0] m_end_opcode,
+    output wire [`CFX_TX_STATUS_W-1:0] m_end_status,
+    output wire [                 3:0] m_end_flags,
+    output wire [                 7:0] m_end_seq_id,
+    output wire [                15:0] m_end_first_seq_cnt,
+    output wire [                15:0] m_end_last_seq_cnt,
+    output wire [                31:0] m_end_bytes,
+    output wire [                15:0] m_end_ox_id,
+    output wire [                23:0] m_end_d_id,
+    output wire [     `CFX_SLOT_W-1:0] m_end_login_slot,
+
+    // ---- Transmit read requester -----------------------------------------------
+    output wire                       m_tr_ar_valid,
+    input  wire                       m_tr_ar_ready,
+    output wire [`CFX_AXI_ADDR_W-1:0] m_tr_ar_addr,
+    output wire [                7:0] m_tr_ar_len,
+    input  wire                       m_tr_r_valid,
+    output wire                       m_tr_r_ready,
+    input  wire [`CFX_AXI_DATA_W-1:0] m_tr_r_data,
+    input  wire [                1:0] m_tr_r_resp,
+    input  wire                       m_tr_r_last,
+
+    // ---- MAC transmit ----------------------------------------------------------
+    output wire         m_tx_valid,
+    input  wire         m_tx_ready,
+    output wire         m_tx_header,
+    output wire [  7:0] m_tx_r_ctl,
+    output wire [ 23:0] m_tx_d_id,
+    output wire [  7:0] m_tx_cs_ctl,
+    output wire [ 23:0] m_tx_s_id,
+    output wire [  7:0] m_tx_type,
+    output wire [ 23:0] m_tx_f_ctl,
+    output wire [  7:0] m_tx_seq_id,
+    output wire [  7:0] m_tx_df_ctl,
+    output wire [ 15:0] m_tx_seq_cnt,
+    output wire [ 15:0] m_tx_ox_id,
+    output wire [ 15:0] m_tx_rx_id,
+    output wire [ 31:0] m_tx_parameter,
+    output wire [ 10:0] m_tx_flags,
+    output wire         m_tx_sof_initiate,
+    output wire [255:0] m_tx_data,
+    output wire [  5:0] m_tx_bytes,
+    output wire         m_tx_last,
+
+    // ---- Status ----------------------------------------------------------------
+    output wire       tx_frame,
+    output wire [4:0] tx_active_count,
+    output wire [5:0] tx_waiting_count,
+    output wire       busy
+);
+
+  // ---- Queue to slots ------------------------------------------------------------
+  wire                            slot_available;
+  wire                            dispatch_valid;
+  wire                            dispatch_ready;
+  wire [     `CFX_TX_ENTRY_W-1:0] dispatch_entry;
+  wire [          `CFX_CMD_W-1:0] dispatch_data;
+  wire                            retire_valid;
+  wire [     `CFX_TX_ENTRY_W-1:0] retire_entry;
+  wire [       `CFX_TX_ENTRY_W:0] held_count;
+  wire                            queue_busy;
+
+  // ---- Scheduler to fetch ----------------------------------------------------------
+  wire                            frame_valid;
+  wire                            frame_ready;
+  wire [          `CFX_TXD_W-1:0] frame_data;
+  wire                            start_valid;
+  wire                            end_valid;
+  wire                            sched_busy;
+
+  // ---- Fetch, realignment and buffer --------------------------------------------------
+  wire                            ar_valid;
+  wire                            job_valid;
+  wire                            job_ready;
+  wire [          `CFX_TXJ_W-1:0] job_data;
+  wire                            record_valid;
+  wire                            record_ready;
+  wire [          `CFX_TXF_W-1:0] record_data;
+  wire                            done_valid;
+  wire                            done_ready;
+  wire                            done_error;
+  wire                            row_write;
+  wire [       2*`CFX_BEAT_W-1:0] row_data;
+  wire                            read_valid;
+  wire                            read_ready;
+  wire [       `CFX_TX_ROW_W-1:0] read_row;
+  wire                            read_data_valid;
+  wire [       2*`CFX_BEAT_W-1:0] read_data;
+  wire [`CFX_TX_FRAME_ROWS_W-1:0] rows_released;
+  wire                            fetch_busy;
+  wire                            align_busy;
+
+  // ---- Frame builder -------------------------------------------------------------------
+  wire [      `CFX_TX_SLOT_W-1:0] frame_slot;
+  wire [          `CFX_TXS_W-1:0] frame_static;
+  wire [       `CFX_TX_SLOTS-1:0] slot_drop;
+  wire                            sent_valid;
+  wire [      `CFX_TX_SLOT_W-1:0] sent_slot;
+  wire [                    11:0] sent_length;
+  wire [                    15:0] sent_seq_cnt;
+  wire                            drop_valid;
+  wire [      `CFX_TX_SLOT_W-1:0] drop_slot;
+  wire                            drop_error;
+  wire                            tx_valid;
+  wire                            frame_busy;
+
+  // ---- Command queue -------------------------------------------------------------------
+  cfx_tx_queue queue (
+      .clk             (clk),
+      .rst             (rst),
+      .s_cmd_valid     (s_cmd_valid),
+      .s_cmd_ready     (s_cmd_ready),
+      .s_cmd_data      (s_cmd_data),
+      .slot_available  (slot_available),
+      .m_dispatch_valid(dispatch_valid),
+      .m_dispatch_ready(dispatch_ready),
+      .m_dispatch_entry(dispatch_entry),
+      .m_dispatch_data (dispatch_data),
+      .s_retire_valid  (retire_valid),
+      .s_retire_entry  (retire_entry),
+      .held_count      (held_count),
+      .waiting_count   (tx_waiting_count),
+      .busy            (queue_busy)
+  );
+
+  // ---- Slots and scheduling ----------------------------------------------------------
+  cfx_tx_sched #(
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) sched (
+      .clk                 (clk),
+      .rst                 (rst),
+      .slot_available      (slot_available),
+      .s_dispatch_valid    (dispatch_valid),
+      .s_dispatch_ready    (dispatch_ready),
+      .s_dispatch_entry    (dispatch_entry),
+      .s_dispatch_data     (dispatch_data),
+      .m_retire_valid      (retire_valid),
+      .m_retire_entry      (retire_entry),
+      .m_start_valid       (start_valid),
+      .m_start_ready       (m_start_ready),
+      .m_start_slot        (m_start_slot),
+      .m_start_rx_id       (m_start_rx_id),
+      .m_start_tag         (m_start_tag),
+      .s_started_valid     (s_started_valid),
+      .s_started_slot      (s_started_slot),
+      .s_started_ok        (s_started_ok),
+      .s_started_seq_id    (s_started_seq_id),
+      .s_started_seq_cnt   (s_started_seq_cnt),
+      .s_started_ox_id     (s_started_ox_id),
+      .s_started_d_id      (s_started_d_id),
+      .s_started_frame_size(s_started_frame_size),
+      .s_started_login_slot(s_started_login_slot),
+      .s_started_concurrent(s_started_concurrent),
+      .s_stop_valid        (s_stop_valid),
+      .s_stop_rx_id        (s_stop_rx_id),
+      .m_end_valid         (end_valid),
+      .m_end_ready         (m_end_ready),
+      .m_end_frame_only    (m_end_frame_only),
+      .m_end_rx_id         (m_end_rx_id),
+      .m_end_tag           (m_end_tag),
+      .m_end_opcode        (m_end_opcode),
+      .m_end_status        (m_end_status),
+      .m_end_flags         (m_end_flags),
+      .m_end_seq_id        (m_end_seq_id),
+      .m_end_first_seq_cnt (m_end_first_seq_cnt),
+      .m_end_last_seq_cnt  (m_end_last_seq_cnt),
+      .m_end_bytes         (m_end_bytes),
+      .m_end_ox_id         (m_end_ox_id),
+      .m_end_d_id          (m_end_d_id),
+      .m_end_login_slot    (m_end_login_slot),
+      .m_frame_valid       (frame_valid),
+      .m_frame_ready       (frame_ready),
+      .m_frame_data        (frame_data),
+      .frame_slot          (frame_slot),
+      .frame_static        (frame_static),
+      .slot_drop           (slot_drop),
+      .s_sent_valid        (sent_valid),
+      .s_sent_slot         (sent_slot),
+      .s_sent_length       (sent_length),
+      .s_sent_seq_cnt      (sent_seq_cnt),
+      .s_drop_valid        (drop_valid),
+      .s_drop_slot         (drop_slot),
+      .s_drop_error        (drop_error),
+      .active_count        (tx_active_count),
+      .busy                (sched_busy)
+  );
+
+  // ---- Payload fetch -------------------------------------------------------------------
+  cfx_tx_fetch #(
+      .FRAME_DEPTH(FRAME_DEPTH)
+  ) fetch (
+      .clk           (clk),
+      .rst           (rst),
+      .s_frame_valid (frame_valid),
+      .s_frame_ready (frame_ready),
+      .s_frame_data  (frame_data),
+      .m_tr_ar_valid (ar_valid),
+      .m_tr_ar_ready (m_tr_ar_ready),
+      .m_tr_ar_addr  (m_tr_ar_addr),
+      .m_tr_ar_len   (m_tr_ar_len),
+      .m_job_valid   (job_valid),
+      .m_job_ready   (job_ready),
+      .m_job_data    (job_data),
+      .m_record_valid(record_valid),
+      .m_record_ready(record_ready),
+      .m_record_data (record_data),
+      .rows_released (rows_released),
+      .busy          (fetch_busy)
+  );
+
+  cfx_tx_align #(
+      .FRAME_DEPTH(FRAME_DEPTH)
+  ) align (
+      .clk         (clk),
+      .rst         (rst),
+      .s_job_valid (job_valid),
+      .s_job_ready (job_ready),
+      .s_job_data  (job_data),
+      .m_tr_r_valid(m_tr_r_valid),
+      .m_tr_r_ready(m_tr_r_ready),
+      .m_tr_r_data (m_tr_r_data),
+      .m_tr_r_resp (m_tr_r_resp),
+      .m_tr_r_last (m_tr_r_last),
+      .row_write   (row_write),
+      .row_data    (row_data),
+      .m_done_valid(done_valid),
+      .m_done_ready(done_ready),
+      .m_done_error(done_error),
+      .busy        (align_busy)
+  );
+
+  cfx_tx_buffer buffer (
+      .clk         (clk),
+      .rst         (rst),
+      .row_write   (row_write),
+      .row_data    (row_data),
+      .s_read_valid(read_valid),
+      .s_read_ready(read_ready),
+      .s_read_row  (read_row),
+      .m_read_valid(read_data_valid),
+      .m_read_data (read_data)
+  );
+
+  // ---- Frame builder -------------------------------------------------------------------
+  cfx_tx_frame frame (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_port_id      (cfg_port_id),
+      .s_record_valid   (record_valid),
+      .s_record_ready   (record_ready),
+      .s_record_data    (record_data),
+      .s_done_valid     (done_valid),
+      .s_done_ready     (done_ready),
+      .s_done_error     (done_error),
+      .frame_slot       (frame_slot),
+      .frame_static     (frame_static),
+      .slot_drop        (slot_drop),
+      .m_read_valid     (read_valid),
+      .m_read_ready     (read_ready),
+      .m_read_row       (read_row),
+      .s_read_valid     (read_data_valid),
+      .s_read_data      (read_data),
+      .rows_released    (rows_released),
+      .m_sent_valid     (sent_valid),
+      .m_sent_slot      (sent_slot),
+      .m_sent_length    (sent_length),
+      .m_sent_seq_cnt   (sent_seq_cnt),
+      .m_drop_valid     (drop_valid),
+      .m_drop_slot      (drop_slot),
+      .m_drop_error     (drop_error),
+      .m_tx_valid       (tx_valid),
+      .m_tx_ready       (m_tx_ready),
+      .m_tx_header      (m_tx_header),
+      .m_tx_r_ctl       (m_tx_r_ctl),
+      .m_tx_d_id        (m_tx_d_id),
+      .m_tx_cs_ctl      (m_tx_cs_ctl),
+      .m_tx_s_id        (m_tx_s_id),
+      .m_tx_type        (m_tx_type),
+      .m_tx_f_ctl       (m_tx_f_ctl),
+      .m_tx_seq_id      (m_tx_seq_id),
+      .m_tx_df_ctl      (m_tx_df_ctl),
+      .m_tx_seq_cnt     (m_tx_seq_cnt),
+      .m_tx_ox_id       (m_tx_ox_id),
+      .m_tx_rx_id       (m_tx_rx_id),
+      .m_tx_parameter   (m_tx_parameter),
+      .m_tx_flags       (m_tx_flags),
+      .m_tx_sof_initiate(m_tx_sof_initiate),
+      .m_tx_data        (m_tx_data),
+      .m_tx_bytes       (m_tx_bytes),
+      .m_tx_last        (m_tx_last),
+      .busy             (frame_busy)
+  );
+
+  // ---- Outputs -------------------------------------------------------------------------
+  // No transfer is offered while the unit is in reset.
+  assign m_start_valid = start_valid && !rst;
+  assign m_end_valid   = end_valid && !rst;
+  assign m_tr_ar_valid = ar_valid && !rst;
+  assign m_tx_valid    = tx_valid && !rst;
+  assign tx_frame      = sent_valid && !rst;
+  assign busy          = queue_busy || sched_busy || fetch_busy || align_busy || frame_busy;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_count = &{1'b0, held_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
