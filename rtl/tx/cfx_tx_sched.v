@@ -318,6 +318,8 @@ module cfx_tx_sched #(
   // ---- Concurrent sequences of a login -------------------------------------------
   // Counted from registered flags, so a pick made from them is at least two
   // cycles old. Picks are two cycles apart and mark the slot sending at once.
+  // A slot answered in this cycle still has its previous occupant's row, so
+  // it waits one more cycle.
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       login_sending = {(SLOT_W + 1) {1'b0}};
@@ -330,8 +332,9 @@ module cfx_tx_sched #(
       if (login_limit == 8'd0) begin
         login_limit = 8'd1;
       end
-      concurrency_ok_next[i] = sending_reg[i] || static_reg[i*TXS_W+FRAME_ONLY_BIT] ||
-          ({3'b000, login_sending} < login_limit);
+      concurrency_ok_next[i] = (sending_reg[i] || static_reg[i*TXS_W+FRAME_ONLY_BIT] ||
+          ({3'b000, login_sending} < login_limit)) &&
+          !(started_ok && (s_started_slot == i[SLOT_W-1:0]));
     end
   end
 

@@ -1,0 +1,67 @@
+# ============================================================================
+# unit.mk : transmit sequencer tests
+# ============================================================================
+
+MODELS += tx tx_payload1024
+
+tx_TOP     := tb_cfx_tx
+tx_SOURCES := dv/checkers/cfx_tx_checker.sv dv/unit/tx/tb_cfx_tx.sv
+
+# A build with a smaller MAX_PAYLOAD, so that it sets the segment
+tx_payload1024_TOP     := tb_cfx_tx
+tx_payload1024_SOURCES := $(tx_SOURCES)
+tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
+
+TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_order tx_concurrent tx_error tx_stop \
+         tx_refuse tx_reset tx_rate tx_rate_small tx_random tx_random_seed2 \
+         tx_payload1024_segment tx_payload1024_random
+
+tx_basic_MODEL := tx
+tx_basic_ARGS  := +test=basic
+
+tx_segment_MODEL := tx
+tx_segment_ARGS  := +test=segment
+
+tx_fill_MODEL := tx
+tx_fill_ARGS  := +test=fill
+
+tx_seqcnt_MODEL := tx
+tx_seqcnt_ARGS  := +test=seqcnt
+
+tx_order_MODEL := tx
+tx_order_ARGS  := +test=order
+
+tx_concurrent_MODEL := tx
+tx_concurrent_ARGS  := +test=concurrent
+
+tx_error_MODEL := tx
+tx_error_ARGS  := +test=error
+
+tx_stop_MODEL := tx
+tx_stop_ARGS  := +test=stop
+
+tx_refuse_MODEL := tx
+tx_refuse_ARGS  := +test=refuse
+
+tx_reset_MODEL := tx
+tx_reset_ARGS  := +test=reset
+
+# MAC rate with 128-cycle read latency, printed as RATE lines in the log
+tx_rate_MODEL := tx
+tx_rate_ARGS  := +test=rate
+
+tx_rate_small_MODEL := tx
+tx_rate_small_ARGS  := +test=rate_small
+
+tx_random_MODEL := tx
+tx_random_ARGS  := +test=random
+
+tx_random_seed2_MODEL := tx
+tx_random_seed2_ARGS  := +test=random
+tx_random_seed2_SEED  := 2
+
+tx_payload1024_segment_MODEL := tx_payload1024
+tx_payload1024_segment_ARGS  := +test=segment
+
+tx_payload1024_random_MODEL := tx_payload1024
+tx_payload1024_random_ARGS  := +test=random
