@@ -184,7 +184,7 @@ module cfx_tx_sched #(
   reg     [                 15:0] compute_seq_cnt_reg;
   reg     [                 31:0] compute_parameter_reg;
   reg                             compute_fresh_reg;
-  reg                             compute_frame_only_reg;
+  reg                             compute_last_reg;
   reg                             compute_relative_reg;
 
   // ---- End register ----------------------------------------------------------
@@ -371,8 +371,7 @@ module cfx_tx_sched #(
       ({1'b0, fifo_count} + {2'b00, compute_valid_reg} < FIFO_DEPTH - 1);
 
   // ---- Frame computation -------------------------------------------------------------
-  assign frame_last = compute_frame_only_reg ||
-      (compute_remaining_reg <= {{(REMAINING_W - LEN_W) {1'b0}}, compute_segment_reg});
+  assign frame_last = compute_last_reg;
   assign frame_length = frame_last ? compute_remaining_reg[LEN_W-1:0] : compute_segment_reg;
   assign push = compute_valid_reg;
 
@@ -654,7 +653,8 @@ module cfx_tx_sched #(
     end_slot_reg      <= end_slot_next;
   end
 
-  // slot fields for the frame computation
+  // slot fields for the frame computation, with the last-frame compare made
+  // here to keep it off the address add
   always @(posedge clk) begin
     if (load_valid_reg) begin
       compute_slot_reg <= load_slot_reg;
@@ -664,7 +664,9 @@ module cfx_tx_sched #(
       compute_seq_cnt_reg <= seq_cnt_reg[load_slot_reg*16+:16];
       compute_parameter_reg <= parameter_reg[load_slot_reg*32+:32];
       compute_fresh_reg <= fresh_reg[load_slot_reg];
-      compute_frame_only_reg <= static_reg[load_slot_reg*TXS_W+FRAME_ONLY_BIT];
+      compute_last_reg <= static_reg[load_slot_reg*TXS_W+FRAME_ONLY_BIT] ||
+          (remaining_reg[load_slot_reg*REMAINING_W+:REMAINING_W] <=
+           {{(REMAINING_W - LEN_W) {1'b0}}, segment_reg[load_slot_reg*LEN_W+:LEN_W]});
       compute_relative_reg   <=
           static_reg[load_slot_reg*TXS_W+FLAGS_LSB+`CFX_TX_FLAG_RO] &&
           !static_reg[load_slot_reg*TXS_W+FRAME_ONLY_BIT];
