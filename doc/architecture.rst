@@ -737,6 +737,260 @@ not yet taken, a row is being captured or scanned, or a check is queued. An
 empty wheel takes a tick in the tick cycle itself, so its ``busy`` stays low
 and its clock runs for that one cycle.
 
+3.11 Transmit sequencer
+-----------------------
+
+The transmit sequencer ``cfx_tx`` takes checked ``SEND_SEQUENCE`` and
+``SEND_FRAME`` commands from the command executor, sends their frames on the
+MAC transmit stream and reports each command back to the sequence tracker. It
+is built from the modules below, in the order a frame passes through them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - ``cfx_tx_queue``
+     - 32 command entries (one ``cfx_ram_sp`` of 32 x 512 bits), exchange order in flops
+   * - ``cfx_tx_sched``
+     - 16 slots in flops, start and end operations, stop match, login limit, frame choice
+   * - ``cfx_tx_fetch``
+     - buffer row reservation, AXI read bursts, frame record and realignment job queues
+   * - ``cfx_tx_align``
+     - read data realignment and row assembly
+   * - ``cfx_tx_buffer``
+     - payload buffer (one ``cfx_ram_sp`` of 256 x 512 bits)
+   * - ``cfx_tx_frame``
+     - frame headers, buffer row reads and the MAC transmit stream
+
+The ports other than the MAC transmit stream are listed below. Their meaning
+is the one given for the start, stop and end operations between the
+sequencer and the sequence tracker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_data``
+     - in/out/in
+     - 1, 1, 512
+     - command entry as read from the ring; ready is low while 32 commands are held
+   * - ``m_start_*``, ``s_started_*``
+     - out/in
+     - 
+     - start operation and its answer, identified by the slot
+   * - ``s_stop_valid``, ``s_stop_rx_id``
+     - in
+     - 1, 12
+     - stop the active sequence of an exchange at a frame boundary
+   * - ``m_end_*``
+     - out
+     - 
+     - end operation with status, SEQ_CNT range and byte count
+   * - ``m_tr_ar_*``, ``m_tr_r_*``
+     - out/in
+     - 
+     - transmit read requester of the AXI manager; ``m_tr_r_ready`` is high outside reset
+   * - ``cfg_port_id``
+     - in
+     - 24
+     - S_ID of sequence frames
+   * - ``tx_frame``
+     - out
+     - 1
+     - one pulse per frame taken by the MAC
+   * - ``tx_active_count``, ``tx_waiting_count``
+     - out
+     - 5, 6
+     - slots in use and commands held without a slot
+   * - ``busy``
+     - out
+     - 1
+     - 
+
+3.11.1 Command queue
+^^^^^^^^^^^^^^^^^^^^
+
+A command is written to the lowest free entry of the queue RAM. Beside the RAM
+each entry has flops for its valid bit, its RX_ID, a tail bit and a pointer to
+the entry it waits behind. On arrival the RX_ID of a ``SEND_SEQUENCE`` is
+compared with every tail entry (32 comparators), and the one match becomes
+the new entry's predecessor and loses its tail bit. An entry is eligible when
+it is valid, not yet given a slot and has no predecessor. When an entry
+retires, every entry that waits behind it is released in the same cycle.
+Entries of one exchange therefore start in command order, and a waiting entry
+never blocks the entries of other exchanges.
+
+An entry keeps its place until its sequence has ended or its start was
+refused, so the queue holds the 16 active commands and up to 16 more. The
+eligible entries are chosen round-robin, one at a time, and only when a slot is
+free. The chosen entry is read from the RAM and handed to a slot two cycles
+later. Commands are not taken while an entry is being read or handed over,
+because the RAM has one port.
+
+3.11.2 Slots
+^^^^^^^^^^^^
+
+A slot holds one command from its hand-over to its end operation. A
+``SEND_SEQUENCE`` slot sends its start operation and waits for the answer. A
+refused start frees the slot and retires the entry without an end operation.
+An accepted start brings the SEQ_ID, first SEQ_CNT, OX_ID, D_ID, login slot,
+concurrent-sequence limit and frame size. The segment is the frame size
+rounded down to a multiple of 4, raised to 256 when smaller, and limited to
+``MAX_PAYLOAD``, so every frame but the last needs no fill. A ``SEND_FRAME``
+slot needs no start and holds the header of its command.
+
+Every slot field is a flop, including the remaining length (24 bits), the
+next host address, the next SEQ_CNT, the next Parameter, the count of its
+frames still in the pipeline, the data bytes sent and the last SEQ_CNT sent.
+The remaining length is counted down by the length of each frame, so no
+divide is needed.
+
+3.11.3 Frame choice
+^^^^^^^^^^^^^^^^^^^
+
+A slot is eligible when its start was accepted, it has data left, it is not
+stopped or failed and its login allows it to send. The choice is round-robin
+from the slot after the last one chosen. The chosen slot's fields are
+registered in the next cycle, and in the third cycle the frame is formed, its
+record is queued for fetch and the slot is advanced. A choice is made at most
+every second cycle, and the slot being advanced is not chosen again in that
+cycle, so a single slot gets a frame every third cycle and several slots one
+every second cycle. Frames leave the MAC in the order they are chosen.
+
+A slot counts as sending from its first choice until its end operation. The
+number of sending slots of the same login is counted for every slot from a
+16 x 16 same-login matrix, which is updated when a start answer arrives, and
+the result is registered. A slot that is not yet sending is eligible only
+while that count is below the login's limit (a limit of 0 counts as 1). A slot
+answered in a cycle is not eligible in the next, because its matrix row is
+written in that cycle. Single frames are not counted.
+
+3.11.4 Fetch and buffer
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The payload buffer holds 256 rows of 64 bytes, four frames of 2,112 bytes and
+more. Fetch takes a frame only when its rows (length / 64, rounded up) are
+free, so read data is never refused and ``m_tr_r_ready`` stays high. The read
+covers the 32-byte beats from the first payload byte to the last and is split
+into bursts of at most 16 beats that do not cross a 4 KB boundary. Bursts are
+issued back to back, and the number outstanding is bounded only by the free
+rows and the frame record queue. For every frame
+fetch queues a frame record for the frame builder and a realignment job,
+each in a 32-entry queue.
+
+The realigner takes read beats in order. Aligned beat ``j`` of a frame is the
+32 bytes from the buffer offset plus ``32 j``, so it is complete when raw beat
+``j + 1`` arrives. A last aligned beat that ends within the last raw beat is
+written in the next cycle, which is always free, because the next frame's
+first raw beat emits nothing. Bytes past the frame length are zero, which
+gives the fill bytes. Aligned beats are paired into rows, every frame starts
+on a new row, and the read error flag of the frame is queued when its last row
+is written. Row writes take the single RAM port whenever they come, and row
+reads take the other cycles.
+
+3.11.5 Header and transmit
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The frame builder takes the frame record at the head of its queue when the
+frame is complete in the buffer. A frame with a read error, and every frame of
+a stopped or failed slot, is dropped there together with its rows. Any other
+frame gets its header, which is queued in a two-entry queue, and its rows are
+read into a four-row queue. The header fields of sequence frames are set as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - R_CTL, TYPE, DF_CTL
+     - from the command
+   * - D_ID, OX_ID, SEQ_ID
+     - from the start answer
+   * - S_ID
+     - ``cfg_port_id``
+   * - CS_CTL
+     - 0
+   * - RX_ID
+     - from the command
+   * - SEQ_CNT
+     - first SEQ_CNT plus the frame number, modulo 65,536
+   * - Parameter
+     - base plus the frame's offset in the sequence with ``RO``, otherwise the base
+   * - F_CTL
+     - exchange context on every frame, first sequence and relative offset on every frame when asked, end of sequence on the last frame, last sequence and sequence initiative on the last frame when asked, fill bytes on the last frame
+
+A ``SEND_FRAME`` goes out with the header of its command, except that the
+fill bits of F_CTL are set to ``(4 - L mod 4) mod 4``. The decoded flags are
+copies of the F_CTL bits, and ``m_tx_sof_initiate`` is set on the first frame
+of a sequence and on every single frame. The MAC stream is driven from the
+heads of the header and row queues, so a frame follows the previous one
+without an idle cycle.
+
+3.11.6 End, stop and errors
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A slot ends when it has nothing left to choose (its data is all chosen, or it
+is stopped or failed) and none of its frames is left in the pipeline. Ready
+slots are taken lowest first into the end register. The status is 1 (read
+error) when a frame was dropped for a read error, 2 (stopped) when the slot
+was stopped before all its frames were sent, and 0 otherwise. The last SEQ_CNT
+is the one of the last frame sent, or the first minus one when none was sent,
+and the byte count is the data bytes sent. A single frame reports its header's
+SEQ_CNT as first and last.
+
+A stop is registered and compared with the RX_ID of every slot whose start
+request the tracker has taken. A matching slot chooses no further frame.
+Frames already complete in the buffer are dropped when they reach the frame
+builder, and at most the two frames whose headers are queued still go out. A
+stop that arrives before the start answer ends the sequence with no frame.
+After a read error the failing frame and every later frame of its slot are
+dropped.
+
+``busy`` is high while a command is held, a slot is in use, a frame is in
+any queue or a read is outstanding. The clock enable of the unit is ``rst |
+busy | s_cmd_valid | s_started_valid | s_stop_valid | m_tr_r_valid``.
+
+3.11.7 Measured rate
+^^^^^^^^^^^^^^^^^^^^
+
+``make test-tx_rate`` and ``make test-tx_rate_small`` measure the MAC rate
+with a read latency of 128 cycles, an always-ready MAC and AXI port, and the
+MAC held while the buffer fills. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Buffer alignment
+     - Transfers per cycle
+   * - sequences of 2,112-byte frames
+     - 32-byte aligned
+     - 1.000
+   * - sequences of 2,112-byte frames
+     - offset 13
+     - 1.000
+   * - sequences of 256-byte frames
+     - 32-byte aligned
+     - 1.000
+   * - sequences of 256-byte frames
+     - offset 13
+     - 1.000
+   * - single-frame sequences of 128 bytes
+     - 32-byte aligned
+     - 0.515
+   * - single-frame sequences of 128 bytes
+     - offset 13
+     - 0.516
+
+Single-frame sequences fall short, because each holds one of the 16 slots from
+its start until its frame has left the MAC, and 16 frames of 128 bytes last
+less than the read latency.
+
 4 Clock Gating
 ==============
 

@@ -1134,6 +1134,23 @@ module tb_cfx_tx #(
     end
   endtask
 
+  // 32 commands held, the executor stalled, then every one completes
+  task automatic test_full();
+    for (int x = 0; x < 20; x++) add_exchange(x, 256, x, 0, 0);
+    mac_hold = 1'b1;
+    for (int n = 0; n < 40; n++)
+      void'(new_sequence(n % 20, 256 * 4, buffer_address(n, n), 4'b1000));
+    repeat (600) @(negedge clk);
+    if (tx_active_count != 16 || tx_waiting_count != 16) begin
+      fail($sformatf("full: %0d active, %0d waiting", tx_active_count, tx_waiting_count));
+    end
+    if (send_queue.size() != 8 || !s_cmd_valid || s_cmd_ready) begin
+      fail($sformatf("full: %0d commands not taken, ready %0d", send_queue.size(), s_cmd_ready));
+    end
+    mac_hold = 1'b0;
+    wait_done();
+  endtask
+
   // four sequences of one login with a limit of two, beside another login
   task automatic test_concurrent();
     for (int x = 0; x < 6; x++) add_exchange(x, 256, (x < 4) ? 7 : 8, 0, 0);
@@ -1349,6 +1366,7 @@ module tb_cfx_tx #(
       "seqcnt":     test_seqcnt();
       "order":      test_order();
       "concurrent": test_concurrent();
+      "full":       test_full();
       "error":      test_error();
       "stop":       test_stop();
       "refuse":     test_refuse();
