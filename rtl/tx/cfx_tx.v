@@ -104,6 +104,8 @@ module cfx_tx #(
   wire [          `CFX_CMD_W-1:0] dispatch_data;
   wire                            retire_valid;
   wire [     `CFX_TX_ENTRY_W-1:0] retire_entry;
+  wire                            refuse_valid;
+  wire [     `CFX_TX_ENTRY_W-1:0] refuse_entry;
   wire [       `CFX_TX_ENTRY_W:0] held_count;
   wire                            queue_busy;
 
@@ -165,6 +167,8 @@ module cfx_tx #(
       .m_dispatch_data (dispatch_data),
       .s_retire_valid  (retire_valid),
       .s_retire_entry  (retire_entry),
+      .s_refuse_valid  (refuse_valid),
+      .s_refuse_entry  (refuse_entry),
       .held_count      (held_count),
       .waiting_count   (tx_waiting_count),
       .busy            (queue_busy)
@@ -183,6 +187,8 @@ module cfx_tx #(
       .s_dispatch_data     (dispatch_data),
       .m_retire_valid      (retire_valid),
       .m_retire_entry      (retire_entry),
+      .m_refuse_valid      (refuse_valid),
+      .m_refuse_entry      (refuse_entry),
       .m_start_valid       (start_valid),
       .m_start_ready       (m_start_ready),
       .m_start_slot        (m_start_slot),

@@ -23,6 +23,8 @@ module cfx_tx_queue (
     // ---- Retire ----------------------------------------------------------------
     input wire                       s_retire_valid,
     input wire [`CFX_TX_ENTRY_W-1:0] s_retire_entry,
+    input wire                       s_refuse_valid,
+    input wire [`CFX_TX_ENTRY_W-1:0] s_refuse_entry,
 
     output wire [`CFX_TX_ENTRY_W:0] held_count,
     output wire [`CFX_TX_ENTRY_W:0] waiting_count,
@@ -88,13 +90,15 @@ module cfx_tx_queue (
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      retire_onehot[i] = s_retire_valid && (s_retire_entry == i[ENTRY_W-1:0]);
+      retire_onehot[i] = (s_retire_valid && (s_retire_entry == i[ENTRY_W-1:0])) ||
+          (s_refuse_valid && (s_refuse_entry == i[ENTRY_W-1:0]));
     end
   end
 
   // ---- Exchange order ----------------------------------------------------------
   // Each exchange has at most one tail entry, so at most one entry matches. A
-  // tail that retires in this cycle is not waited on.
+  // tail that retires in this cycle is not waited on. An end and a refused
+  // start can retire two entries in one cycle.
   always @(*) begin
     match_any   = 1'b0;
     match_index = {ENTRY_W{1'b0}};
@@ -152,7 +156,8 @@ module cfx_tx_queue (
         dispatched_next[i] = 1'b0;
         tail_next[i]       = 1'b0;
       end
-      if (s_retire_valid && behind_reg[i] && (ahead_reg[i] == s_retire_entry)) begin
+      if (behind_reg[i] && ((s_retire_valid && (ahead_reg[i] == s_retire_entry)) ||
+                            (s_refuse_valid && (ahead_reg[i] == s_refuse_entry)))) begin
         behind_next[i] = 1'b0;
       end
     end
@@ -181,11 +186,8 @@ module cfx_tx_queue (
     end
 
     // counts
-    if (accept && !s_retire_valid) begin
-      held_count_next = held_count_reg + 1'b1;
-    end else if (!accept && s_retire_valid) begin
-      held_count_next = held_count_reg - 1'b1;
-    end
+    held_count_next = held_count_reg + {{(COUNT_W - 1) {1'b0}}, accept} -
+        {{(COUNT_W - 1) {1'b0}}, s_retire_valid} - {{(COUNT_W - 1) {1'b0}}, s_refuse_valid};
     if (accept && !pick) begin
       waiting_count_next = waiting_count_reg + 1'b1;
     end else if (!accept && pick) begin

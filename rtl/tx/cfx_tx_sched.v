@@ -18,6 +18,8 @@ module cfx_tx_sched #(
     input  wire [     `CFX_CMD_W-1:0] s_dispatch_data,
     output wire                       m_retire_valid,
     output wire [`CFX_TX_ENTRY_W-1:0] m_retire_entry,
+    output wire                       m_refuse_valid,
+    output wire [`CFX_TX_ENTRY_W-1:0] m_refuse_entry,
 
     // ---- Start operation -------------------------------------------------------
     output wire                      m_start_valid,
@@ -693,9 +695,10 @@ module cfx_tx_sched #(
   end
 
   // ---- Outputs ---------------------------------------------------------------------------
-  assign m_retire_valid = end_fire || started_refused;
-  assign m_retire_entry      = started_refused ? entry_reg[s_started_slot*ENTRY_W+:ENTRY_W] :
-      entry_reg[end_slot_reg*ENTRY_W+:ENTRY_W];
+  assign m_retire_valid = end_fire;
+  assign m_retire_entry = entry_reg[end_slot_reg*ENTRY_W+:ENTRY_W];
+  assign m_refuse_valid = started_refused;
+  assign m_refuse_entry = entry_reg[s_started_slot*ENTRY_W+:ENTRY_W];
 
   assign m_start_valid = start_valid_reg;
   assign m_start_slot = start_slot_reg;

@@ -218,6 +218,8 @@ module tb_cfx_tx #(
   int start_ready_percent;
   int end_ready_percent;
   int answer_delay_min;
+  bit end_with_refusal;
+  longint same_cycle_retires;
   int answer_delay_max;
 
   // ---- Commands, exchanges and logins ----------------------------------------------------------
@@ -609,8 +611,17 @@ module tb_cfx_tx #(
   endtask
 
   // ---- Tracker: end operations -------------------------------------------------------------------
+  // With end_with_refusal set, an end is taken only in a cycle that also
+  // carries a refused start answer.
   always @(negedge clk) begin
-    m_end_ready = !rst && ($urandom_range(99) < end_ready_percent);
+    #1;
+    if (end_with_refusal) m_end_ready = !rst && s_started_valid && !s_started_ok;
+    else m_end_ready = !rst && ($urandom_range(99) < end_ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (!rst && m_end_valid && m_end_ready && s_started_valid && !s_started_ok)
+      same_cycle_retires++;
   end
 
   always @(posedge clk) begin
@@ -942,6 +953,7 @@ module tb_cfx_tx #(
     answer_delay_max = 4;
     cmd_gap_percent = 0;
     mac_hold = 1'b0;
+    end_with_refusal = 1'b0;
   endtask
 
   task automatic random_knobs();
@@ -1213,6 +1225,19 @@ module tb_cfx_tx #(
     end
     wait_done();
     if (refusals_seen != 3) fail($sformatf("%0d refusals seen, expected 3", refusals_seen));
+
+    // an end and a refused start retire two entries in one cycle
+    end_with_refusal = 1'b1;
+    exchanges[1].refuse_count = 6;
+    void'(new_sequence(0, 100, buffer_address(40, 0), 4'b1000));
+    for (int n = 0; n < 6; n++) void'(new_sequence(1, 100, buffer_address(41 + n, 0), 4'b1000));
+    void'(new_sequence(0, 100, buffer_address(50, 0), 4'b1000));
+    void'(new_sequence(1, 100, buffer_address(51, 0), 4'b1000));
+    while (refusals_seen < 9) @(negedge clk);
+    repeat (20) @(negedge clk);
+    end_with_refusal = 1'b0;
+    wait_done();
+    if (same_cycle_retires == 0) fail("no end met a refused start in one cycle");
   endtask
 
   // resets in mid-transmit, each followed by a command in its first cycle
@@ -1338,6 +1363,7 @@ module tb_cfx_tx #(
     refusals_seen = 0;
     read_errors_seen = 0;
     stops_seen = 0;
+    same_cycle_retires = 0;
     ar_count = 0;
     r_beats = 0;
     mac_transfers = 0;
