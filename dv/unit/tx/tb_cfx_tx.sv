@@ -13,7 +13,7 @@ module tb_cfx_tx #(
 );
 
   localparam int SLOTS = 16;
-  localparam longint WATCHDOG = 3_000_000;
+  localparam longint WATCHDOG = 4_000_000;
   localparam int IDLE_BOUND = 40;
 
   logic clk;
@@ -1074,6 +1074,20 @@ module tb_cfx_tx #(
     end
   endtask
 
+  // the longest sequence at the smallest segment: 65,536 frames, so SEQ_CNT
+  // ends at FFFFh in normal mode and wraps in continuously increasing mode
+  task automatic test_longest();
+    add_exchange(0, 256, 0, 0, 0);
+    add_exchange(1, 256, 1, 1, 16'h8000);
+    void'(new_sequence(0, 24'hFFFFFF, buffer_address(0, 0), 4'b1011));
+    void'(new_sequence(1, 24'hFFFFFF, buffer_address(100, 5), 4'b0000));
+    void'(new_sequence(1, 300, buffer_address(200, 0), 4'b1000));
+    wait_done(2_000_000);
+    if (exchanges[1].next_seq_cnt != 16'h8002) begin
+      fail($sformatf("continuous SEQ_CNT ends at %h", exchanges[1].next_seq_cnt));
+    end
+  endtask
+
   // sixteen exchanges round-robin with a seventeenth waiting, and a second
   // sequence of one exchange waiting behind its first
   task automatic test_order();
@@ -1390,6 +1404,7 @@ module tb_cfx_tx #(
       "segment":    test_segment();
       "fill":       test_fill();
       "seqcnt":     test_seqcnt();
+      "longest":    test_longest();
       "order":      test_order();
       "concurrent": test_concurrent();
       "full":       test_full();

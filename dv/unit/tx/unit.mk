@@ -12,7 +12,7 @@ tx_payload1024_TOP     := tb_cfx_tx
 tx_payload1024_SOURCES := $(tx_SOURCES)
 tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
 
-TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_order tx_full tx_concurrent tx_error tx_stop \
+TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_full tx_concurrent tx_error tx_stop \
          tx_refuse tx_reset tx_rate tx_rate_small tx_random tx_random_seed2 \
          tx_payload1024_segment tx_payload1024_random
 
@@ -27,6 +27,9 @@ tx_fill_ARGS  := +test=fill
 
 tx_seqcnt_MODEL := tx
 tx_seqcnt_ARGS  := +test=seqcnt
+
+tx_longest_MODEL := tx
+tx_longest_ARGS  := +test=longest
 
 tx_order_MODEL := tx
 tx_order_ARGS  := +test=order
