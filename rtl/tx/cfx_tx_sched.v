@@ -267,7 +267,7 @@ module cfx_tx_sched #(
   assign header = s_dispatch_data[`CFX_CMD_FRAME_HEADER];
   assign command_flags = s_dispatch_data[`CFX_CMD_TX_FLAGS];
 
-  // Header words of SEND_FRAME: word 0 in bits 31:0, little endian
+  // SEND_FRAME header words, word 0 lowest
   always @(*) begin
     dispatch_static = {TXS_W{1'b0}};
     dispatch_static[`CFX_TXS_FRAME_ONLY] = dispatch_frame_only;
