@@ -1079,8 +1079,8 @@ module tb_cfx_tx #(
   task automatic test_longest();
     add_exchange(0, 256, 0, 0, 0);
     add_exchange(1, 256, 1, 1, 16'h8000);
-    void'(new_sequence(0, 24'hFFFFFF, buffer_address(0, 0), 4'b1011));
-    void'(new_sequence(1, 24'hFFFFFF, buffer_address(100, 5), 4'b0000));
+    void'(new_sequence(0, 32'hFFFFFF, buffer_address(0, 0), 4'b1011));
+    void'(new_sequence(1, 32'hFFFFFF, buffer_address(100, 5), 4'b0000));
     void'(new_sequence(1, 300, buffer_address(200, 0), 4'b1000));
     wait_done(2_000_000);
     if (exchanges[1].next_seq_cnt != 16'h8002) begin
