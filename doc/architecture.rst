@@ -838,10 +838,13 @@ A slot holds one command from its hand-over to its end operation. A
 ``SEND_SEQUENCE`` slot sends its start operation and waits for the answer. A
 refused start frees the slot and retires the entry without an end operation.
 An accepted start brings the SEQ_ID, first SEQ_CNT, OX_ID, D_ID, login slot,
-concurrent-sequence limit and frame size. The segment is the frame size
-rounded down to a multiple of 4, raised to 256 when smaller, and limited to
-``MAX_PAYLOAD``, so every frame but the last needs no fill. A ``SEND_FRAME``
-slot needs no start and holds the header of its command.
+concurrent-sequence limit and frame size. The SEQ_CNT of each later frame is
+one more than that of the frame before, modulo 65,536, so the normal and the
+continuously increasing mode differ only in the tracker's answer. The
+segment is the frame size rounded down to a multiple of 4, raised to 256 when
+smaller, and limited to ``MAX_PAYLOAD``, so every frame but the last needs no
+fill. A ``SEND_FRAME`` slot needs no start and holds the header of its
+command.
 
 Every slot field is a flop, including the remaining length (24 bits), the
 next host address, the next SEQ_CNT, the next Parameter, the count of its
