@@ -323,12 +323,16 @@
 `define CFX_CMD_ABORT_EXCHANGE      8'h04
 `define CFX_CMD_CLOSE_EXCHANGE      8'h05
 
-// Transmit commands
+// Send command flags and limits
 `define CFX_TX_FLAG_FIRST_SEQ       0
 `define CFX_TX_FLAG_LAST_SEQ        1
 `define CFX_TX_FLAG_SEQ_INIT        2
 `define CFX_TX_FLAG_RO              3
 `define CFX_TX_LENGTH_MAX           24'hFFFFFF
+
+// ---- Transmit sequencer -------------------------------------------------------
+`define CFX_TX_SLOTS                16
+`define CFX_TX_QUEUE                32
 
 // ---- Unsolicited ring slots ---------------------------------------------------
 `define CFX_UNS_SLOT_SHIFT          12
