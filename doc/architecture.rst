@@ -656,10 +656,10 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out
      - 1, 4, 1, 8, 16, 16, 24, 12, 9, 8
      - one answer per start, no ready; with ok 0 the refusal entry is already on its way
-   * - ``m_stop_valid``, ``m_stop_rx_id``
+   * - ``m_stop_valid``, ``m_stop_rx_id``, ``m_stop_seq_id``
      - out
-     - 1, 12
-     - one-cycle pulse: stop the active transmit sequence of the exchange at its next frame boundary
+     - 1, 12, 8
+     - one-cycle pulse: stop the active transmit sequence of the exchange at its next frame boundary; the SEQ_ID is ``TX_SEQ_ID`` as the stopping operation read it, so a stop that arrives after that sequence ended leaves the next one alone
    * - ``s_end_valid``, ``s_end_ready``, ``s_end_frame_only``, ``s_end_rx_id``, ``s_end_tag``, ``s_end_opcode``, ``s_end_status``, ``s_end_flags``
      - in/out/in/in/in/in/in/in
      - 1, 1, 1, 12, 32, 8, 8, 4

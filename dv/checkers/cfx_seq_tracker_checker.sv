@@ -43,7 +43,13 @@ module cfx_seq_tracker_checker #(
     input logic [`CFX_SLOT_W-1:0] m_map_slot,
     input logic [            2:0] monitor_valid,
     input logic [            5:0] monitor_ram,
-    input logic [            2:0] monitor_write
+    input logic [            2:0] monitor_write,
+    input logic                   s_start_valid,
+    input logic                   s_start_ready,
+    input logic                   s_end_valid,
+    input logic                   s_end_ready,
+    input logic                   m_started_valid,
+    input logic                   m_stop_valid
 );
 
   // ---- Reset and initialisation ------------------------------------------------  a_idle_in_reset :
@@ -114,5 +120,39 @@ module cfx_seq_tracker_checker #(
 
   a_login_read_monitored :
   assert property (@(posedge clk) disable iff (rst) m_param_rd_valid == monitor_valid[2]);
+
+  // ---- Transmit operations -----------------------------------------------------------
+  a_transmit_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !s_start_ready && !s_end_ready);
+
+  a_transmit_after_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_start_ready && !s_end_ready);
+
+  a_transmit_no_answer_in_reset :
+  assert property (@(posedge clk) rst |=> !m_started_valid && !m_stop_valid);
+
+  a_transmit_ready_with_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      (!s_start_ready || s_start_valid) && (!s_end_ready || s_end_valid) &&
+      !(s_start_ready && s_end_ready));
+
+  // An end goes before a waiting start.
+  a_transmit_end_first :
+  assert property (@(posedge clk) disable iff (rst) s_start_ready |-> !s_end_valid);
+
+  // Exactly one answer per start: a start is answered as it leaves D, so at
+  // most E, S, D and the answer register hold starts not yet answered.
+  int starts_open;
+
+  always @(posedge clk) begin
+    if (rst) starts_open <= 0;
+    else starts_open <= starts_open + int'(s_start_valid && s_start_ready) - int'(m_started_valid);
+  end
+
+  a_transmit_answer_expected :
+  assert property (@(posedge clk) disable iff (rst) m_started_valid |-> starts_open > 0);
+
+  a_transmit_answers_bounded :
+  assert property (@(posedge clk) disable iff (rst) starts_open <= 4);
 
 endmodule

@@ -100,6 +100,7 @@ module cfx_seq_tracker #(
     output wire [                   7:0] m_started_concurrent,
     output wire                          m_stop_valid,
     output wire [        `CFX_ESB_W-1:0] m_stop_rx_id,
+    output wire [                   7:0] m_stop_seq_id,
     input  wire                          s_end_valid,
     output wire                          s_end_ready,
     input  wire                          s_end_frame_only,
@@ -689,6 +690,7 @@ module cfx_seq_tracker #(
       .m_started_concurrent(m_started_concurrent),
       .m_stop_valid        (m_stop_valid),
       .m_stop_rx_id        (m_stop_rx_id),
+      .m_stop_seq_id       (m_stop_seq_id),
       .busy                (tx_busy)
   );
 

@@ -44,6 +44,7 @@ module cfx_tracker_transmit (
     // stop of the exchange's transmit sequence
     output reg                                   m_stop_valid,
     output reg  [                `CFX_ESB_W-1:0] m_stop_rx_id,
+    output reg  [                           7:0] m_stop_seq_id,
     output wire                                  busy
 );
 
@@ -63,6 +64,7 @@ module cfx_tracker_transmit (
   reg [              15:0] started_seq_cnt;
   reg                      stop_valid;
   reg [    `CFX_ESB_W-1:0] stop_esb;
+  reg [               7:0] stop_seq_id;
 
   function automatic [`CFX_PLOP_W-1:0] event_record;
     input [`CFX_CPL_W-1:0] completion;
@@ -182,10 +184,12 @@ module cfx_tracker_transmit (
 
   // ---- Stop ------------------------------------------------------------------------
   // An abort or a terminate that found the sequence active has set TX_WAIT,
-  // and a close that found it fails and only stops the sequence.
+  // and a close that found it fails and only stops the sequence. The stop
+  // names the active sequence, so that a late stop leaves the next one alone.
   always @(*) begin
     row_before = (op_kind == `CFX_TOP_RX_END) ? held_esb : esb_row;
     stop_esb = decided_esb_index;
+    stop_seq_id = row_before[`CFX_ESB_TX_SEQ_ID];
     stop_valid = row_before[`CFX_ESB_VALID] && row_before[`CFX_ESB_TX_ACTIVE] &&
                  !row_before[`CFX_ESB_TX_WAIT] && decided_esb_row[`CFX_ESB_TX_WAIT];
     if (op_kind == `CFX_TOP_HOST && op_opcode == `CFX_CMD_CLOSE_EXCHANGE && !op_close_first) begin
@@ -217,7 +221,10 @@ module cfx_tracker_transmit (
       m_started_login_slot <= esb_row[`CFX_ESB_SLOT];
       m_started_concurrent <= esb_row[`CFX_ESB_CONCURRENT];
     end
-    if (load && stop_valid) m_stop_rx_id <= stop_esb;
+    if (load && stop_valid) begin
+      m_stop_rx_id  <= stop_esb;
+      m_stop_seq_id <= stop_seq_id;
+    end
   end
 
   assign busy = m_started_valid || m_stop_valid;

@@ -106,6 +106,7 @@ module tb_cfx_seq_tracker
   logic  [                   7:0] m_started_concurrent;
   logic                           m_stop_valid;
   logic  [        `CFX_ESB_W-1:0] m_stop_rx_id;
+  logic  [                   7:0] m_stop_seq_id;
   logic                           s_end_valid;
   logic                           s_end_ready;
   logic                           s_end_frame_only;
@@ -205,6 +206,7 @@ logic                           busy;
       .m_started_concurrent(m_started_concurrent),
       .m_stop_valid       (m_stop_valid),
       .m_stop_rx_id       (m_stop_rx_id),
+      .m_stop_seq_id      (m_stop_seq_id),
       .s_end_valid        (s_end_valid),
       .s_end_ready        (s_end_ready),
       .s_end_frame_only   (s_end_frame_only),

@@ -43,6 +43,7 @@ tx_start_t  start_queue[$];
 tx_end_t    end_queue  [$];
 tx_answer_t answer_log [$];
 int         stop_log   [$];
+int         stop_seq_log[$];
 int         tx_wait_max;
 
 localparam int TX_SEQ_INIT = 1 << `CFX_TX_FLAG_SEQ_INIT;
@@ -113,6 +114,7 @@ always @(posedge clk) begin
     end_queue.delete();
     answer_log.delete();
     stop_log.delete();
+    stop_seq_log.delete();
   end else begin
     if (m_started_valid) begin
       tx_answer_t a;
@@ -127,7 +129,10 @@ always @(posedge clk) begin
       a.concurrent = int'(m_started_concurrent);
       answer_log.push_back(a);
     end
-    if (m_stop_valid) stop_log.push_back(int'(m_stop_rx_id));
+    if (m_stop_valid) begin
+      stop_log.push_back(int'(m_stop_rx_id));
+      stop_seq_log.push_back(int'(m_stop_seq_id));
+    end
   end
 end
 
@@ -208,11 +213,22 @@ function automatic void expect_answer(bit ok, int seq_id = ANY, int seq_cnt = AN
          ));
 endfunction
 
-function automatic void expect_stop(int esb);
+// The stop names the exchange and its active sequence.
+function automatic void expect_stop(int esb, int seq_id);
   checks++;
   if (stop_log.size() == 0) fail($sformatf("missing stop of exchange %0d", esb));
-  else if (stop_log[0] != esb) fail($sformatf("stop of %0d, expected %0d", stop_log[0], esb));
-  if (stop_log.size() != 0) void'(stop_log.pop_front());
+  else if (stop_log[0] != esb || stop_seq_log[0] != seq_id)
+    fail($sformatf(
+         "stop of %0d sequence %0d, expected %0d sequence %0d",
+         stop_log[0],
+         stop_seq_log[0],
+         esb,
+         seq_id
+         ));
+  if (stop_log.size() != 0) begin
+    void'(stop_log.pop_front());
+    void'(stop_seq_log.pop_front());
+  end
 endfunction
 
 function automatic void expect_tx_quiet();
@@ -221,6 +237,7 @@ function automatic void expect_tx_quiet();
   if (stop_log.size() != 0) fail($sformatf("unexpected stop of %0d", stop_log[0]));
   answer_log.delete();
   stop_log.delete();
+  stop_seq_log.delete();
 endfunction
 
 // A refused start writes COMMAND_ERROR with the command's tag and opcode.
@@ -487,20 +504,27 @@ task automatic test_tx_wait();
   begin_test("transmit wait for abort, terminate and close");
   install_login(SLOT_A, SID_A, make_param());
 
-  // ABORT_EXCHANGE: done at once, ABORTED after TX_DONE
+  // ABORT_EXCHANGE during the second sequence: done at once, the stop names
+  // that sequence, ABORTED after TX_DONE
   open_tx_exchange(esb, 16'h3500, 1'b1);
-  tx_start(esb, 32'hE001);
+  tx_start(esb, 32'hE000);
   wait_idle();
   expect_answer(1'b1, 1, 0);
+  tx_end(esb, 32'hE000, 0, 0, 1, 0, 0, 8, 16'h3500);
+  wait_idle();
+  expect_done(esb, 32'hE000, 0, 1, 0, 0, 8, 16'h3500, F_SEQ_ID_VALID);
+  tx_start(esb, 32'hE001);
+  wait_idle();
+  expect_answer(1'b1, 2, 0);
   host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'hB101);
   wait_idle();
   void'(expect_event(`CFX_CPL_COMMAND_DONE));
   expect_delete(esb);
-  expect_stop(esb);
+  expect_stop(esb, 2);
   expect_quiet();
-  tx_end(esb, 32'hE001, 2, TX_LAST_SEQ, 1, 0, 2, 4096, 16'h3500);
+  tx_end(esb, 32'hE001, 2, TX_LAST_SEQ, 2, 0, 2, 4096, 16'h3500);
   wait_idle();
-  expect_done(esb, 32'hE001, 2, 1, 0, 2, 4096, 16'h3500, F_SEQ_ID_VALID);
+  expect_done(esb, 32'hE001, 2, 2, 0, 2, 4096, 16'h3500, F_SEQ_ID_VALID);
   // the command frame (SEQ_CNT 0) is the last delivered and the highest
   void'(expect_event(`CFX_CPL_ABORTED, ANY, 1, 1, 0, ANY, F_SEQ_ID_VALID, F_SEQ_ID_VALID, esb));
   close_exchange(esb, 1'b1);
@@ -520,7 +544,7 @@ task automatic test_tx_wait();
   expect_verdict(n, 1'b1);
   expect_outcome(0);
   expect_delete(esb);
-  expect_stop(esb);
+  expect_stop(esb, 1);
   expect_quiet();
   // its last frame had begun: sent whole, but the exchange no longer ends
   tx_end(esb, 32'hE002, 0, TX_LAST_SEQ | TX_SEQ_INIT, 1, 0, 0, 20, 16'h3600);
@@ -544,7 +568,7 @@ task automatic test_tx_wait();
   wait_idle();
   e = expect_event(`CFX_CPL_COMMAND_ERROR, `CFX_CMDERR_BUSY, ANY, ANY, ANY, ANY, 0, 0, esb);
   if (e[`CFX_CPL_CMD_TAG] != 32'hB102) fail("close BUSY tag");
-  expect_stop(esb);
+  expect_stop(esb, 1);
   expect_quiet();
   if (seq_count[SLOT_A] != 1) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
   tx_end(esb, 32'hE003, 2, 0, 1, 0, 0, 1000, 16'h3700);
@@ -569,7 +593,7 @@ task automatic test_tx_wait();
   term_queue.push_back(esb);
   wait_idle();
   expect_delete(esb);
-  expect_stop(esb);
+  expect_stop(esb, 1);
   expect_quiet();
   // a second terminate finds it terminated and waits for nothing
   term_queue.push_back(esb);
