@@ -994,6 +994,22 @@ Single-frame sequences fall short, because each holds one of the 16 slots from
 its start until its frame has left the MAC, and 16 frames of 128 bytes last
 less than the read latency.
 
+The unit was also synthesized alone with ``make synth TOP=cfx_tx
+DESIGN_NAME=cfx_tx``, with the RAMs on fakeram7 macros. The results at the
+slow corner, before placement, are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 108,800
+   * - area
+     - 22,713 um\ :sup:`2` (24 % in flops)
+   * - worst setup slack at 3,125 ps
+     - +1,290 ps (exchange order flops of the command queue)
+
 4 Clock Gating
 ==============
 
