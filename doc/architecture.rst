@@ -994,9 +994,10 @@ Single-frame sequences fall short, because each holds one of the 16 slots from
 its start until its frame has left the MAC, and 16 frames of 128 bytes last
 less than the read latency.
 
-The unit was also synthesized alone with ``make synth TOP=cfx_tx
-DESIGN_NAME=cfx_tx``, with the RAMs on fakeram7 macros. The results at the
-slow corner, before placement, are listed below.
+The unit was also synthesized alone by the flow of ``make synth``, with
+``TOP`` and ``DESIGN_NAME`` set to ``cfx_tx`` and the RAMs on fakeram7 macros,
+and its netlist was timed with the same timing script. The results at the slow
+corner, before placement, are listed below.
 
 .. list-table::
    :header-rows: 1
