@@ -782,10 +782,10 @@ sequencer and the sequence tracker.
      - out/in
      - 
      - start operation and its answer, identified by the slot
-   * - ``s_stop_valid``, ``s_stop_rx_id``
+   * - ``s_stop_valid``, ``s_stop_rx_id``, ``s_stop_seq_id``
      - in
-     - 1, 12
-     - stop the active sequence of an exchange at a frame boundary
+     - 1, 12, 8
+     - stop the sequence of an exchange with this SEQ_ID at a frame boundary
    * - ``m_end_*``
      - out
      - 
@@ -946,11 +946,16 @@ is the one of the last frame sent, or the first minus one when none was sent,
 and the byte count is the data bytes sent. A single frame reports its header's
 SEQ_CNT as first and last.
 
-A stop is registered and compared with the RX_ID of every slot whose start
-request the tracker has taken. A matching slot chooses no further frame.
+A stop is registered and compared with the RX_ID and SEQ_ID of every slot
+whose start answer has arrived. A matching slot chooses no further frame.
 Frames already complete in the buffer are dropped when they reach the frame
 builder, and at most the two frames whose headers are queued still go out. A
-stop that arrives before the start answer ends the sequence with no frame.
+slot whose start request the tracker has taken but whose answer has not yet
+arrived keeps the SEQ_ID of a stop with its RX_ID, and the stop takes effect
+when the answer carries the same SEQ_ID. Such a sequence ends with no frame.
+Every other stop is ignored. This covers a close that found the sequence
+active just before its end operation was processed. Its stop names the ended
+SEQ_ID, so it cannot stop the next sequence of the exchange.
 After a read error the failing frame and every later frame of its slot are
 dropped.
 

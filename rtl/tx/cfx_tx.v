@@ -38,6 +38,7 @@ module cfx_tx #(
     // ---- Stop ------------------------------------------------------------------
     input wire                  s_stop_valid,
     input wire [`CFX_ESB_W-1:0] s_stop_rx_id,
+    input wire [           7:0] s_stop_seq_id,
 
     // ---- End operation ---------------------------------------------------------
     output wire                        m_end_valid,
@@ -206,6 +207,7 @@ module cfx_tx #(
       .s_started_concurrent(s_started_concurrent),
       .s_stop_valid        (s_stop_valid),
       .s_stop_rx_id        (s_stop_rx_id),
+      .s_stop_seq_id       (s_stop_seq_id),
       .m_end_valid         (end_valid),
       .m_end_ready         (m_end_ready),
       .m_end_frame_only    (m_end_frame_only),

@@ -41,6 +41,7 @@ module cfx_tx_sched #(
     // ---- Stop ------------------------------------------------------------------
     input wire                  s_stop_valid,
     input wire [`CFX_ESB_W-1:0] s_stop_rx_id,
+    input wire [           7:0] s_stop_seq_id,
 
     // ---- End operation ---------------------------------------------------------
     output wire                        m_end_valid,
@@ -116,6 +117,10 @@ module cfx_tx_sched #(
   reg     [            SLOTS-1:0] more_next;
   reg     [            SLOTS-1:0] stop_reg;
   reg     [            SLOTS-1:0] stop_next;
+  reg     [            SLOTS-1:0] stop_wait_reg;
+  reg     [            SLOTS-1:0] stop_wait_next;
+  reg     [          SLOTS*8-1:0] stop_seq_id_reg;
+  reg     [          SLOTS*8-1:0] stop_seq_id_next;
   reg     [            SLOTS-1:0] failed_reg;
   reg     [            SLOTS-1:0] failed_next;
   reg     [            SLOTS-1:0] dropped_reg;
@@ -170,6 +175,7 @@ module cfx_tx_sched #(
   reg     [                 31:0] start_tag_next;
   reg                             stop_valid_reg;
   reg     [          RX_ID_W-1:0] stop_rx_id_reg;
+  reg     [                  7:0] stop_seq_reg;
 
   // ---- Frame choice pipeline -------------------------------------------------
   reg     [           SLOT_W-1:0] pointer_reg;
@@ -222,6 +228,7 @@ module cfx_tx_sched #(
   reg                             end_found;
   reg     [           SLOT_W-1:0] end_pick;
   reg     [            SLOTS-1:0] stop_match;
+  reg     [            SLOTS-1:0] stop_early;
   reg     [            SLOTS-1:0] login_match;
   reg     [             SLOT_W:0] login_sending;
   reg     [                  7:0] login_limit;
@@ -309,10 +316,16 @@ module cfx_tx_sched #(
   assign started_refused = s_started_valid && !s_started_ok;
 
   // ---- Stop match ----------------------------------------------------------------
+  // A stop names the exchange and the SEQ_ID of its sequence, so that a stop
+  // sent for an exchange's previous sequence cannot stop the next one. A slot
+  // still waiting for its start answer keeps the stop and compares its SEQ_ID
+  // with the answer.
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      stop_match[i] = stop_valid_reg && asked_reg[i] &&
-          (state_reg[2*i+:2] == STATE_STARTING || state_reg[2*i+:2] == STATE_RUNNING) &&
+      stop_match[i] = stop_valid_reg && asked_reg[i] && (state_reg[2*i+:2] == STATE_RUNNING) &&
+          (static_reg[i*TXS_W+RX_ID_LSB+:RX_ID_W] == stop_rx_id_reg) &&
+          (static_reg[i*TXS_W+SEQ_ID_LSB+:8] == stop_seq_reg);
+      stop_early[i] = stop_valid_reg && asked_reg[i] && (state_reg[2*i+:2] == STATE_STARTING) &&
           (static_reg[i*TXS_W+RX_ID_LSB+:RX_ID_W] == stop_rx_id_reg);
     end
   end
@@ -437,6 +450,8 @@ module cfx_tx_sched #(
     asked_next         = asked_reg;
     more_next          = more_reg;
     stop_next          = stop_reg | stop_match;
+    stop_wait_next     = stop_wait_reg | stop_early;
+    stop_seq_id_next   = stop_seq_id_reg;
     failed_next        = failed_reg;
     dropped_next       = dropped_reg;
     sending_next       = sending_reg;
@@ -474,6 +489,7 @@ module cfx_tx_sched #(
       asked_next[free_slot] = 1'b0;
       more_next[free_slot] = dispatch_frame_only;
       stop_next[free_slot] = 1'b0;
+      stop_wait_next[free_slot] = 1'b0;
       failed_next[free_slot] = 1'b0;
       dropped_next[free_slot] = 1'b0;
       sending_next[free_slot] = 1'b0;
@@ -507,8 +523,18 @@ module cfx_tx_sched #(
       asked_next[start_slot_reg] = 1'b1;
     end
 
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (stop_early[i]) begin
+        stop_seq_id_next[i*8+:8] = stop_seq_reg;
+      end
+    end
+
     // start answer
     if (started_ok) begin
+      stop_next[s_started_slot] =
+          (stop_wait_reg[s_started_slot] &&
+           (stop_seq_id_reg[s_started_slot*8+:8] == s_started_seq_id)) ||
+          (stop_early[s_started_slot] && (stop_seq_reg == s_started_seq_id));
       state_next[2*s_started_slot+:2] = STATE_RUNNING;
       more_next[s_started_slot] = 1'b1;
       login_valid_next[s_started_slot] = 1'b1;
@@ -597,6 +623,7 @@ module cfx_tx_sched #(
       asked_reg          <= {SLOTS{1'b0}};
       more_reg           <= {SLOTS{1'b0}};
       stop_reg           <= {SLOTS{1'b0}};
+      stop_wait_reg      <= {SLOTS{1'b0}};
       failed_reg         <= {SLOTS{1'b0}};
       dropped_reg        <= {SLOTS{1'b0}};
       sending_reg        <= {SLOTS{1'b0}};
@@ -615,6 +642,7 @@ module cfx_tx_sched #(
       asked_reg          <= asked_next;
       more_reg           <= more_next;
       stop_reg           <= stop_next;
+      stop_wait_reg      <= stop_wait_next;
       failed_reg         <= failed_next;
       dropped_reg        <= dropped_next;
       sending_reg        <= sending_next;
@@ -651,6 +679,8 @@ module cfx_tx_sched #(
     start_rx_id_reg   <= start_rx_id_next;
     start_tag_reg     <= start_tag_next;
     stop_rx_id_reg    <= s_stop_rx_id;
+    stop_seq_reg      <= s_stop_seq_id;
+    stop_seq_id_reg   <= stop_seq_id_next;
     load_slot_reg     <= load_slot_next;
     end_slot_reg      <= end_slot_next;
   end

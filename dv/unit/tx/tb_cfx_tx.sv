@@ -43,6 +43,7 @@ module tb_cfx_tx #(
   logic [7:0] s_started_concurrent;
   logic s_stop_valid;
   logic [11:0] s_stop_rx_id;
+  logic [7:0] s_stop_seq_id;
   logic m_end_valid;
   logic m_end_ready;
   logic m_end_frame_only;
@@ -130,6 +131,7 @@ module tb_cfx_tx #(
       .s_started_concurrent(s_started_concurrent),
       .s_stop_valid        (s_stop_valid),
       .s_stop_rx_id        (s_stop_rx_id),
+      .s_stop_seq_id       (s_stop_seq_id),
       .m_end_valid         (m_end_valid),
       .m_end_ready         (m_end_ready),
       .m_end_frame_only    (m_end_frame_only),
@@ -595,19 +597,26 @@ module tb_cfx_tx #(
   end
 
   // ---- Tracker: stops -------------------------------------------------------------------------
-  task automatic stop_exchange(int rx_id);
+  // A stop names the SEQ_ID of the sequence it stops and acts only on that one.
+  task automatic stop_sequence(int rx_id, logic [7:0] seq_id);
     @(negedge clk);
-    s_stop_valid = 1'b1;
-    s_stop_rx_id = 12'(rx_id);
+    s_stop_valid  = 1'b1;
+    s_stop_rx_id  = 12'(rx_id);
+    s_stop_seq_id = seq_id;
     if (exchanges[rx_id].active_tag >= 0) begin
       command_t c;
       c = commands[exchanges[rx_id].active_tag];
-      if (c.stop_frames < 0) c.stop_frames = c.frames_seen;
+      if (c.seq_id == seq_id && c.stop_frames < 0) c.stop_frames = c.frames_seen;
       commands[exchanges[rx_id].active_tag] = c;
     end
     stops_seen++;
     @(negedge clk);
     s_stop_valid = 1'b0;
+  endtask
+
+  // the stop an ABTS or a close sends now, with the exchange's TX_SEQ_ID
+  task automatic stop_exchange(int rx_id);
+    stop_sequence(rx_id, exchanges[rx_id].tx_seq_id);
   endtask
 
   // ---- Tracker: end operations -------------------------------------------------------------------
@@ -1228,6 +1237,51 @@ module tb_cfx_tx #(
     if (commands[tag_b].frames_seen != 0) fail("sequence stopped before its answer sent frames");
   endtask
 
+  // A close that found the sequence active sends its stop, the end of that
+  // sequence is taken and the next sequence of the exchange starts before the
+  // stop arrives. The late stop names the ended SEQ_ID and must not touch the
+  // next sequence, whether it is still waiting for its start answer or sending.
+  task automatic test_stop_race();
+    int tag_old;
+    int tag_new;
+    int tag_cut;
+    logic [7:0] old_seq_id;
+    for (int x = 0; x < 3; x++) add_exchange(x, 256, x, 0, 0);
+
+    // the next sequence waits for its start answer
+    answer_delay_min = 20;
+    answer_delay_max = 30;
+    tag_old = new_sequence(0, 256 * 2, buffer_address(0, 0), 4'b1000);
+    tag_new = new_sequence(0, 256 * 12, buffer_address(1, 5), 4'b1000);
+    while (!commands[tag_old].ended || !commands[tag_new].started) @(negedge clk);
+    old_seq_id = commands[tag_old].seq_id;
+    if (old_seq_id == commands[tag_new].seq_id) fail("both sequences carry one SEQ_ID");
+    stop_sequence(0, old_seq_id);
+    wait_done();
+    if (commands[tag_new].frames_seen != 12)
+      fail($sformatf("late stop cut a starting sequence at %0d frames", commands[tag_new].frames_seen));
+
+    // the next sequence sends
+    answer_delay_min = 1;
+    answer_delay_max = 4;
+    mac_ready_percent = 50;
+    tag_old = new_sequence(1, 256, buffer_address(2, 0), 4'b1000);
+    tag_new = new_sequence(1, 256 * 20, buffer_address(3, 9), 4'b1000);
+    while (!commands[tag_old].ended || commands[tag_new].frames_seen < 2) @(negedge clk);
+    old_seq_id = commands[tag_old].seq_id;
+    stop_sequence(1, old_seq_id);
+    wait_done();
+    if (commands[tag_new].frames_seen != 20)
+      fail($sformatf("late stop cut a sending sequence at %0d frames", commands[tag_new].frames_seen));
+
+    // a stop with the SEQ_ID of the sequence that sends still cuts it
+    tag_cut = new_sequence(2, 256 * 40, buffer_address(4, 0), 4'b1000);
+    while (commands[tag_cut].frames_seen < 3) @(negedge clk);
+    stop_sequence(2, commands[tag_cut].seq_id);
+    wait_done();
+    if (commands[tag_cut].frames_seen >= 40) fail("stop with the active SEQ_ID did not cut");
+  endtask
+
   // refused starts free their slot, and the next command of the exchange goes on
   task automatic test_refuse();
     for (int x = 0; x < 4; x++) add_exchange(x, 512, x, 0, 0);
@@ -1388,6 +1442,7 @@ module tb_cfx_tx #(
     s_cmd_data = '0;
     s_stop_valid = 1'b0;
     s_stop_rx_id = '0;
+    s_stop_seq_id = '0;
     s_started_valid = 1'b0;
     m_tr_r_valid = 1'b0;
     defaults();
@@ -1410,6 +1465,7 @@ module tb_cfx_tx #(
       "full":       test_full();
       "error":      test_error();
       "stop":       test_stop();
+      "stop_race":  test_stop_race();
       "refuse":     test_refuse();
       "reset":      test_reset();
       "rate":       test_rate();

@@ -12,7 +12,7 @@ tx_payload1024_TOP     := tb_cfx_tx
 tx_payload1024_SOURCES := $(tx_SOURCES)
 tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
 
-TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_full tx_concurrent tx_error tx_stop \
+TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_full tx_concurrent tx_error tx_stop tx_stop_race \
          tx_refuse tx_reset tx_rate tx_rate_small tx_random tx_random_seed2 \
          tx_payload1024_segment tx_payload1024_random
 
@@ -45,6 +45,9 @@ tx_error_ARGS  := +test=error
 
 tx_stop_MODEL := tx
 tx_stop_ARGS  := +test=stop
+
+tx_stop_race_MODEL := tx
+tx_stop_race_ARGS  := +test=stop_race
 
 tx_refuse_MODEL := tx
 tx_refuse_ARGS  := +test=refuse
