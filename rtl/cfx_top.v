@@ -347,6 +347,7 @@ module cfx_top #(
   wire [                    7:0] started_concurrent;
   wire                           stop_valid;
   wire [         `CFX_ESB_W-1:0] stop_rx_id;
+  wire [                    7:0] stop_seq_id;
   wire                           end_valid;
   wire                           end_ready;
   wire                           end_frame_only;
@@ -636,6 +637,7 @@ module cfx_top #(
       .m_started_concurrent(started_concurrent),
       .m_stop_valid        (stop_valid),
       .m_stop_rx_id        (stop_rx_id),
+      .m_stop_seq_id       (stop_seq_id),
       .s_end_valid         (end_valid),
       .s_end_ready         (end_ready),
       .s_end_frame_only    (end_frame_only),
@@ -1011,6 +1013,7 @@ module cfx_top #(
       .s_started_concurrent(started_concurrent),
       .s_stop_valid        (stop_valid),
       .s_stop_rx_id        (stop_rx_id),
+      .s_stop_seq_id       (stop_seq_id),
       .m_end_valid         (end_valid),
       .m_end_ready         (end_ready),
       .m_end_frame_only    (end_frame_only),
