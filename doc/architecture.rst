@@ -326,9 +326,9 @@ transmit request that has waited 8 cycles moves up to just behind the second
 passes, so it is issued within a bounded time whatever the other sources do.
 An end goes before a start, so a start that the transmit sequencer sends after
 the end of its exchange's previous sequence finds the row that end left. A
-close is issued as two back-to-back passes. One timer check at a time is between its passes, and
-its second pass is issued once its first pass has left D with the exchange
-found in the SSB.
+close is issued as two back-to-back passes. One timer check at a time is
+between its passes, and its second pass is issued once its first pass has left
+D with the exchange found in the SSB.
 
 A header pass waits at issue while the end pass of the frame before it, which
 moves the sequence pointers of the same exchange, is in E, S or D. A header

@@ -171,8 +171,8 @@ module cfx_tracker_transmit (
       done[`CFX_CPL_SEQ_CNT_FIRST] = op_record[`CFX_OPR_TX_FIRST];
       done[`CFX_CPL_SEQ_CNT_LAST] = op_record[`CFX_OPR_TX_LAST];
       done[`CFX_CPL_BYTES] = op_record[`CFX_OPR_TX_BYTES];
-      done[`CFX_CPL_LOGIN_SLOT]         = op_record[`CFX_OPR_TX_FRAME_ONLY] ? 16'd0 :
-                                          {7'd0, op_record[`CFX_OPR_TX_LOGIN]};
+      done[`CFX_CPL_LOGIN_SLOT] = op_record[`CFX_OPR_TX_FRAME_ONLY] ?
+                                  16'd0 : {7'd0, op_record[`CFX_OPR_TX_LOGIN]};
       done[`CFX_CPL_CMD_TAG] = op_tag;
       done[`CFX_CPL_CMD_OPCODE] = op_opcode;
       rec_valid[`CFX_REC_RESULT] = 1'b1;

@@ -584,6 +584,30 @@ task automatic test_tx_wait();
   expect_free(esb);
   if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
 
+  // an abort and then a terminate while the sequence is active: one stop, and
+  // the terminate's entry replaces the abort's
+  open_tx_exchange(esb, 16'h3A00, 1'b1);
+  tx_start(esb, 32'hE005);
+  wait_idle();
+  expect_answer(1'b1, 1, 0);
+  host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'hB104);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_COMMAND_DONE));
+  expect_delete(esb);
+  expect_stop(esb, 1);
+  remove_login(SLOT_A);
+  term_queue.push_back(esb);
+  wait_idle();
+  expect_quiet();
+  expect_tx_quiet();
+  tx_end(esb, 32'hE005, 2, 0, 1, 0, 0, 0, 16'h3A00);
+  wait_idle();
+  expect_done(esb, 32'hE005, 2, 1, 0, 0, 0, 16'h3A00, F_SEQ_ID_VALID);
+  void'(expect_event(`CFX_CPL_TERMINATED, ANY, 1, 1, 0, ANY, F_SEQ_ID_VALID, F_SEQ_ID_VALID,
+                     esb));
+  close_exchange(esb, 1'b1);
+  install_login(SLOT_A, SID_A, make_param());
+
   // reclaim terminate: TERMINATED after TX_DONE
   open_tx_exchange(esb, 16'h3800, 1'b1);
   tx_start(esb, 32'hE004);
