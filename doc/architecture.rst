@@ -662,8 +662,8 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - one-cycle pulse: stop the active transmit sequence of the exchange at its next frame boundary; the SEQ_ID is ``TX_SEQ_ID`` as the stopping operation read it, so a stop that arrives after that sequence ended leaves the next one alone
    * - ``s_end_valid``, ``s_end_ready``, ``s_end_frame_only``, ``s_end_rx_id``, ``s_end_tag``, ``s_end_opcode``, ``s_end_status``, ``s_end_flags``
      - in/out/in/in/in/in/in/in
-     - 1, 1, 1, 12, 32, 8, 8, 4
-     - transmit end of a sequence or of a ``SEND_FRAME`` (frame only); status 0 sent, 1 read error, 2 stopped
+     - 1, 1, 1, 16, 32, 8, 8, 4
+     - transmit end of a sequence or of a ``SEND_FRAME`` (frame only); status 0 sent, 1 read error, 2 stopped; the RX_ID is the exchange of a sequence or the header RX_ID of a frame, and ``cfx_top`` fills its upper 4 bits with zeros because the sequencer gives 12
    * - ``s_end_seq_id``, ``s_end_first_seq_cnt``, ``s_end_last_seq_cnt``, ``s_end_bytes``, ``s_end_ox_id``, ``s_end_d_id``, ``s_end_login_slot``
      - in
      - 8, 16, 16, 32, 16, 24, 9

@@ -641,7 +641,9 @@ module cfx_top #(
       .s_end_valid         (end_valid),
       .s_end_ready         (end_ready),
       .s_end_frame_only    (end_frame_only),
-      .s_end_rx_id         (end_rx_id),
+      // The sequencer's end RX_ID has the exchange index width, so a SEND_FRAME
+      // header RX_ID at or above 1000h reaches TX_DONE cut to that width.
+      .s_end_rx_id         ({{(16 - `CFX_ESB_W) {1'b0}}, end_rx_id}),
       .s_end_tag           (end_tag),
       .s_end_opcode        (end_opcode),
       .s_end_status        (end_status),

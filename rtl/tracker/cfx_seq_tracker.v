@@ -104,7 +104,7 @@ module cfx_seq_tracker #(
     input  wire                          s_end_valid,
     output wire                          s_end_ready,
     input  wire                          s_end_frame_only,
-    input  wire [        `CFX_ESB_W-1:0] s_end_rx_id,
+    input  wire [                  15:0] s_end_rx_id,
     input  wire [                  31:0] s_end_tag,
     input  wire [                   7:0] s_end_opcode,
     input  wire [                   7:0] s_end_status,

@@ -153,6 +153,7 @@
 `define CFX_OPR_TX_OX_ID        121:106
 `define CFX_OPR_TX_D_ID         145:122
 `define CFX_OPR_TX_LOGIN        154:146
+`define CFX_OPR_TX_RX_ID        170:155
 
 // ---- Monitor --------------------------------------------------------------------
 `define CFX_MON_RAM_W           2

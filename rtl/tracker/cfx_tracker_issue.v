@@ -52,7 +52,7 @@ module cfx_tracker_issue #(
     input  wire                         s_end_valid,
     output wire                         s_end_ready,
     input  wire                         s_end_frame_only,
-    input  wire [       `CFX_ESB_W-1:0] s_end_rx_id,
+    input  wire [                 15:0] s_end_rx_id,
     input  wire [                 31:0] s_end_tag,
     input  wire [                  7:0] s_end_opcode,
     input  wire [                  7:0] s_end_status,
@@ -145,7 +145,8 @@ module cfx_tracker_issue #(
   assign tx_valid = s_start_valid || s_end_valid;
   assign tx_first = tx_valid && tx_wait_reg == TX_PATIENCE;
   assign tx_end_first = s_end_valid;
-  assign tx_index_ok = ((tx_end_first ? s_end_rx_id : s_start_rx_id) >> EXCH_LOG2) == 0;
+  assign tx_index_ok = ((tx_end_first ? s_end_rx_id : {{(16 - `CFX_ESB_W) {1'b0}}, s_start_rx_id}) >>
+                        EXCH_LOG2) == 0;
 
   // Other sources share one issue slot in four under RX traffic: the second
   // pass of a close, the second pass of a check, terminations of replaced
@@ -231,7 +232,7 @@ module cfx_tracker_issue #(
       issue_op[`CFX_OPR_CHECK_SLOT] = s_check_slot;
     end else if (pick_tx) begin
       issue_op[`CFX_OPR_KIND]     = tx_end_first ? `CFX_TOP_TX_END : `CFX_TOP_TX_START;
-      issue_op[`CFX_OPR_ESB]      = tx_end_first ? s_end_rx_id : s_start_rx_id;
+      issue_op[`CFX_OPR_ESB]      = tx_end_first ? s_end_rx_id[`CFX_ESB_W-1:0] : s_start_rx_id;
       issue_op[`CFX_OPR_INDEX_OK] = tx_index_ok;
       issue_op[`CFX_OPR_FRAME]    = `CFX_MON_NO_FRAME;
       if (tx_end_first) begin
@@ -248,6 +249,7 @@ module cfx_tracker_issue #(
         issue_op[`CFX_OPR_TX_OX_ID]      = s_end_ox_id;
         issue_op[`CFX_OPR_TX_D_ID]       = s_end_d_id;
         issue_op[`CFX_OPR_TX_LOGIN]      = s_end_login_slot;
+        issue_op[`CFX_OPR_TX_RX_ID]      = s_end_rx_id;
       end else begin
         issue_op[`CFX_OPR_OPCODE]    = `CFX_CMD_SEND_SEQUENCE;
         issue_op[`CFX_OPR_TAG]       = s_start_tag;

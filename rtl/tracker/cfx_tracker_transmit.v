@@ -164,7 +164,7 @@ module cfx_tracker_transmit (
       done[`CFX_CPL_FLAG_SEQ_INIT] = sent && flags[`CFX_TX_FLAG_SEQ_INIT];
       done[`CFX_CPL_FLAG_EXCH_ENDED] = ends_exchange;
       done[`CFX_CPL_FLAG_SEQ_ID_VALID] = 1'b1;
-      done[`CFX_CPL_RX_ID] = {4'd0, op_esb_index};
+      done[`CFX_CPL_RX_ID] = op_record[`CFX_OPR_TX_RX_ID];
       done[`CFX_CPL_OX_ID] = op_record[`CFX_OPR_TX_OX_ID];
       done[`CFX_CPL_S_ID] = op_record[`CFX_OPR_TX_D_ID];
       done[`CFX_CPL_SEQ_ID] = op_record[`CFX_OPR_TX_SEQ_ID];

@@ -110,7 +110,7 @@ module tb_cfx_seq_tracker
   logic                           s_end_valid;
   logic                           s_end_ready;
   logic                           s_end_frame_only;
-  logic  [        `CFX_ESB_W-1:0] s_end_rx_id;
+  logic  [                  15:0] s_end_rx_id;
   logic  [                  31:0] s_end_tag;
   logic  [                   7:0] s_end_opcode;
   logic  [                   7:0] s_end_status;

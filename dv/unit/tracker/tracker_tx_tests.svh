@@ -84,7 +84,7 @@ task automatic drive_end();
     r = end_queue.pop_front();
     s_end_valid         = 1'b1;
     s_end_frame_only    = r.frame_only;
-    s_end_rx_id         = 12'(r.rx_id);
+    s_end_rx_id         = 16'(r.rx_id);
     s_end_tag           = r.tag;
     s_end_opcode        = r.opcode;
     s_end_status        = r.status;
@@ -425,9 +425,10 @@ task automatic test_tx_end();
   expect_refusal(`CFX_CMDERR_STATE, esb, 32'hC003);
   close_exchange(esb, 1'b1);
 
-  // SEND_FRAME: no exchange state, the header fields given
+  // SEND_FRAME: no exchange state, the header fields given, RX_ID FFFFh of a
+  // reply outside any exchange included
   r.frame_only = 1'b1;
-  r.rx_id      = 12'hABC;
+  r.rx_id      = 16'hFFFF;
   r.tag        = 32'hC004;
   r.opcode     = `CFX_CMD_SEND_FRAME;
   r.status     = 8'd0;
@@ -442,7 +443,7 @@ task automatic test_tx_end();
   end_queue.push_back(r);
   wait_idle();
   e = expect_event(`CFX_CPL_TX_DONE, 0, 8'h5A, 16'h1234, 16'h1234, 77, 8'h7F, F_SEQ_ID_VALID,
-                   12'hABC);
+                   16'hFFFF);
   if (e[`CFX_CPL_OX_ID] != 16'h4321 || e[`CFX_CPL_S_ID] != 24'h0C0003 ||
       e[`CFX_CPL_LOGIN_SLOT] != 0 || e[`CFX_CPL_CMD_TAG] != 32'hC004 ||
       e[`CFX_CPL_CMD_OPCODE] != `CFX_CMD_SEND_FRAME)
