@@ -92,6 +92,7 @@ timer/cfx_timer_wheel.v
 tx/cfx_tx.v
 tx/cfx_tx_align.v
 tx/cfx_tx_buffer.v
+tx/cfx_tx_context.v
 tx/cfx_tx_fetch.v
 tx/cfx_tx_frame.v
 tx/cfx_tx_queue.v

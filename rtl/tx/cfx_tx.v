@@ -98,61 +98,87 @@ module cfx_tx #(
 );
 
   // ---- Queue to slots ------------------------------------------------------------
-  wire                            slot_available;
-  wire                            dispatch_valid;
-  wire                            dispatch_ready;
-  wire [     `CFX_TX_ENTRY_W-1:0] dispatch_entry;
-  wire [          `CFX_CMD_W-1:0] dispatch_data;
-  wire                            retire_valid;
-  wire [     `CFX_TX_ENTRY_W-1:0] retire_entry;
-  wire                            refuse_valid;
-  wire [     `CFX_TX_ENTRY_W-1:0] refuse_entry;
-  wire [       `CFX_TX_ENTRY_W:0] held_count;
-  wire                            queue_busy;
+  wire                                         slot_available;
+  wire                                         dispatch_valid;
+  wire                                         dispatch_ready;
+  wire [                       `CFX_CMD_W-1:0] dispatch_data;
+  wire [                `CFX_TX_CONTEXT_W-1:0] dispatch_context;
+  wire                                         retire_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] retire_context;
+  wire                                         refuse_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] refuse_context;
+  wire [                    `CFX_TX_ENTRY_W:0] held_count;
+  wire                                         queue_busy;
+
+  // ---- Slots to sequence contexts ---------------------------------------------------
+  wire                                         context_free;
+  wire [                `CFX_TX_CONTEXT_W-1:0] free_context;
+  wire                                         alloc_valid;
+  wire [                       `CFX_TXS_W-1:0] alloc_static;
+  wire [                                 31:0] alloc_tag;
+  wire [                                 15:0] alloc_seq_cnt;
+  wire                                         answer_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] answer_context;
+  wire                                         answer_stop;
+  wire                                         stop_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] stop_context;
+  wire                                         sending_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] sending_context;
+  wire                                         push_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] push_context;
+  wire                                         release_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] release_context;
+  wire                                         release_unfinished;
+  wire [                 `CFX_TX_CONTEXTS-1:0] context_failed;
+  wire [                 `CFX_TX_CONTEXTS-1:0] context_sending;
+  wire [                 `CFX_TX_CONTEXTS-1:0] context_login_valid;
+  wire [     `CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login;
+  wire [      `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id;
+  wire                                         context_busy;
 
   // ---- Scheduler to fetch ----------------------------------------------------------
-  wire                            frame_valid;
-  wire                            frame_ready;
-  wire [          `CFX_TXD_W-1:0] frame_data;
-  wire                            start_valid;
-  wire                            end_valid;
-  wire                            sched_busy;
+  wire                                         frame_valid;
+  wire                                         frame_ready;
+  wire [                       `CFX_TXD_W-1:0] frame_data;
+  wire                                         start_valid;
+  wire                                         end_valid;
+  wire                                         sched_busy;
 
   // ---- Fetch, realignment and buffer --------------------------------------------------
-  wire                            ar_valid;
-  wire                            job_valid;
-  wire                            job_ready;
-  wire [          `CFX_TXJ_W-1:0] job_data;
-  wire                            record_valid;
-  wire                            record_ready;
-  wire [          `CFX_TXF_W-1:0] record_data;
-  wire                            done_valid;
-  wire                            done_ready;
-  wire                            done_error;
-  wire                            row_write;
-  wire [       2*`CFX_BEAT_W-1:0] row_data;
-  wire                            read_valid;
-  wire                            read_ready;
-  wire [       `CFX_TX_ROW_W-1:0] read_row;
-  wire                            read_data_valid;
-  wire [       2*`CFX_BEAT_W-1:0] read_data;
-  wire [`CFX_TX_FRAME_ROWS_W-1:0] rows_released;
-  wire                            fetch_busy;
-  wire                            align_busy;
+  wire                                         ar_valid;
+  wire                                         job_valid;
+  wire                                         job_ready;
+  wire [                       `CFX_TXJ_W-1:0] job_data;
+  wire                                         record_valid;
+  wire                                         record_ready;
+  wire [                       `CFX_TXF_W-1:0] record_data;
+  wire                                         done_valid;
+  wire                                         done_ready;
+  wire                                         done_error;
+  wire                                         row_write;
+  wire [                    2*`CFX_BEAT_W-1:0] row_data;
+  wire                                         read_valid;
+  wire                                         read_ready;
+  wire [                    `CFX_TX_ROW_W-1:0] read_row;
+  wire                                         read_data_valid;
+  wire [                    2*`CFX_BEAT_W-1:0] read_data;
+  wire [             `CFX_TX_FRAME_ROWS_W-1:0] rows_released;
+  wire                                         fetch_busy;
+  wire                                         align_busy;
 
   // ---- Frame builder -------------------------------------------------------------------
-  wire [      `CFX_TX_SLOT_W-1:0] frame_slot;
-  wire [          `CFX_TXS_W-1:0] frame_static;
-  wire [       `CFX_TX_SLOTS-1:0] slot_drop;
-  wire                            sent_valid;
-  wire [      `CFX_TX_SLOT_W-1:0] sent_slot;
-  wire [                    11:0] sent_length;
-  wire [                    15:0] sent_seq_cnt;
-  wire                            drop_valid;
-  wire [      `CFX_TX_SLOT_W-1:0] drop_slot;
-  wire                            drop_error;
-  wire                            tx_valid;
-  wire                            frame_busy;
+  wire [                `CFX_TX_CONTEXT_W-1:0] frame_context;
+  wire [                       `CFX_TXS_W-1:0] frame_static;
+  wire [                 `CFX_TX_CONTEXTS-1:0] context_drop;
+  wire                                         sent_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] sent_context;
+  wire [                                 11:0] sent_length;
+  wire [                                 15:0] sent_seq_cnt;
+  wire                                         drop_valid;
+  wire [                `CFX_TX_CONTEXT_W-1:0] drop_context;
+  wire                                         drop_error;
+  wire                                         tx_valid;
+  wire                                         frame_busy;
 
   // ---- Command queue -------------------------------------------------------------------
   cfx_tx_queue queue (
@@ -164,12 +190,13 @@ module cfx_tx #(
       .slot_available  (slot_available),
       .m_dispatch_valid(dispatch_valid),
       .m_dispatch_ready(dispatch_ready),
-      .m_dispatch_entry(dispatch_entry),
       .m_dispatch_data (dispatch_data),
+      .dispatch_context(dispatch_context),
+      .context_rx_id   (context_rx_id),
       .s_retire_valid  (retire_valid),
-      .s_retire_entry  (retire_entry),
+      .s_retire_context(retire_context),
       .s_refuse_valid  (refuse_valid),
-      .s_refuse_entry  (refuse_entry),
+      .s_refuse_context(refuse_context),
       .held_count      (held_count),
       .waiting_count   (tx_waiting_count),
       .busy            (queue_busy)
@@ -184,12 +211,10 @@ module cfx_tx #(
       .slot_available      (slot_available),
       .s_dispatch_valid    (dispatch_valid),
       .s_dispatch_ready    (dispatch_ready),
-      .s_dispatch_entry    (dispatch_entry),
       .s_dispatch_data     (dispatch_data),
-      .m_retire_valid      (retire_valid),
-      .m_retire_entry      (retire_entry),
+      .dispatch_context    (dispatch_context),
       .m_refuse_valid      (refuse_valid),
-      .m_refuse_entry      (refuse_entry),
+      .m_refuse_context    (refuse_context),
       .m_start_valid       (start_valid),
       .m_start_ready       (m_start_ready),
       .m_start_slot        (m_start_slot),
@@ -200,14 +225,80 @@ module cfx_tx #(
       .s_started_ok        (s_started_ok),
       .s_started_seq_id    (s_started_seq_id),
       .s_started_seq_cnt   (s_started_seq_cnt),
-      .s_started_ox_id     (s_started_ox_id),
-      .s_started_d_id      (s_started_d_id),
       .s_started_frame_size(s_started_frame_size),
       .s_started_login_slot(s_started_login_slot),
       .s_started_concurrent(s_started_concurrent),
       .s_stop_valid        (s_stop_valid),
       .s_stop_rx_id        (s_stop_rx_id),
       .s_stop_seq_id       (s_stop_seq_id),
+      .context_free        (context_free),
+      .free_context        (free_context),
+      .m_alloc_valid       (alloc_valid),
+      .m_alloc_static      (alloc_static),
+      .m_alloc_tag         (alloc_tag),
+      .m_alloc_seq_cnt     (alloc_seq_cnt),
+      .m_answer_valid      (answer_valid),
+      .m_answer_context    (answer_context),
+      .m_answer_stop       (answer_stop),
+      .m_stop_valid        (stop_valid),
+      .m_stop_context      (stop_context),
+      .m_sending_valid     (sending_valid),
+      .m_sending_context   (sending_context),
+      .m_push_valid        (push_valid),
+      .m_push_context      (push_context),
+      .m_release_valid     (release_valid),
+      .m_release_context   (release_context),
+      .m_release_unfinished(release_unfinished),
+      .context_failed      (context_failed),
+      .context_sending     (context_sending),
+      .context_login_valid (context_login_valid),
+      .context_login       (context_login),
+      .m_frame_valid       (frame_valid),
+      .m_frame_ready       (frame_ready),
+      .m_frame_data        (frame_data),
+      .active_count        (tx_active_count),
+      .busy                (sched_busy)
+  );
+
+  // ---- Sequences in flight and end operations -----------------------------------------
+  cfx_tx_context contexts (
+      .clk                 (clk),
+      .rst                 (rst),
+      .free_any            (context_free),
+      .free_context        (free_context),
+      .s_alloc_valid       (alloc_valid),
+      .s_alloc_static      (alloc_static),
+      .s_alloc_tag         (alloc_tag),
+      .s_alloc_seq_cnt     (alloc_seq_cnt),
+      .s_answer_valid      (answer_valid),
+      .s_answer_context    (answer_context),
+      .s_answer_d_id       (s_started_d_id),
+      .s_answer_ox_id      (s_started_ox_id),
+      .s_answer_seq_id     (s_started_seq_id),
+      .s_answer_seq_cnt    (s_started_seq_cnt),
+      .s_answer_login      (s_started_login_slot),
+      .s_answer_stop       (answer_stop),
+      .s_refuse_valid      (refuse_valid),
+      .s_refuse_context    (refuse_context),
+      .s_stop_valid        (stop_valid),
+      .s_stop_context      (stop_context),
+      .s_sending_valid     (sending_valid),
+      .s_sending_context   (sending_context),
+      .s_push_valid        (push_valid),
+      .s_push_context      (push_context),
+      .s_release_valid     (release_valid),
+      .s_release_context   (release_context),
+      .s_release_unfinished(release_unfinished),
+      .frame_context       (frame_context),
+      .frame_static        (frame_static),
+      .context_drop        (context_drop),
+      .s_sent_valid        (sent_valid),
+      .s_sent_context      (sent_context),
+      .s_sent_length       (sent_length),
+      .s_sent_seq_cnt      (sent_seq_cnt),
+      .s_drop_valid        (drop_valid),
+      .s_drop_context      (drop_context),
+      .s_drop_error        (drop_error),
       .m_end_valid         (end_valid),
       .m_end_ready         (m_end_ready),
       .m_end_frame_only    (m_end_frame_only),
@@ -223,21 +314,14 @@ module cfx_tx #(
       .m_end_ox_id         (m_end_ox_id),
       .m_end_d_id          (m_end_d_id),
       .m_end_login_slot    (m_end_login_slot),
-      .m_frame_valid       (frame_valid),
-      .m_frame_ready       (frame_ready),
-      .m_frame_data        (frame_data),
-      .frame_slot          (frame_slot),
-      .frame_static        (frame_static),
-      .slot_drop           (slot_drop),
-      .s_sent_valid        (sent_valid),
-      .s_sent_slot         (sent_slot),
-      .s_sent_length       (sent_length),
-      .s_sent_seq_cnt      (sent_seq_cnt),
-      .s_drop_valid        (drop_valid),
-      .s_drop_slot         (drop_slot),
-      .s_drop_error        (drop_error),
-      .active_count        (tx_active_count),
-      .busy                (sched_busy)
+      .m_retire_valid      (retire_valid),
+      .m_retire_context    (retire_context),
+      .context_failed      (context_failed),
+      .context_sending     (context_sending),
+      .context_login_valid (context_login_valid),
+      .context_login       (context_login),
+      .context_rx_id       (context_rx_id),
+      .busy                (context_busy)
   );
 
   // ---- Payload fetch -------------------------------------------------------------------
@@ -307,9 +391,9 @@ module cfx_tx #(
       .s_done_valid     (done_valid),
       .s_done_ready     (done_ready),
       .s_done_error     (done_error),
-      .frame_slot       (frame_slot),
+      .frame_context    (frame_context),
       .frame_static     (frame_static),
-      .slot_drop        (slot_drop),
+      .context_drop     (context_drop),
       .m_read_valid     (read_valid),
       .m_read_ready     (read_ready),
       .m_read_row       (read_row),
@@ -317,11 +401,11 @@ module cfx_tx #(
       .s_read_data      (read_data),
       .rows_released    (rows_released),
       .m_sent_valid     (sent_valid),
-      .m_sent_slot      (sent_slot),
+      .m_sent_context   (sent_context),
       .m_sent_length    (sent_length),
       .m_sent_seq_cnt   (sent_seq_cnt),
       .m_drop_valid     (drop_valid),
-      .m_drop_slot      (drop_slot),
+      .m_drop_context   (drop_context),
       .m_drop_error     (drop_error),
       .m_tx_valid       (tx_valid),
       .m_tx_ready       (m_tx_ready),
@@ -353,7 +437,7 @@ module cfx_tx #(
   assign m_tr_ar_valid = ar_valid && !rst;
   assign m_tx_valid    = tx_valid && !rst;
   assign tx_frame      = sent_valid && !rst;
-  assign busy          = queue_busy || sched_busy || fetch_busy || align_busy || frame_busy;
+  assign busy = queue_busy || sched_busy || context_busy || fetch_busy || align_busy || frame_busy;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_count = &{1'b0, held_count};

@@ -7,6 +7,8 @@
 // ---- Indices ------------------------------------------------------------------
 `define CFX_TX_SLOT_W           4
 `define CFX_TX_ENTRY_W          5
+`define CFX_TX_CONTEXTS         48
+`define CFX_TX_CONTEXT_W        6
 `define CFX_TX_INFLIGHT_W       7
 `define CFX_TX_ROW_W            8
 `define CFX_TX_ROWS             256
@@ -33,9 +35,9 @@
 
 // ---- Frame descriptor -----------------------------------------------------------
 // Scheduler to fetch. The upper part travels on to the frame builder.
-`define CFX_TXD_W               130
-`define CFX_TXD_FRAME           129:64
-`define CFX_TXD_SLOT            129:126
+`define CFX_TXD_W               132
+`define CFX_TXD_FRAME           131:64
+`define CFX_TXD_CONTEXT         131:126
 `define CFX_TXD_FIRST           125
 `define CFX_TXD_LAST            124
 `define CFX_TXD_SEQ_CNT         123:108
@@ -44,8 +46,8 @@
 `define CFX_TXD_ADDR            63:0
 
 // Frame record, fetch to frame builder
-`define CFX_TXF_W               66
-`define CFX_TXF_SLOT            65:62
+`define CFX_TXF_W               68
+`define CFX_TXF_CONTEXT         67:62
 `define CFX_TXF_FIRST           61
 `define CFX_TXF_LAST            60
 `define CFX_TXF_SEQ_CNT         59:44
@@ -59,8 +61,8 @@
 `define CFX_TXJ_RAW_BEATS       13:7
 `define CFX_TXJ_BEATS           6:0
 
-// ---- Slot header record -----------------------------------------------------------
-// The fields of a slot that every one of its frames shares
+// ---- Sequence header record -------------------------------------------------------
+// The fields of a sequence that every one of its frames shares
 `define CFX_TXS_W               149
 `define CFX_TXS_FRAME_ONLY      148
 `define CFX_TXS_FLAGS           147:144

@@ -18,10 +18,10 @@ module cfx_tx_frame (
     output wire                  s_done_ready,
     input  wire                  s_done_error,
 
-    // ---- Slot fields ------------------------------------------------------------
-    output wire [`CFX_TX_SLOT_W-1:0] frame_slot,
-    input  wire [    `CFX_TXS_W-1:0] frame_static,
-    input  wire [ `CFX_TX_SLOTS-1:0] slot_drop,
+    // ---- Sequence fields --------------------------------------------------------
+    output wire [`CFX_TX_CONTEXT_W-1:0] frame_context,
+    input  wire [       `CFX_TXS_W-1:0] frame_static,
+    input  wire [ `CFX_TX_CONTEXTS-1:0] context_drop,
 
     // ---- Buffer reads -----------------------------------------------------------
     output wire                            m_read_valid,
@@ -32,13 +32,13 @@ module cfx_tx_frame (
     output wire [`CFX_TX_FRAME_ROWS_W-1:0] rows_released,
 
     // ---- Frame results ----------------------------------------------------------
-    output wire                      m_sent_valid,
-    output wire [`CFX_TX_SLOT_W-1:0] m_sent_slot,
-    output wire [              11:0] m_sent_length,
-    output wire [              15:0] m_sent_seq_cnt,
-    output wire                      m_drop_valid,
-    output wire [`CFX_TX_SLOT_W-1:0] m_drop_slot,
-    output wire                      m_drop_error,
+    output wire                         m_sent_valid,
+    output wire [`CFX_TX_CONTEXT_W-1:0] m_sent_context,
+    output wire [                 11:0] m_sent_length,
+    output wire [                 15:0] m_sent_seq_cnt,
+    output wire                         m_drop_valid,
+    output wire [`CFX_TX_CONTEXT_W-1:0] m_drop_context,
+    output wire                         m_drop_error,
 
     // ---- MAC transmit -----------------------------------------------------------
     output wire         m_tx_valid,
@@ -68,15 +68,15 @@ module cfx_tx_frame (
   localparam BEAT_W = `CFX_BEAT_W;
   localparam ROW_W = `CFX_TX_ROW_W;
   localparam ROWS_W = `CFX_TX_FRAME_ROWS_W;
-  localparam SLOT_W = `CFX_TX_SLOT_W;
+  localparam CONTEXT_W = `CFX_TX_CONTEXT_W;
   localparam LEN_W = `CFX_LEN_W;
   localparam HDR_W = `CFX_HDR_W;
   localparam FLAGS_W = `CFX_FLAGS_W - 1;
 
   // ---- Header queue entry ------------------------------------------------------
   localparam ENTRY_LENGTH_LSB = 0;
-  localparam ENTRY_SLOT_LSB = ENTRY_LENGTH_LSB + LEN_W;
-  localparam ENTRY_EMPTY_BIT = ENTRY_SLOT_LSB + SLOT_W;
+  localparam ENTRY_CONTEXT_LSB = ENTRY_LENGTH_LSB + LEN_W;
+  localparam ENTRY_EMPTY_BIT = ENTRY_CONTEXT_LSB + CONTEXT_W;
   localparam ENTRY_SOF_BIT = ENTRY_EMPTY_BIT + 1;
   localparam ENTRY_FLAGS_LSB = ENTRY_SOF_BIT + 1;
   localparam ENTRY_HDR_LSB = ENTRY_FLAGS_LSB + FLAGS_W;
@@ -107,14 +107,14 @@ module cfx_tx_frame (
   reg                    half_reg;
   reg                    half_next;
   reg                    sent_valid_reg;
-  reg  [     SLOT_W-1:0] sent_slot_reg;
+  reg  [  CONTEXT_W-1:0] sent_context_reg;
   reg  [      LEN_W-1:0] sent_length_reg;
   reg  [           15:0] sent_seq_cnt_reg;
   reg  [           23:0] f_ctl;
   reg  [      HDR_W-1:0] header;
 
   wire [      LEN_W-1:0] length;
-  wire [     SLOT_W-1:0] slot;
+  wire [  CONTEXT_W-1:0] record_context;
   wire                   empty;
   wire                   last;
   wire                   frame_only;
@@ -146,13 +146,14 @@ module cfx_tx_frame (
 
   // ---- Dispatch ----------------------------------------------------------------
   // A frame leaves the record queue once its payload is complete in the buffer.
-  // A frame whose read failed, and every frame of a stopped or failed slot, is
-  // dropped here with its rows.
+  // A frame whose read failed, and every frame of a stopped or failed
+  // sequence, is dropped here with its rows. A read error is reported only
+  // for a sequence that was not stopped before.
   assign length = s_record_data[`CFX_TXF_LENGTH];
-  assign slot = s_record_data[`CFX_TXF_SLOT];
+  assign record_context = s_record_data[`CFX_TXF_CONTEXT];
   assign last = s_record_data[`CFX_TXF_LAST];
   assign empty = (length == {LEN_W{1'b0}});
-  assign frame_slot = slot;
+  assign frame_context = record_context;
   assign frame_only = frame_static[`CFX_TXS_FRAME_ONLY];
   assign command_flags = frame_static[`CFX_TXS_FLAGS];
   assign static_f_ctl = frame_static[`CFX_TXS_F_CTL];
@@ -160,7 +161,7 @@ module cfx_tx_frame (
   assign padded = length + {{(LEN_W - 2) {1'b0}}, fill};
   assign rows = length[LEN_W-1:6] + {{(ROWS_W - 1) {1'b0}}, (length[5:0] != 6'd0)};
   assign last_bytes = (padded[4:0] == 5'd0) ? 6'd32 : {1'b0, padded[4:0]};
-  assign drop = (!empty && s_done_error) || slot_drop[slot];
+  assign drop = (!empty && s_done_error) || context_drop[record_context];
 
   assign dispatch = s_record_valid && (empty || s_done_valid) && header_ready &&
       (rows_left_reg == {ROWS_W{1'b0}});
@@ -210,7 +211,7 @@ module cfx_tx_frame (
     f_ctl[`CFX_FCTL_EXCH_CTX]
   };
 
-  assign entry = {header, flags, s_record_data[`CFX_TXF_FIRST], empty, slot, length};
+  assign entry = {header, flags, s_record_data[`CFX_TXF_FIRST], empty, record_context, length};
 
   cfx_fifo #(
       .DEPTH(2),
@@ -342,7 +343,7 @@ module cfx_tx_frame (
       pending_bytes_reg  <= last_bytes_reg;
     end
     if (frame_end) begin
-      sent_slot_reg    <= head[ENTRY_SLOT_LSB+:SLOT_W];
+      sent_context_reg <= head[ENTRY_CONTEXT_LSB+:CONTEXT_W];
       sent_length_reg  <= head[ENTRY_LENGTH_LSB+:LEN_W];
       sent_seq_cnt_reg <= head[ENTRY_HDR_LSB+64+:16];
     end
@@ -350,12 +351,12 @@ module cfx_tx_frame (
 
   // ---- Frame results ---------------------------------------------------------------
   assign m_sent_valid = sent_valid_reg;
-  assign m_sent_slot = sent_slot_reg;
+  assign m_sent_context = sent_context_reg;
   assign m_sent_length = sent_length_reg;
   assign m_sent_seq_cnt = sent_seq_cnt_reg;
   assign m_drop_valid = dispatch && drop;
-  assign m_drop_slot = slot;
-  assign m_drop_error = !empty && s_done_error;
+  assign m_drop_context = record_context;
+  assign m_drop_error = !empty && s_done_error && !context_drop[record_context];
 
   assign busy = (rows_left_reg != {ROWS_W{1'b0}}) || pending_reg || header_valid || row_valid ||
       sent_valid_reg;

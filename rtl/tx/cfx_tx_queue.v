@@ -14,17 +14,18 @@ module cfx_tx_queue (
     input  wire [`CFX_CMD_W-1:0] s_cmd_data,
 
     // ---- Dispatch to a slot --------------------------------------------------
-    input  wire                       slot_available,
-    output wire                       m_dispatch_valid,
-    input  wire                       m_dispatch_ready,
-    output wire [`CFX_TX_ENTRY_W-1:0] m_dispatch_entry,
-    output wire [     `CFX_CMD_W-1:0] m_dispatch_data,
+    input  wire                                    slot_available,
+    output wire                                    m_dispatch_valid,
+    input  wire                                    m_dispatch_ready,
+    output wire [                  `CFX_CMD_W-1:0] m_dispatch_data,
+    input  wire [           `CFX_TX_CONTEXT_W-1:0] dispatch_context,
+    input  wire [`CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id,
 
-    // ---- Retire ----------------------------------------------------------------
-    input wire                       s_retire_valid,
-    input wire [`CFX_TX_ENTRY_W-1:0] s_retire_entry,
-    input wire                       s_refuse_valid,
-    input wire [`CFX_TX_ENTRY_W-1:0] s_refuse_entry,
+    // ---- Sequences that end ------------------------------------------------------
+    input wire                          s_retire_valid,
+    input wire [`CFX_TX_CONTEXT_W-1:0] s_retire_context,
+    input wire                          s_refuse_valid,
+    input wire [`CFX_TX_CONTEXT_W-1:0] s_refuse_context,
 
     output wire [`CFX_TX_ENTRY_W:0] held_count,
     output wire [`CFX_TX_ENTRY_W:0] waiting_count,
@@ -35,6 +36,8 @@ module cfx_tx_queue (
   localparam ENTRY_W = `CFX_TX_ENTRY_W;
   localparam COUNT_W = `CFX_TX_ENTRY_W + 1;
   localparam RX_ID_W = `CFX_ESB_W;
+  localparam CONTEXTS = `CFX_TX_CONTEXTS;
+  localparam CONTEXT_W = `CFX_TX_CONTEXT_W;
 
   reg     [ENTRIES-1:0] valid_reg;
   reg     [ENTRIES-1:0] valid_next;
@@ -44,8 +47,12 @@ module cfx_tx_queue (
   reg     [ENTRIES-1:0] tail_next;
   reg     [ENTRIES-1:0] behind_reg;
   reg     [ENTRIES-1:0] behind_next;
+  reg     [ENTRIES-1:0] on_context_reg;
+  reg     [ENTRIES-1:0] on_context_next;
+  reg     [CONTEXTS-1:0] context_tail_reg;
+  reg     [CONTEXTS-1:0] context_tail_next;
   reg     [RX_ID_W-1:0] rx_id_reg          [0:ENTRIES-1];
-  reg     [ENTRY_W-1:0] ahead_reg          [0:ENTRIES-1];
+  reg     [CONTEXT_W-1:0] ahead_reg          [0:ENTRIES-1];
   reg     [ENTRY_W-1:0] free_index_reg;
   reg     [ENTRY_W-1:0] free_index_next;
   reg                   free_any_reg;
@@ -65,13 +72,16 @@ module cfx_tx_queue (
   reg     [COUNT_W-1:0] waiting_count_next;
 
   reg     [ENTRIES-1:0] match;
+  reg     [CONTEXTS-1:0] context_match;
+  reg     [CONTEXTS-1:0] context_end;
   reg                   match_any;
-  reg     [ENTRY_W-1:0] match_index;
+  reg                   match_context;
+  reg     [CONTEXT_W-1:0] match_index;
+  reg     [ENTRIES-1:0] repoint;
   reg     [ENTRIES-1:0] eligible;
   reg     [ENTRIES-1:0] eligible_high;
   reg                   pick_found;
   reg     [ENTRY_W-1:0] pick_found_index;
-  reg     [ENTRIES-1:0] retire_onehot;
   integer               i;
 
   wire                  accept;
@@ -88,27 +98,46 @@ module cfx_tx_queue (
   assign new_frame_only = (s_cmd_data[`CFX_CMD_OPCODE] == `CFX_CMD_SEND_FRAME);
   assign new_rx_id = s_cmd_data[RX_ID_W+15:16];
 
+  // ---- Exchange order ----------------------------------------------------------
+  // The last command of an exchange is the tail, either a held entry or the
+  // sequence context it was dispatched to, so at most one tail matches. A new
+  // command waits behind it. A context that ends in this cycle is not waited
+  // on. An end and a refused start can end two contexts in one cycle.
   always @(*) begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      retire_onehot[i] = (s_retire_valid && (s_retire_entry == i[ENTRY_W-1:0])) ||
-          (s_refuse_valid && (s_refuse_entry == i[ENTRY_W-1:0]));
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      context_end[i] = (s_retire_valid && (s_retire_context == i[CONTEXT_W-1:0])) ||
+          (s_refuse_valid && (s_refuse_context == i[CONTEXT_W-1:0]));
+      context_match[i] = context_tail_reg[i] && !context_end[i] &&
+          (context_rx_id[i*RX_ID_W+:RX_ID_W] == new_rx_id) && !new_frame_only;
     end
   end
 
-  // ---- Exchange order ----------------------------------------------------------
-  // Each exchange has at most one tail entry, so at most one entry matches. A
-  // tail that retires in this cycle is not waited on. An end and a refused
-  // start can retire two entries in one cycle.
   always @(*) begin
-    match_any   = 1'b0;
-    match_index = {ENTRY_W{1'b0}};
+    match_any     = 1'b0;
+    match_context = 1'b0;
+    match_index   = {CONTEXT_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      match[i] = valid_reg[i] && tail_reg[i] && !retire_onehot[i] && (rx_id_reg[i] == new_rx_id) &&
-          !new_frame_only;
+      match[i] = valid_reg[i] && tail_reg[i] && (rx_id_reg[i] == new_rx_id) && !new_frame_only;
       if (match[i]) begin
         match_any   = 1'b1;
-        match_index = i[ENTRY_W-1:0];
+        match_index = i[CONTEXT_W-1:0];
       end
+    end
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      if (context_match[i]) begin
+        match_any     = 1'b1;
+        match_context = 1'b1;
+        match_index   = i[CONTEXT_W-1:0];
+      end
+    end
+  end
+
+  // An entry that waits behind the one being dispatched now waits for its
+  // context.
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      repoint[i] = behind_reg[i] && !on_context_reg[i] &&
+          (ahead_reg[i] == {{(CONTEXT_W - ENTRY_W) {1'b0}}, out_index_reg});
     end
   end
 
@@ -142,6 +171,8 @@ module cfx_tx_queue (
     dispatched_next    = dispatched_reg;
     tail_next          = tail_reg;
     behind_next        = behind_reg;
+    on_context_next    = on_context_reg;
+    context_tail_next  = context_tail_reg;
     pointer_next       = pointer_reg;
     pick_valid_next    = pick;
     pick_index_next    = pick_index_reg;
@@ -149,16 +180,28 @@ module cfx_tx_queue (
     held_count_next    = held_count_reg;
     waiting_count_next = waiting_count_reg;
 
-    // retire
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (retire_onehot[i]) begin
-        valid_next[i]      = 1'b0;
-        dispatched_next[i] = 1'b0;
-        tail_next[i]       = 1'b0;
+    // contexts that end release the entries behind them
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      if (context_end[i]) begin
+        context_tail_next[i] = 1'b0;
       end
-      if (behind_reg[i] && ((s_retire_valid && (ahead_reg[i] == s_retire_entry)) ||
-                            (s_refuse_valid && (ahead_reg[i] == s_refuse_entry)))) begin
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (behind_reg[i] && on_context_reg[i] && context_end[ahead_reg[i]]) begin
         behind_next[i] = 1'b0;
+      end
+    end
+
+    // dispatch frees the entry, and its tail passes to its context
+    if (dispatch) begin
+      valid_next[out_index_reg]      = 1'b0;
+      dispatched_next[out_index_reg] = 1'b0;
+      tail_next[out_index_reg]       = 1'b0;
+      context_tail_next[dispatch_context] = tail_reg[out_index_reg];
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (repoint[i]) begin
+          on_context_next[i] = 1'b1;
+        end
       end
     end
 
@@ -168,8 +211,12 @@ module cfx_tx_queue (
       dispatched_next[free_index_reg] = 1'b0;
       tail_next[free_index_reg]       = !new_frame_only;
       behind_next[free_index_reg]     = match_any;
-      if (match_any) begin
-        tail_next[match_index] = 1'b0;
+      on_context_next[free_index_reg] = match_context;
+      if (match_any && !match_context) begin
+        tail_next[match_index[ENTRY_W-1:0]] = 1'b0;
+      end
+      if (match_context) begin
+        context_tail_next[match_index] = 1'b0;
       end
     end
 
@@ -187,7 +234,7 @@ module cfx_tx_queue (
 
     // counts
     held_count_next = held_count_reg + {{(COUNT_W - 1) {1'b0}}, accept} -
-        {{(COUNT_W - 1) {1'b0}}, s_retire_valid} - {{(COUNT_W - 1) {1'b0}}, s_refuse_valid};
+        {{(COUNT_W - 1) {1'b0}}, dispatch};
     if (accept && !pick) begin
       waiting_count_next = waiting_count_reg + 1'b1;
     end else if (!accept && pick) begin
@@ -227,6 +274,8 @@ module cfx_tx_queue (
       dispatched_reg    <= {ENTRIES{1'b0}};
       tail_reg          <= {ENTRIES{1'b0}};
       behind_reg        <= {ENTRIES{1'b0}};
+      on_context_reg    <= {ENTRIES{1'b0}};
+      context_tail_reg  <= {CONTEXTS{1'b0}};
       free_index_reg    <= {ENTRY_W{1'b0}};
       free_any_reg      <= 1'b1;
       pointer_reg       <= {ENTRY_W{1'b0}};
@@ -239,6 +288,8 @@ module cfx_tx_queue (
       dispatched_reg    <= dispatched_next;
       tail_reg          <= tail_next;
       behind_reg        <= behind_next;
+      on_context_reg    <= on_context_next;
+      context_tail_reg  <= context_tail_next;
       free_index_reg    <= free_index_next;
       free_any_reg      <= free_any_next;
       pointer_reg       <= pointer_next;
@@ -258,10 +309,14 @@ module cfx_tx_queue (
       rx_id_reg[free_index_reg] <= new_rx_id;
       ahead_reg[free_index_reg] <= match_index;
     end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (dispatch && repoint[i]) begin
+        ahead_reg[i] <= dispatch_context;
+      end
+    end
   end
 
   assign m_dispatch_valid = out_valid_reg;
-  assign m_dispatch_entry = out_index_reg;
   assign held_count       = held_count_reg;
   assign waiting_count    = waiting_count_reg;
   assign busy             = (held_count_reg != {COUNT_W{1'b0}}) || out_valid_reg;

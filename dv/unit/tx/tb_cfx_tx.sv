@@ -538,7 +538,8 @@ module tb_cfx_tx #(
                exchanges[c.rx_id].active_tag
                ));
         end
-        if (slot_busy[m_start_slot]) fail($sformatf("start on busy slot %0d", m_start_slot));
+        if (slot_busy[m_start_slot])
+          fail($sformatf("start on slot %0d with its answer outstanding", m_start_slot));
         slot_busy[m_start_slot] = 1'b1;
         c.started = 1'b1;
         c.slot = int'(m_start_slot);
@@ -592,7 +593,7 @@ module tb_cfx_tx #(
       s_started_frame_size = 12'(exchanges[c.rx_id].frame_size);
       s_started_login_slot = 9'(exchanges[c.rx_id].login);
       s_started_concurrent = 8'(login_limit[exchanges[c.rx_id].login]);
-      if (!a.ok) slot_busy[a.slot] = 1'b0;
+      slot_busy[a.slot] = 1'b0;
     end
   end
 
@@ -658,12 +659,15 @@ module tb_cfx_tx #(
     if (!c.frame_only && !c.started) fail($sformatf("end for tag %0d before its start", tag));
     frames   = total_frames(c);
     fails_at = first_failing(c);
-    if (fails_at >= 0 && c.frames_seen >= fails_at && (c.stop_frames < 0 || c.stop_frames > fails_at))
-    begin
+    if (fails_at >= 0 && c.frames_seen >= fails_at) begin
       status = 8'd1;
       if (c.frames_seen != fails_at)
         fail($sformatf(
              "tag %0d sent %0d frames past a read error at %0d", tag, c.frames_seen, fails_at));
+      // A stop sent no later than the failing frame meets its read result. It
+      // stops the sequence while the sequence holds its slot, and a retired
+      // sequence ends on the read error.
+      if (c.stop_frames >= 0 && c.stop_frames <= fails_at && m_end_status == 8'd2) status = 8'd2;
     end else if (c.stop_frames >= 0 && c.frames_seen < frames) begin
       status = 8'd2;
     end else begin
@@ -710,7 +714,6 @@ module tb_cfx_tx #(
       void'(exchanges[c.rx_id].pending.pop_front());
       if (exchanges[c.rx_id].continuous) exchanges[c.rx_id].next_seq_cnt = last + 16'd1;
       if (c.frames_seen > 0) login_sending[c.login]--;
-      if (c.slot >= 0) slot_busy[c.slot] = 1'b0;
     end
     c.ended = 1'b1;
     c.end_cycle = cycle;
@@ -1105,7 +1108,7 @@ module tb_cfx_tx #(
     int tag17;
     int tag_second;
     int tag_other;
-    longint first_end;
+    longint release_cycle;
     for (int x = 0; x < 18; x++) add_exchange(x, 512, x, 0, 0);
     mac_hold = 1'b1;
     for (int x = 0; x < 16; x++) begin
@@ -1123,6 +1126,7 @@ module tb_cfx_tx #(
       fail("a command started with every slot held");
     end
     frame_order.delete();
+    release_cycle = cycle;
     mac_hold = 1'b0;
     wait_done();
 
@@ -1148,15 +1152,9 @@ module tb_cfx_tx #(
       last_seen[x] = i;
     end
 
-    first_end = WATCHDOG;
-    for (int x = 0; x < 16; x++) begin
-      foreach (commands[tag]) begin
-        if (commands[tag].rx_id == x && !commands[tag].frame_only && commands[tag].end_cycle < first_end)
-          first_end = commands[tag].end_cycle;
-      end
-    end
-    if (commands[tag17].start_cycle < first_end)
-      fail("seventeenth exchange started before a slot ended");
+    // While the MAC is held no slot can choose all its frames, so none is free.
+    if (commands[tag17].start_cycle < release_cycle)
+      fail("seventeenth exchange started with every slot held");
     foreach (commands[tag]) begin
       if (commands[tag].rx_id == 3 && tag != tag_second && !commands[tag].frame_only) begin
         if (commands[tag_second].start_cycle < commands[tag].end_cycle) begin
@@ -1170,16 +1168,40 @@ module tb_cfx_tx #(
   endtask
 
   // 32 commands held, the executor stalled, then every one completes
+  // Sixteen slots and 32 waiting commands held, the executor stalled, then
+  // every one completes. Then 48 sequences in flight, most of them retired
+  // with their frames waiting for the MAC, and again 32 waiting commands.
   task automatic test_full();
-    for (int x = 0; x < 20; x++) add_exchange(x, 256, x, 0, 0);
+    int open;
+    for (int x = 0; x < 100; x++) add_exchange(x, 256, x, 0, 0);
     mac_hold = 1'b1;
-    for (int n = 0; n < 40; n++)
-      void'(new_sequence(n % 20, 256 * 4, buffer_address(n, n), 4'b1000));
+    for (int n = 0; n < 16; n++) void'(new_sequence(n, 256 * 40, buffer_address(n, n), 4'b1000));
+    for (int n = 16; n < 56; n++)
+      void'(new_sequence(16 + n % 20, 256 * 4, buffer_address(n, n), 4'b1000));
     repeat (600) @(negedge clk);
-    if (tx_active_count != 16 || tx_waiting_count != 16) begin
+    if (tx_active_count != 16 || tx_waiting_count != 32) begin
       fail($sformatf("full: %0d active, %0d waiting", tx_active_count, tx_waiting_count));
     end
     if (send_queue.size() != 8 || !s_cmd_valid || s_cmd_ready) begin
+      fail($sformatf("full: %0d commands not taken, ready %0d", send_queue.size(), s_cmd_ready));
+    end
+    mac_hold = 1'b0;
+    wait_done();
+
+    mac_hold = 1'b1;
+    for (int n = 0; n < 100; n++) void'(new_sequence(n, 128, buffer_address(100 + n, 0), 4'b1000));
+    repeat (600) @(negedge clk);
+    open = 0;
+    foreach (commands[tag]) if (commands[tag].started && !commands[tag].ended) open++;
+    if (open != 48 || tx_active_count > 16 || tx_waiting_count != 32) begin
+      fail($sformatf(
+           "full: %0d sequences in flight, %0d active, %0d waiting",
+           open,
+           tx_active_count,
+           tx_waiting_count
+           ));
+    end
+    if (send_queue.size() != 20 || !s_cmd_valid || s_cmd_ready) begin
       fail($sformatf("full: %0d commands not taken, ready %0d", send_queue.size(), s_cmd_ready));
     end
     mac_hold = 1'b0;
@@ -1333,17 +1355,18 @@ module tb_cfx_tx #(
   endtask
 
   // MAC rate with 128-cycle read latency, long frames and 128-byte frames
-  task automatic measure_rate(string name, int frame_size, int length, int count, int misalign);
+  task automatic measure_rate(string name, int frame_size, int length, int count, int misalign,
+                              int exchange_count = 16);
     longint transfers;
     real rate;
     defaults();
     latency_min = 128;
     latency_max = 128;
     exchanges.delete();
-    for (int x = 0; x < 16; x++) add_exchange(x, frame_size, x, 0, 0);
+    for (int x = 0; x < exchange_count; x++) add_exchange(x, frame_size, x, 0, 0);
     mac_hold = 1'b1;
     for (int n = 0; n < count; n++)
-      void'(new_sequence(n % 16, length, buffer_address(n, misalign), 4'b1000));
+      void'(new_sequence(n % exchange_count, length, buffer_address(n, misalign), 4'b1000));
     repeat (200) @(negedge clk);
     mac_first_cycle = -1;
     mac_transfers = 0;
@@ -1364,10 +1387,11 @@ module tb_cfx_tx #(
     measure_rate("256-byte frames unaligned", 256, 256 * 200, 16, 13);
   endtask
 
-  // Single-frame sequences of 128 bytes each hold a slot from start to end.
+  // Single-frame sequences of 128 bytes, spread over 64 exchanges, because the
+  // next sequence of an exchange starts only after the end of the one before.
   task automatic test_rate_small();
-    measure_rate("128-byte sequences aligned", 2112, 128, 600, 0);
-    measure_rate("128-byte sequences unaligned", 2112, 128, 600, 13);
+    measure_rate("128-byte sequences aligned", 2112, 128, 600, 0, 64);
+    measure_rate("128-byte sequences unaligned", 2112, 128, 600, 13, 64);
   endtask
 
   // mixed random traffic with backpressure, errors, stops, refusals and resets
