@@ -1217,6 +1217,42 @@ module tb_cfx_tx #(
     wait_done();
   endtask
 
+  // A retired sequence counts against its login's limit until its end
+  // operation, so the next sequence of that login waits for it.
+  task automatic test_concurrent_retired();
+    for (int x = 0; x < 6; x++) add_exchange(x, 2112, (x < 4) ? 7 : 8, 0, 0);
+    login_limit[7] = 1;
+    login_limit[8] = 2;
+    latency_min = 100;
+    latency_max = 128;
+    end_ready_percent = 30;
+    for (int n = 0; n < 24; n++) void'(new_sequence(n % 6, 128, buffer_address(n, n), 4'b1000));
+    wait_done();
+  endtask
+
+  // A command that arrives while the sequence before it in its exchange is
+  // retired waits for that sequence's end, and other exchanges go on.
+  task automatic test_order_retired();
+    int tag_a;
+    int tag_b;
+    int tag_c;
+    for (int x = 0; x < 2; x++) add_exchange(x, 256, x, 0, 0);
+    mac_hold = 1'b1;
+    tag_a = new_sequence(0, 128, buffer_address(0, 0), 4'b1000);
+    repeat (100) @(negedge clk);
+    if (tx_active_count != 0 || !commands[tag_a].started) fail("first sequence not retired");
+    tag_b = new_sequence(0, 128, buffer_address(1, 0), 4'b1000);
+    tag_c = new_sequence(1, 128, buffer_address(2, 0), 4'b1000);
+    repeat (100) @(negedge clk);
+    if (commands[tag_b].started) fail("a command started before its exchange's retired sequence ended");
+    if (!commands[tag_c].started) fail("a command behind a retired sequence blocked another exchange");
+    if (tx_waiting_count != 1) fail($sformatf("%0d commands waiting, expected 1", tx_waiting_count));
+    mac_hold = 1'b0;
+    wait_done();
+    if (commands[tag_b].start_cycle < commands[tag_a].end_cycle)
+      fail("second sequence of an exchange started before the first ended");
+  endtask
+
   // read errors in the middle, at the start and on a beat shared by two frames
   task automatic test_error();
     for (int x = 0; x < 6; x++) add_exchange(x, 256, x, 0, 0);
@@ -1302,6 +1338,29 @@ module tb_cfx_tx #(
     stop_sequence(2, commands[tag_cut].seq_id);
     wait_done();
     if (commands[tag_cut].frames_seen >= 40) fail("stop with the active SEQ_ID did not cut");
+  endtask
+
+  // A stop that finds its sequence retired, every frame chosen and waiting
+  // for the MAC, drops nothing, and the sequence ends as sent.
+  task automatic test_stop_retired();
+    int tag_a;
+    int tag_b;
+    for (int x = 0; x < 2; x++) add_exchange(x, 256, x, 0, 0);
+    mac_hold = 1'b1;
+    tag_a = new_sequence(0, 256 * 3, buffer_address(0, 0), 4'b1010);
+    tag_b = new_sequence(1, 100, buffer_address(1, 7), 4'b1000);
+    repeat (300) @(negedge clk);
+    if (tx_active_count != 0 || !commands[tag_a].started || !commands[tag_b].started ||
+        commands[tag_a].ended || commands[tag_b].ended) begin
+      fail($sformatf("sequences not retired: %0d active", tx_active_count));
+    end
+    stop_exchange(0);
+    stop_exchange(1);
+    repeat (20) @(negedge clk);
+    mac_hold = 1'b0;
+    wait_done();
+    if (commands[tag_a].frames_seen != 3 || commands[tag_b].frames_seen != 1)
+      fail("a stop dropped frames of a retired sequence");
   endtask
 
   // refused starts free their slot, and the next command of the exchange goes on
@@ -1490,6 +1549,9 @@ module tb_cfx_tx #(
       "error":      test_error();
       "stop":       test_stop();
       "stop_race":  test_stop_race();
+      "stop_retired": test_stop_retired();
+      "concurrent_retired": test_concurrent_retired();
+      "order_retired": test_order_retired();
       "refuse":     test_refuse();
       "reset":      test_reset();
       "rate":       test_rate();

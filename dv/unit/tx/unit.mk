@@ -12,7 +12,8 @@ tx_payload1024_TOP     := tb_cfx_tx
 tx_payload1024_SOURCES := $(tx_SOURCES)
 tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
 
-TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_full tx_concurrent tx_error tx_stop tx_stop_race \
+TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_order_retired tx_full tx_concurrent tx_concurrent_retired \
+         tx_error tx_stop tx_stop_race tx_stop_retired \
          tx_refuse tx_reset tx_rate tx_rate_small tx_random tx_random_seed2 \
          tx_payload1024_segment tx_payload1024_random
 
@@ -34,11 +35,17 @@ tx_longest_ARGS  := +test=longest
 tx_order_MODEL := tx
 tx_order_ARGS  := +test=order
 
+tx_order_retired_MODEL := tx
+tx_order_retired_ARGS  := +test=order_retired
+
 tx_full_MODEL := tx
 tx_full_ARGS  := +test=full
 
 tx_concurrent_MODEL := tx
 tx_concurrent_ARGS  := +test=concurrent
+
+tx_concurrent_retired_MODEL := tx
+tx_concurrent_retired_ARGS  := +test=concurrent_retired
 
 tx_error_MODEL := tx
 tx_error_ARGS  := +test=error
@@ -48,6 +55,9 @@ tx_stop_ARGS  := +test=stop
 
 tx_stop_race_MODEL := tx
 tx_stop_race_ARGS  := +test=stop_race
+
+tx_stop_retired_MODEL := tx
+tx_stop_retired_ARGS  := +test=stop_retired
 
 tx_refuse_MODEL := tx
 tx_refuse_ARGS  := +test=refuse
