@@ -98,87 +98,87 @@ module cfx_tx #(
 );
 
   // ---- Queue to slots ------------------------------------------------------------
-  wire                                         slot_available;
-  wire                                         dispatch_valid;
-  wire                                         dispatch_ready;
-  wire [                       `CFX_CMD_W-1:0] dispatch_data;
-  wire [                `CFX_TX_CONTEXT_W-1:0] dispatch_context;
-  wire                                         retire_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] retire_context;
-  wire                                         refuse_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] refuse_context;
-  wire [                    `CFX_TX_ENTRY_W:0] held_count;
-  wire                                         queue_busy;
+  wire                                    slot_available;
+  wire                                    dispatch_valid;
+  wire                                    dispatch_ready;
+  wire [                  `CFX_CMD_W-1:0] dispatch_data;
+  wire [           `CFX_TX_CONTEXT_W-1:0] dispatch_context;
+  wire                                    retire_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] retire_context;
+  wire                                    refuse_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] refuse_context;
+  wire [               `CFX_TX_ENTRY_W:0] held_count;
+  wire                                    queue_busy;
 
   // ---- Slots to sequence contexts ---------------------------------------------------
-  wire                                         context_free;
-  wire [                `CFX_TX_CONTEXT_W-1:0] free_context;
-  wire                                         alloc_valid;
-  wire [                       `CFX_TXS_W-1:0] alloc_static;
-  wire [                                 31:0] alloc_tag;
-  wire [                                 15:0] alloc_seq_cnt;
-  wire                                         answer_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] answer_context;
-  wire                                         answer_stop;
-  wire                                         stop_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] stop_context;
-  wire                                         sending_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] sending_context;
-  wire                                         push_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] push_context;
-  wire                                         release_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] release_context;
-  wire                                         release_unfinished;
-  wire [                 `CFX_TX_CONTEXTS-1:0] context_failed;
-  wire [                 `CFX_TX_CONTEXTS-1:0] context_sending;
-  wire [                 `CFX_TX_CONTEXTS-1:0] context_login_valid;
-  wire [     `CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login;
-  wire [      `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id;
-  wire                                         context_busy;
+  wire                                    context_free;
+  wire [           `CFX_TX_CONTEXT_W-1:0] free_context;
+  wire                                    alloc_valid;
+  wire [                  `CFX_TXS_W-1:0] alloc_static;
+  wire [                            31:0] alloc_tag;
+  wire [                            15:0] alloc_seq_cnt;
+  wire                                    answer_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] answer_context;
+  wire                                    answer_stop;
+  wire                                    stop_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] stop_context;
+  wire                                    sending_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] sending_context;
+  wire                                    push_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] push_context;
+  wire                                    release_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] release_context;
+  wire                                    release_unfinished;
+  wire [            `CFX_TX_CONTEXTS-1:0] context_failed;
+  wire [            `CFX_TX_CONTEXTS-1:0] context_sending;
+  wire [            `CFX_TX_CONTEXTS-1:0] context_login_valid;
+  wire [`CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login;
+  wire [ `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id;
+  wire                                    context_busy;
 
   // ---- Scheduler to fetch ----------------------------------------------------------
-  wire                                         frame_valid;
-  wire                                         frame_ready;
-  wire [                       `CFX_TXD_W-1:0] frame_data;
-  wire                                         start_valid;
-  wire                                         end_valid;
-  wire                                         sched_busy;
+  wire                                    frame_valid;
+  wire                                    frame_ready;
+  wire [                  `CFX_TXD_W-1:0] frame_data;
+  wire                                    start_valid;
+  wire                                    end_valid;
+  wire                                    sched_busy;
 
   // ---- Fetch, realignment and buffer --------------------------------------------------
-  wire                                         ar_valid;
-  wire                                         job_valid;
-  wire                                         job_ready;
-  wire [                       `CFX_TXJ_W-1:0] job_data;
-  wire                                         record_valid;
-  wire                                         record_ready;
-  wire [                       `CFX_TXF_W-1:0] record_data;
-  wire                                         done_valid;
-  wire                                         done_ready;
-  wire                                         done_error;
-  wire                                         row_write;
-  wire [                    2*`CFX_BEAT_W-1:0] row_data;
-  wire                                         read_valid;
-  wire                                         read_ready;
-  wire [                    `CFX_TX_ROW_W-1:0] read_row;
-  wire                                         read_data_valid;
-  wire [                    2*`CFX_BEAT_W-1:0] read_data;
-  wire [             `CFX_TX_FRAME_ROWS_W-1:0] rows_released;
-  wire                                         fetch_busy;
-  wire                                         align_busy;
+  wire                                    ar_valid;
+  wire                                    job_valid;
+  wire                                    job_ready;
+  wire [                  `CFX_TXJ_W-1:0] job_data;
+  wire                                    record_valid;
+  wire                                    record_ready;
+  wire [                  `CFX_TXF_W-1:0] record_data;
+  wire                                    done_valid;
+  wire                                    done_ready;
+  wire                                    done_error;
+  wire                                    row_write;
+  wire [               2*`CFX_BEAT_W-1:0] row_data;
+  wire                                    read_valid;
+  wire                                    read_ready;
+  wire [               `CFX_TX_ROW_W-1:0] read_row;
+  wire                                    read_data_valid;
+  wire [               2*`CFX_BEAT_W-1:0] read_data;
+  wire [        `CFX_TX_FRAME_ROWS_W-1:0] rows_released;
+  wire                                    fetch_busy;
+  wire                                    align_busy;
 
   // ---- Frame builder -------------------------------------------------------------------
-  wire [                `CFX_TX_CONTEXT_W-1:0] frame_context;
-  wire [                       `CFX_TXS_W-1:0] frame_static;
-  wire [                 `CFX_TX_CONTEXTS-1:0] context_drop;
-  wire                                         sent_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] sent_context;
-  wire [                                 11:0] sent_length;
-  wire [                                 15:0] sent_seq_cnt;
-  wire                                         drop_valid;
-  wire [                `CFX_TX_CONTEXT_W-1:0] drop_context;
-  wire                                         drop_error;
-  wire                                         tx_valid;
-  wire                                         frame_busy;
+  wire [           `CFX_TX_CONTEXT_W-1:0] frame_context;
+  wire [                  `CFX_TXS_W-1:0] frame_static;
+  wire [            `CFX_TX_CONTEXTS-1:0] context_drop;
+  wire                                    sent_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] sent_context;
+  wire [                            11:0] sent_length;
+  wire [                            15:0] sent_seq_cnt;
+  wire                                    drop_valid;
+  wire [           `CFX_TX_CONTEXT_W-1:0] drop_context;
+  wire                                    drop_error;
+  wire                                    tx_valid;
+  wire                                    frame_busy;
 
   // ---- Command queue -------------------------------------------------------------------
   cfx_tx_queue queue (
@@ -433,10 +433,10 @@ module cfx_tx #(
   // ---- Outputs -------------------------------------------------------------------------
   // No transfer is offered while the unit is in reset.
   assign m_start_valid = start_valid && !rst;
-  assign m_end_valid   = end_valid && !rst;
+  assign m_end_valid = end_valid && !rst;
   assign m_tr_ar_valid = ar_valid && !rst;
-  assign m_tx_valid    = tx_valid && !rst;
-  assign tx_frame      = sent_valid && !rst;
+  assign m_tx_valid = tx_valid && !rst;
+  assign tx_frame = sent_valid && !rst;
   assign busy = queue_busy || sched_busy || context_busy || fetch_busy || align_busy || frame_busy;
 
   /* verilator lint_off UNUSEDSIGNAL */

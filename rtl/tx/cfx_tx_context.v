@@ -9,52 +9,52 @@ module cfx_tx_context (
     input wire rst,
 
     // ---- Allocation at dispatch --------------------------------------------------
-    output wire                          free_any,
+    output wire                         free_any,
     output wire [`CFX_TX_CONTEXT_W-1:0] free_context,
-    input  wire                          s_alloc_valid,
+    input  wire                         s_alloc_valid,
     input  wire [       `CFX_TXS_W-1:0] s_alloc_static,
     input  wire [                 31:0] s_alloc_tag,
     input  wire [                 15:0] s_alloc_seq_cnt,
 
     // ---- Start answer and refusal ------------------------------------------------
-    input wire                          s_answer_valid,
+    input wire                         s_answer_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_answer_context,
-    input wire [                23:0] s_answer_d_id,
-    input wire [                15:0] s_answer_ox_id,
-    input wire [                 7:0] s_answer_seq_id,
-    input wire [                15:0] s_answer_seq_cnt,
-    input wire [     `CFX_SLOT_W-1:0] s_answer_login,
-    input wire                          s_answer_stop,
-    input wire                          s_refuse_valid,
+    input wire [                 23:0] s_answer_d_id,
+    input wire [                 15:0] s_answer_ox_id,
+    input wire [                  7:0] s_answer_seq_id,
+    input wire [                 15:0] s_answer_seq_cnt,
+    input wire [      `CFX_SLOT_W-1:0] s_answer_login,
+    input wire                         s_answer_stop,
+    input wire                         s_refuse_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_refuse_context,
 
     // ---- Slot events -------------------------------------------------------------
-    input wire                          s_stop_valid,
+    input wire                         s_stop_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_stop_context,
-    input wire                          s_sending_valid,
+    input wire                         s_sending_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_sending_context,
-    input wire                          s_push_valid,
+    input wire                         s_push_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_push_context,
-    input wire                          s_release_valid,
+    input wire                         s_release_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_release_context,
-    input wire                          s_release_unfinished,
+    input wire                         s_release_unfinished,
 
     // ---- Frame builder -----------------------------------------------------------
     input  wire [`CFX_TX_CONTEXT_W-1:0] frame_context,
     output wire [       `CFX_TXS_W-1:0] frame_static,
-    output wire [  `CFX_TX_CONTEXTS-1:0] context_drop,
-    input  wire                          s_sent_valid,
+    output wire [ `CFX_TX_CONTEXTS-1:0] context_drop,
+    input  wire                         s_sent_valid,
     input  wire [`CFX_TX_CONTEXT_W-1:0] s_sent_context,
     input  wire [                 11:0] s_sent_length,
     input  wire [                 15:0] s_sent_seq_cnt,
-    input  wire                          s_drop_valid,
+    input  wire                         s_drop_valid,
     input  wire [`CFX_TX_CONTEXT_W-1:0] s_drop_context,
-    input  wire                          s_drop_error,
+    input  wire                         s_drop_error,
 
     // ---- End operation -----------------------------------------------------------
-    output wire                          m_end_valid,
-    input  wire                          m_end_ready,
-    output wire                          m_end_frame_only,
+    output wire                         m_end_valid,
+    input  wire                         m_end_ready,
+    output wire                         m_end_frame_only,
     output wire [       `CFX_ESB_W-1:0] m_end_rx_id,
     output wire [                 31:0] m_end_tag,
     output wire [                  7:0] m_end_opcode,
@@ -67,16 +67,16 @@ module cfx_tx_context (
     output wire [                 15:0] m_end_ox_id,
     output wire [                 23:0] m_end_d_id,
     output wire [      `CFX_SLOT_W-1:0] m_end_login_slot,
-    output wire                          m_retire_valid,
+    output wire                         m_retire_valid,
     output wire [`CFX_TX_CONTEXT_W-1:0] m_retire_context,
 
     // ---- Table state -------------------------------------------------------------
-    output wire [             `CFX_TX_CONTEXTS-1:0] context_failed,
-    output wire [             `CFX_TX_CONTEXTS-1:0] context_sending,
-    output wire [             `CFX_TX_CONTEXTS-1:0] context_login_valid,
-    output wire [ `CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login,
-    output wire [  `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id,
-    output wire                                      busy
+    output wire [            `CFX_TX_CONTEXTS-1:0] context_failed,
+    output wire [            `CFX_TX_CONTEXTS-1:0] context_sending,
+    output wire [            `CFX_TX_CONTEXTS-1:0] context_login_valid,
+    output wire [`CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login,
+    output wire [ `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id,
+    output wire                                    busy
 );
 
   localparam CONTEXTS = `CFX_TX_CONTEXTS;
@@ -95,66 +95,66 @@ module cfx_tx_context (
   localparam FRAME_ONLY_BIT = 148;
 
   // ---- Context table -----------------------------------------------------------
-  reg     [              CONTEXTS-1:0] used_reg;
-  reg     [              CONTEXTS-1:0] used_next;
-  reg     [              CONTEXTS-1:0] retired_reg;
-  reg     [              CONTEXTS-1:0] retired_next;
-  reg     [              CONTEXTS-1:0] stop_reg;
-  reg     [              CONTEXTS-1:0] stop_next;
-  reg     [              CONTEXTS-1:0] failed_reg;
-  reg     [              CONTEXTS-1:0] failed_next;
-  reg     [              CONTEXTS-1:0] dropped_reg;
-  reg     [              CONTEXTS-1:0] dropped_next;
-  reg     [              CONTEXTS-1:0] unfinished_reg;
-  reg     [              CONTEXTS-1:0] unfinished_next;
-  reg     [              CONTEXTS-1:0] sending_reg;
-  reg     [              CONTEXTS-1:0] sending_next;
-  reg     [              CONTEXTS-1:0] login_valid_reg;
-  reg     [              CONTEXTS-1:0] login_valid_next;
-  reg     [   CONTEXTS*INFLIGHT_W-1:0] inflight_reg;
-  reg     [   CONTEXTS*INFLIGHT_W-1:0] inflight_next;
-  reg     [        CONTEXTS*TXS_W-1:0] static_reg;
-  reg     [        CONTEXTS*TXS_W-1:0] static_next;
-  reg     [           CONTEXTS*32-1:0] tag_reg;
-  reg     [           CONTEXTS*32-1:0] tag_next;
-  reg     [           CONTEXTS*16-1:0] first_seq_cnt_reg;
-  reg     [           CONTEXTS*16-1:0] first_seq_cnt_next;
-  reg     [           CONTEXTS*16-1:0] last_seq_cnt_reg;
-  reg     [           CONTEXTS*16-1:0] last_seq_cnt_next;
-  reg     [           CONTEXTS*32-1:0] bytes_reg;
-  reg     [           CONTEXTS*32-1:0] bytes_next;
-  reg     [      CONTEXTS*LOGIN_W-1:0] login_reg;
-  reg     [      CONTEXTS*LOGIN_W-1:0] login_next;
+  reg     [           CONTEXTS-1:0] used_reg;
+  reg     [           CONTEXTS-1:0] used_next;
+  reg     [           CONTEXTS-1:0] retired_reg;
+  reg     [           CONTEXTS-1:0] retired_next;
+  reg     [           CONTEXTS-1:0] stop_reg;
+  reg     [           CONTEXTS-1:0] stop_next;
+  reg     [           CONTEXTS-1:0] failed_reg;
+  reg     [           CONTEXTS-1:0] failed_next;
+  reg     [           CONTEXTS-1:0] dropped_reg;
+  reg     [           CONTEXTS-1:0] dropped_next;
+  reg     [           CONTEXTS-1:0] unfinished_reg;
+  reg     [           CONTEXTS-1:0] unfinished_next;
+  reg     [           CONTEXTS-1:0] sending_reg;
+  reg     [           CONTEXTS-1:0] sending_next;
+  reg     [           CONTEXTS-1:0] login_valid_reg;
+  reg     [           CONTEXTS-1:0] login_valid_next;
+  reg     [CONTEXTS*INFLIGHT_W-1:0] inflight_reg;
+  reg     [CONTEXTS*INFLIGHT_W-1:0] inflight_next;
+  reg     [     CONTEXTS*TXS_W-1:0] static_reg;
+  reg     [     CONTEXTS*TXS_W-1:0] static_next;
+  reg     [        CONTEXTS*32-1:0] tag_reg;
+  reg     [        CONTEXTS*32-1:0] tag_next;
+  reg     [        CONTEXTS*16-1:0] first_seq_cnt_reg;
+  reg     [        CONTEXTS*16-1:0] first_seq_cnt_next;
+  reg     [        CONTEXTS*16-1:0] last_seq_cnt_reg;
+  reg     [        CONTEXTS*16-1:0] last_seq_cnt_next;
+  reg     [        CONTEXTS*32-1:0] bytes_reg;
+  reg     [        CONTEXTS*32-1:0] bytes_next;
+  reg     [   CONTEXTS*LOGIN_W-1:0] login_reg;
+  reg     [   CONTEXTS*LOGIN_W-1:0] login_next;
 
   // ---- End register --------------------------------------------------------------
-  reg                                  end_valid_reg;
-  reg                                  end_valid_next;
-  reg     [             CONTEXT_W-1:0] end_context_reg;
-  reg     [             CONTEXT_W-1:0] end_context_next;
-  reg                                  end_frame_only_reg;
-  reg     [               RX_ID_W-1:0] end_rx_id_reg;
-  reg     [                      31:0] end_tag_reg;
-  reg     [                       7:0] end_status_reg;
-  reg     [                       3:0] end_flags_reg;
-  reg     [                       7:0] end_seq_id_reg;
-  reg     [                      15:0] end_first_seq_cnt_reg;
-  reg     [                      15:0] end_last_seq_cnt_reg;
-  reg     [                      31:0] end_bytes_reg;
-  reg     [                      15:0] end_ox_id_reg;
-  reg     [                      23:0] end_d_id_reg;
-  reg     [               LOGIN_W-1:0] end_login_reg;
+  reg                               end_valid_reg;
+  reg                               end_valid_next;
+  reg     [          CONTEXT_W-1:0] end_context_reg;
+  reg     [          CONTEXT_W-1:0] end_context_next;
+  reg                               end_frame_only_reg;
+  reg     [            RX_ID_W-1:0] end_rx_id_reg;
+  reg     [                   31:0] end_tag_reg;
+  reg     [                    7:0] end_status_reg;
+  reg     [                    3:0] end_flags_reg;
+  reg     [                    7:0] end_seq_id_reg;
+  reg     [                   15:0] end_first_seq_cnt_reg;
+  reg     [                   15:0] end_last_seq_cnt_reg;
+  reg     [                   31:0] end_bytes_reg;
+  reg     [                   15:0] end_ox_id_reg;
+  reg     [                   23:0] end_d_id_reg;
+  reg     [            LOGIN_W-1:0] end_login_reg;
 
   // ---- Working values ------------------------------------------------------------
-  reg                                  free_found;
-  reg     [             CONTEXT_W-1:0] free_pick;
-  reg     [              CONTEXTS-1:0] end_ready;
-  reg                                  end_found;
-  reg     [             CONTEXT_W-1:0] end_pick;
-  reg     [                       7:0] end_status;
-  integer                              i;
+  reg                               free_found;
+  reg     [          CONTEXT_W-1:0] free_pick;
+  reg     [           CONTEXTS-1:0] end_ready;
+  reg                               end_found;
+  reg     [          CONTEXT_W-1:0] end_pick;
+  reg     [                    7:0] end_status;
+  integer                           i;
 
-  wire                                 end_load;
-  wire                                 end_fire;
+  wire                              end_load;
+  wire                              end_fire;
 
   // ---- Free context ----------------------------------------------------------------
   always @(*) begin

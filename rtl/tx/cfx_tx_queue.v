@@ -14,17 +14,17 @@ module cfx_tx_queue (
     input  wire [`CFX_CMD_W-1:0] s_cmd_data,
 
     // ---- Dispatch to a slot --------------------------------------------------
-    input  wire                                    slot_available,
-    output wire                                    m_dispatch_valid,
-    input  wire                                    m_dispatch_ready,
-    output wire [                  `CFX_CMD_W-1:0] m_dispatch_data,
-    input  wire [           `CFX_TX_CONTEXT_W-1:0] dispatch_context,
+    input  wire                                   slot_available,
+    output wire                                   m_dispatch_valid,
+    input  wire                                   m_dispatch_ready,
+    output wire [                 `CFX_CMD_W-1:0] m_dispatch_data,
+    input  wire [          `CFX_TX_CONTEXT_W-1:0] dispatch_context,
     input  wire [`CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id,
 
     // ---- Sequences that end ------------------------------------------------------
-    input wire                          s_retire_valid,
+    input wire                         s_retire_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_retire_context,
-    input wire                          s_refuse_valid,
+    input wire                         s_refuse_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_refuse_context,
 
     output wire [`CFX_TX_ENTRY_W:0] held_count,
@@ -39,56 +39,56 @@ module cfx_tx_queue (
   localparam CONTEXTS = `CFX_TX_CONTEXTS;
   localparam CONTEXT_W = `CFX_TX_CONTEXT_W;
 
-  reg     [ENTRIES-1:0] valid_reg;
-  reg     [ENTRIES-1:0] valid_next;
-  reg     [ENTRIES-1:0] dispatched_reg;
-  reg     [ENTRIES-1:0] dispatched_next;
-  reg     [ENTRIES-1:0] tail_reg;
-  reg     [ENTRIES-1:0] tail_next;
-  reg     [ENTRIES-1:0] behind_reg;
-  reg     [ENTRIES-1:0] behind_next;
-  reg     [ENTRIES-1:0] on_context_reg;
-  reg     [ENTRIES-1:0] on_context_next;
-  reg     [CONTEXTS-1:0] context_tail_reg;
-  reg     [CONTEXTS-1:0] context_tail_next;
-  reg     [RX_ID_W-1:0] rx_id_reg          [0:ENTRIES-1];
+  reg     [  ENTRIES-1:0] valid_reg;
+  reg     [  ENTRIES-1:0] valid_next;
+  reg     [  ENTRIES-1:0] dispatched_reg;
+  reg     [  ENTRIES-1:0] dispatched_next;
+  reg     [  ENTRIES-1:0] tail_reg;
+  reg     [  ENTRIES-1:0] tail_next;
+  reg     [  ENTRIES-1:0] behind_reg;
+  reg     [  ENTRIES-1:0] behind_next;
+  reg     [  ENTRIES-1:0] on_context_reg;
+  reg     [  ENTRIES-1:0] on_context_next;
+  reg     [ CONTEXTS-1:0] context_tail_reg;
+  reg     [ CONTEXTS-1:0] context_tail_next;
+  reg     [  RX_ID_W-1:0] rx_id_reg          [0:ENTRIES-1];
   reg     [CONTEXT_W-1:0] ahead_reg          [0:ENTRIES-1];
-  reg     [ENTRY_W-1:0] free_index_reg;
-  reg     [ENTRY_W-1:0] free_index_next;
-  reg                   free_any_reg;
-  reg                   free_any_next;
-  reg     [ENTRY_W-1:0] pointer_reg;
-  reg     [ENTRY_W-1:0] pointer_next;
-  reg                   pick_valid_reg;
-  reg                   pick_valid_next;
-  reg     [ENTRY_W-1:0] pick_index_reg;
-  reg     [ENTRY_W-1:0] pick_index_next;
-  reg                   out_valid_reg;
-  reg                   out_valid_next;
-  reg     [ENTRY_W-1:0] out_index_reg;
-  reg     [COUNT_W-1:0] held_count_reg;
-  reg     [COUNT_W-1:0] held_count_next;
-  reg     [COUNT_W-1:0] waiting_count_reg;
-  reg     [COUNT_W-1:0] waiting_count_next;
+  reg     [  ENTRY_W-1:0] free_index_reg;
+  reg     [  ENTRY_W-1:0] free_index_next;
+  reg                     free_any_reg;
+  reg                     free_any_next;
+  reg     [  ENTRY_W-1:0] pointer_reg;
+  reg     [  ENTRY_W-1:0] pointer_next;
+  reg                     pick_valid_reg;
+  reg                     pick_valid_next;
+  reg     [  ENTRY_W-1:0] pick_index_reg;
+  reg     [  ENTRY_W-1:0] pick_index_next;
+  reg                     out_valid_reg;
+  reg                     out_valid_next;
+  reg     [  ENTRY_W-1:0] out_index_reg;
+  reg     [  COUNT_W-1:0] held_count_reg;
+  reg     [  COUNT_W-1:0] held_count_next;
+  reg     [  COUNT_W-1:0] waiting_count_reg;
+  reg     [  COUNT_W-1:0] waiting_count_next;
 
-  reg     [ENTRIES-1:0] match;
-  reg     [CONTEXTS-1:0] context_match;
-  reg     [CONTEXTS-1:0] context_end;
-  reg                   match_any;
-  reg                   match_context;
+  reg     [  ENTRIES-1:0] match;
+  reg     [ CONTEXTS-1:0] context_match;
+  reg     [ CONTEXTS-1:0] context_end;
+  reg                     match_any;
+  reg                     match_context;
   reg     [CONTEXT_W-1:0] match_index;
-  reg     [ENTRIES-1:0] repoint;
-  reg     [ENTRIES-1:0] eligible;
-  reg     [ENTRIES-1:0] eligible_high;
-  reg                   pick_found;
-  reg     [ENTRY_W-1:0] pick_found_index;
-  integer               i;
+  reg     [  ENTRIES-1:0] repoint;
+  reg     [  ENTRIES-1:0] eligible;
+  reg     [  ENTRIES-1:0] eligible_high;
+  reg                     pick_found;
+  reg     [  ENTRY_W-1:0] pick_found_index;
+  integer                 i;
 
-  wire                  accept;
-  wire                  new_frame_only;
-  wire    [RX_ID_W-1:0] new_rx_id;
-  wire                  pick;
-  wire                  dispatch;
+  wire                    accept;
+  wire                    new_frame_only;
+  wire    [  RX_ID_W-1:0] new_rx_id;
+  wire                    pick;
+  wire                    dispatch;
 
   // ---- Accept ----------------------------------------------------------------
   // The RAM port is shared, so commands wait while an entry is read or its data
@@ -194,9 +194,9 @@ module cfx_tx_queue (
 
     // dispatch frees the entry, and its tail passes to its context
     if (dispatch) begin
-      valid_next[out_index_reg]      = 1'b0;
-      dispatched_next[out_index_reg] = 1'b0;
-      tail_next[out_index_reg]       = 1'b0;
+      valid_next[out_index_reg]           = 1'b0;
+      dispatched_next[out_index_reg]      = 1'b0;
+      tail_next[out_index_reg]            = 1'b0;
       context_tail_next[dispatch_context] = tail_reg[out_index_reg];
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (repoint[i]) begin

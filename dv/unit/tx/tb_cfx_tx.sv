@@ -1244,9 +1244,12 @@ module tb_cfx_tx #(
     tag_b = new_sequence(0, 128, buffer_address(1, 0), 4'b1000);
     tag_c = new_sequence(1, 128, buffer_address(2, 0), 4'b1000);
     repeat (100) @(negedge clk);
-    if (commands[tag_b].started) fail("a command started before its exchange's retired sequence ended");
-    if (!commands[tag_c].started) fail("a command behind a retired sequence blocked another exchange");
-    if (tx_waiting_count != 1) fail($sformatf("%0d commands waiting, expected 1", tx_waiting_count));
+    if (commands[tag_b].started)
+      fail("a command started before its exchange's retired sequence ended");
+    if (!commands[tag_c].started)
+      fail("a command behind a retired sequence blocked another exchange");
+    if (tx_waiting_count != 1)
+      fail($sformatf("%0d commands waiting, expected 1", tx_waiting_count));
     mac_hold = 1'b0;
     wait_done();
     if (commands[tag_b].start_cycle < commands[tag_a].end_cycle)
@@ -1317,7 +1320,7 @@ module tb_cfx_tx #(
     stop_sequence(0, old_seq_id);
     wait_done();
     if (commands[tag_new].frames_seen != 12)
-      fail($sformatf("late stop cut a starting sequence at %0d frames", commands[tag_new].frames_seen));
+      fail($sformatf("late stop cut a starting sequence: %0d", commands[tag_new].frames_seen));
 
     // the next sequence sends
     answer_delay_min = 1;
@@ -1330,7 +1333,7 @@ module tb_cfx_tx #(
     stop_sequence(1, old_seq_id);
     wait_done();
     if (commands[tag_new].frames_seen != 20)
-      fail($sformatf("late stop cut a sending sequence at %0d frames", commands[tag_new].frames_seen));
+      fail($sformatf("late stop cut a sending sequence: %0d", commands[tag_new].frames_seen));
 
     // a stop with the SEQ_ID of the sequence that sends still cuts it
     tag_cut = new_sequence(2, 256 * 40, buffer_address(4, 0), 4'b1000);
@@ -1446,11 +1449,15 @@ module tb_cfx_tx #(
     measure_rate("256-byte frames unaligned", 256, 256 * 200, 16, 13);
   endtask
 
-  // Single-frame sequences of 128 bytes, spread over 64 exchanges, because the
-  // next sequence of an exchange starts only after the end of the one before.
+  // Single-frame sequences, spread over 64 exchanges, because the next
+  // sequence of an exchange starts only after the end of the one before.
   task automatic test_rate_small();
     measure_rate("128-byte sequences aligned", 2112, 128, 600, 0, 64);
     measure_rate("128-byte sequences unaligned", 2112, 128, 600, 13, 64);
+    measure_rate("256-byte sequences aligned", 2112, 256, 400, 0, 64);
+    measure_rate("256-byte sequences unaligned", 2112, 256, 400, 13, 64);
+    measure_rate("2112-byte sequences aligned", 2112, 2112, 100, 0, 64);
+    measure_rate("2112-byte sequences unaligned", 2112, 2112, 100, 13, 64);
   endtask
 
   // mixed random traffic with backpressure, errors, stops, refusals and resets
@@ -1538,26 +1545,26 @@ module tb_cfx_tx #(
 
     if (!$value$plusargs("test=%s", name)) name = "basic";
     case (name)
-      "basic":      test_basic();
-      "segment":    test_segment();
-      "fill":       test_fill();
-      "seqcnt":     test_seqcnt();
-      "longest":    test_longest();
-      "order":      test_order();
-      "concurrent": test_concurrent();
-      "full":       test_full();
-      "error":      test_error();
-      "stop":       test_stop();
-      "stop_race":  test_stop_race();
-      "stop_retired": test_stop_retired();
+      "basic":              test_basic();
+      "segment":            test_segment();
+      "fill":               test_fill();
+      "seqcnt":             test_seqcnt();
+      "longest":            test_longest();
+      "order":              test_order();
+      "concurrent":         test_concurrent();
+      "full":               test_full();
+      "error":              test_error();
+      "stop":               test_stop();
+      "stop_race":          test_stop_race();
+      "stop_retired":       test_stop_retired();
       "concurrent_retired": test_concurrent_retired();
-      "order_retired": test_order_retired();
-      "refuse":     test_refuse();
-      "reset":      test_reset();
-      "rate":       test_rate();
-      "rate_small": test_rate_small();
-      "random":     test_random();
-      default:      fail($sformatf("no test named %s", name));
+      "order_retired":      test_order_retired();
+      "refuse":             test_refuse();
+      "reset":              test_reset();
+      "rate":               test_rate();
+      "rate_small":         test_rate_small();
+      "random":             test_random();
+      default:              fail($sformatf("no test named %s", name));
     endcase
 
     check_idle();
