@@ -751,9 +751,11 @@ is built from the modules below, in the order a frame passes through them.
    * - Module
      - Holds
    * - ``cfx_tx_queue``
-     - 32 command entries (one ``cfx_ram_sp`` of 32 x 512 bits), exchange order in flops
+     - 32 waiting commands (one ``cfx_ram_sp`` of 32 x 512 bits), exchange order in flops
    * - ``cfx_tx_sched``
-     - 16 slots in flops, start and end operations, stop match, login limit, frame choice
+     - 16 slots in flops, start operation, stop match, login limit, frame choice
+   * - ``cfx_tx_context``
+     - 48 sequence contexts in flops, frame results, end operation
    * - ``cfx_tx_fetch``
      - buffer row reservation, AXI read bursts, frame record and realignment job queues
    * - ``cfx_tx_align``
@@ -777,7 +779,7 @@ sequencer and the sequence tracker.
    * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_data``
      - in/out/in
      - 1, 1, 512
-     - command entry as read from the ring; ready is low while 32 commands are held
+     - command entry as read from the ring; ready is low while 32 commands wait
    * - ``m_start_*``, ``s_started_*``
      - out/in
      - 
@@ -805,7 +807,7 @@ sequencer and the sequence tracker.
    * - ``tx_active_count``, ``tx_waiting_count``
      - out
      - 5, 6
-     - slots in use and commands held without a slot
+     - active sequences (slots in use) and commands waiting for a slot
    * - ``busy``
      - out
      - 1
@@ -814,43 +816,67 @@ sequencer and the sequence tracker.
 3.11.1 Command queue
 ^^^^^^^^^^^^^^^^^^^^
 
-A command is written to the lowest free entry of the queue RAM. Beside the RAM
-each entry has flops for its valid bit, its RX_ID, a tail bit and a pointer to
-the entry it waits behind. On arrival the RX_ID of a ``SEND_SEQUENCE`` is
-compared with every tail entry (32 comparators), and the one match becomes
-the new entry's predecessor and loses its tail bit. An entry is eligible when
-it is valid, not yet given a slot and has no predecessor. When an entry
-retires, every entry that waits behind it is released in the same cycle.
-Entries of one exchange therefore start in command order, and a waiting entry
-never blocks the entries of other exchanges.
+A command waits in the queue until it is handed to a slot. It is written to
+the lowest free entry of the queue RAM, and the entry is free again once the
+command has been handed over. Beside the RAM each entry has flops for its
+valid bit, its RX_ID, a tail bit and a pointer to what it waits behind.
 
-An entry keeps its place until its sequence has ended or its start was
-refused, so the queue holds the 16 active commands and up to 16 more. The
-eligible entries are chosen round-robin, one at a time, and only when a slot is
-free. The chosen entry is read from the RAM and handed to a slot two cycles
-later. Commands are not taken while an entry is being read or handed over,
-because the RAM has one port.
+The tail of an exchange is its last command, either a waiting entry or the
+sequence context its command was handed to (section 3.11.2). On arrival the
+RX_ID of a ``SEND_SEQUENCE`` is compared with every tail entry and every tail
+context (32 and 48 comparators). The one match becomes the new entry's
+predecessor and loses its tail. When an entry is handed over, its tail bit
+passes to its context, and an entry that waits behind it then waits for that
+context. A context releases the entry behind it when its end operation is
+accepted or its start is refused. An entry is eligible when it is valid, not
+yet chosen and waits for nothing. Sequences of one exchange therefore start in
+command order, each only after the end operation of the one before was
+accepted, and a waiting entry never blocks the entries of other exchanges.
 
-3.11.2 Slots
-^^^^^^^^^^^^
+The eligible entries are chosen round-robin, one at a time, and only when a
+slot and a context are free. The chosen entry is read from the RAM and handed
+to a slot two cycles later. Commands are not taken while an entry is being
+read or handed over, because the RAM has one port.
 
-A slot holds one command from its hand-over to its end operation. A
-``SEND_SEQUENCE`` slot sends its start operation and waits for the answer. A
-refused start frees the slot and retires the entry without an end operation.
-An accepted start brings the SEQ_ID, first SEQ_CNT, OX_ID, D_ID, login slot,
+3.11.2 Slots and sequence contexts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every command handed over takes a slot and a sequence context. The slot holds
+what the frame choice needs and is given back once the last frame of the
+sequence has been chosen. The context holds what the frames and the end
+operation need and is kept until the end operation is accepted. A sequence is
+active while it holds a slot and retired from the release of its slot to its
+end operation. At most 16 sequences are active and at most 48 are active or
+retired, so up to 32 sequences can have all their frames chosen and still
+wait for their read data or for the MAC. ``tx_active_count`` and bits 4:0 of
+``TX_STATUS`` count active sequences only.
+
+A ``SEND_SEQUENCE`` slot sends its start operation and waits for the answer.
+A refused start frees the slot and the context without an end operation. An
+accepted start brings the SEQ_ID, first SEQ_CNT, OX_ID, D_ID, login slot,
 concurrent-sequence limit and frame size. The SEQ_CNT of each later frame is
 one more than that of the frame before, modulo 65,536, so the normal and the
-continuously increasing mode differ only in the tracker's answer. The
-segment is the frame size rounded down to a multiple of 4, raised to 256 when
+continuously increasing mode differ only in the tracker's answer. The segment
+is the frame size rounded down to a multiple of 4, raised to 256 when
 smaller, and limited to ``MAX_PAYLOAD``, so every frame but the last needs no
-fill. A ``SEND_FRAME`` slot needs no start and holds the header of its
+fill. A ``SEND_FRAME`` needs no start, and its context holds the header of its
 command.
 
-Every slot field is a flop, including the remaining length (24 bits), the
-next host address, the next SEQ_CNT, the next Parameter, the count of its
-frames still in the pipeline, the data bytes sent and the last SEQ_CNT sent.
+The fields of both tables are flops. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Fields
+   * - slot (16)
+     - state, context, RX_ID, SEQ_ID, remaining length (24 bits), next host address, next SEQ_CNT, next Parameter, segment, login slot and limit, stop flags, same-login row
+   * - context (48)
+     - header fields, tag, flags, first and last SEQ_CNT sent, data bytes sent, login slot, frames in the pipeline, sending, stopped, failed, dropped and retired flags
+
 The remaining length is counted down by the length of each frame, so no
-divide is needed.
+divide is needed. Frame records carry the context, not the slot, so a frame
+chosen before its slot was released is built from the right fields.
 
 3.11.3 Frame choice
 ^^^^^^^^^^^^^^^^^^^
@@ -862,15 +888,19 @@ registered in the next cycle, and in the third cycle the frame is formed, its
 record is queued for fetch and the slot is advanced. A choice is made at most
 every second cycle, and the slot being advanced is not chosen again in that
 cycle, so a single slot gets a frame every third cycle and several slots one
-every second cycle. Frames leave the MAC in the order they are chosen.
+every second cycle. Frames leave the MAC in the order they are chosen. One
+cycle after its last frame is formed, or once it is stopped or failed and has
+no frame in the choice stages, the slot is released and its sequence
+retired. One slot is released per cycle.
 
-A slot counts as sending from its first choice until its end operation. The
-number of sending slots of the same login is counted for every slot from a
-16 x 16 same-login matrix, which is updated when a start answer arrives, and
-the result is registered. A slot that is not yet sending is eligible only
-while that count is below the login's limit (a limit of 0 counts as 1). A slot
-answered in a cycle is not eligible in the next, because its matrix row is
-written in that cycle. Single frames are not counted.
+A sequence counts as sending from its first choice until its end operation,
+so a retired sequence still counts. Each slot keeps a row of 48 same-login
+flags, one per context, written when its start answer arrives. The column of
+the answered context is written in every other slot in the same cycle. The
+number of sending contexts in the row is registered, and a slot that is not
+yet sending is eligible only while that number is below the login's limit (a
+limit of 0 counts as 1). A slot answered in a cycle is not eligible in the
+next, because its row is written in that cycle. Single frames are not counted.
 
 3.11.4 Fetch and buffer
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -900,9 +930,9 @@ reads take the other cycles.
 
 The frame builder takes the frame record at the head of its queue when the
 frame is complete in the buffer. A frame with a read error, and every frame of
-a stopped or failed slot, is dropped there together with its rows. Any other
-frame gets its header, which is queued in a two-entry queue, and its rows are
-read into a four-row queue. The header fields of sequence frames are set as
+a stopped or failed sequence, is dropped there together with its rows. Any
+other frame gets its header from the fields of its context. The header is
+queued in a two-entry queue, and the rows are read into a four-row queue. The header fields of sequence frames are set as
 listed below.
 
 .. list-table::
@@ -937,38 +967,42 @@ without an idle cycle.
 3.11.6 End, stop and errors
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A slot ends when it has nothing left to choose (its data is all chosen, or it
-is stopped or failed) and none of its frames is left in the pipeline. Ready
-slots are taken lowest first into the end register. The status is 1 (read
-error) when a frame was dropped for a read error, 2 (stopped) when the slot
-was stopped before all its frames were sent, and 0 otherwise. The last SEQ_CNT
-is the one of the last frame sent, or the first minus one when none was sent,
-and the byte count is the data bytes sent. A single frame reports its header's
-SEQ_CNT as first and last.
+A retired sequence ends when none of its frames is left in the pipeline, that
+is once its last frame was accepted by the MAC or dropped. Ready contexts are
+taken lowest first into the end register, one per cycle while the tracker
+accepts them. The status is 1 (read error) when a frame was dropped for a read
+error, 2 (stopped) when the sequence was stopped while it still had frames to
+choose or a frame was dropped after the stop, and 0 otherwise. The last
+SEQ_CNT is the one of the last frame sent, or the first minus one when none
+was sent, and the byte count is the data bytes sent. A single frame reports
+its header's SEQ_CNT as first and last.
 
-A stop is registered and compared with the RX_ID and SEQ_ID of every slot
-whose start answer has arrived. A matching slot chooses no further frame.
-Frames already complete in the buffer are dropped when they reach the frame
-builder, and at most the two frames whose headers are queued still go out. A
-slot whose start request the tracker has taken but whose answer has not yet
-arrived keeps the SEQ_ID of a stop with its RX_ID, and the stop takes effect
-when the answer carries the same SEQ_ID. Such a sequence ends with no frame.
-Every other stop is ignored. This covers a close that found the sequence
-active just before its end operation was processed. Its stop names the ended
-SEQ_ID, so it cannot stop the next sequence of the exchange.
-After a read error the failing frame and every later frame of its slot are
-dropped.
+A stop is registered and compared with the RX_ID and SEQ_ID of every active
+sequence whose start answer has arrived. A matching slot chooses no further
+frame. Frames already complete in the buffer are dropped when they reach the
+frame builder, and at most the two frames whose headers are queued still go
+out. A frame dropped after the stop reports no read error. A slot whose start
+request the tracker has taken but whose answer has not yet arrived keeps the
+SEQ_ID of a stop with its RX_ID, and the stop takes effect when the answer
+carries the same SEQ_ID. Such a sequence ends with no frame. A stop that names
+a retired sequence finds no frame left to choose and changes nothing, so that
+sequence sends every frame and ends as it would without the stop. Every other
+stop is ignored. This covers a close that found the sequence active just
+before its end operation was processed. Its stop names the ended SEQ_ID, so
+it cannot stop the next sequence of the exchange. After a read error the
+failing frame and every later frame of its sequence are dropped.
 
-``busy`` is high while a command is held, a slot is in use, a frame is in
-any queue or a read is outstanding. The clock enable of the unit is ``rst |
-busy | s_cmd_valid | s_started_valid | s_stop_valid | m_tr_r_valid``.
+``busy`` is high while a command waits, a slot or a context is in use, a frame
+is in any queue or a read is outstanding. The clock enable of the unit is
+``rst | busy | s_cmd_valid | s_started_valid | s_stop_valid | m_tr_r_valid``.
 
 3.11.7 Measured rate
 ^^^^^^^^^^^^^^^^^^^^
 
 ``make test-tx_rate`` and ``make test-tx_rate_small`` measure the MAC rate
 with a read latency of 128 cycles, an always-ready MAC and AXI port, and the
-MAC held while the buffer fills. The results are listed below.
+MAC held while the buffer fills. Multi-frame sequences run on 16 exchanges and
+single-frame sequences on 64. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -988,16 +1022,30 @@ MAC held while the buffer fills. The results are listed below.
    * - sequences of 256-byte frames
      - offset 13
      - 1.000
+   * - single-frame sequences of 2,112 bytes
+     - 32-byte aligned
+     - 1.000
+   * - single-frame sequences of 2,112 bytes
+     - offset 13
+     - 1.000
+   * - single-frame sequences of 256 bytes
+     - 32-byte aligned
+     - 1.000
+   * - single-frame sequences of 256 bytes
+     - offset 13
+     - 1.000
    * - single-frame sequences of 128 bytes
      - 32-byte aligned
-     - 0.515
+     - 1.000
    * - single-frame sequences of 128 bytes
      - offset 13
-     - 0.516
+     - 1.000
 
-Single-frame sequences fall short, because each holds one of the 16 slots from
-its start until its frame has left the MAC, and 16 frames of 128 bytes last
-less than the read latency.
+An exchange has at most one sequence in flight, and its next sequence starts
+only after the end operation of the one before. Single-frame sequences of 128
+bytes therefore need about 30 exchanges with commands waiting to cover the
+read latency. On 16 exchanges they reach 0.51 transfers per cycle, and on 32
+exchanges 0.99.
 
 The unit was also synthesized alone by the flow of ``make synth``, with
 ``TOP`` and ``DESIGN_NAME`` set to ``cfx_tx`` and the RAMs on fakeram7 macros,

@@ -55,10 +55,39 @@ module cfx_tx_checker (
     input logic       record_valid,
     input logic       done_valid,
     input logic [5:0] rows_released,
-    input logic [8:0] free_rows
+    input logic [8:0] free_rows,
+
+    // ---- Sequence contexts ---------------------------------------------------
+    input logic [  47:0] context_used,
+    input logic [7151:0] context_static,
+    input logic [ 575:0] context_rx_id,
+    input logic          end_in_flight
 );
 
   localparam int ROWS = 256;
+  localparam int CONTEXTS = 48;
+  localparam int RX_ID_W = 12;
+  localparam int STATIC_W = 149;
+
+  logic [47:0] context_frame_only;
+
+  always_comb begin
+    for (int k = 0; k < CONTEXTS; k++)
+    context_frame_only[k] = context_static[k*STATIC_W+STATIC_W-1];
+  end
+
+  // two sequence contexts of one exchange
+  function automatic logic exchange_twice(logic [47:0] used, logic [47:0] frame_only,
+                                          logic [575:0] rx_id);
+    for (int k = 0; k < CONTEXTS; k++) begin
+      for (int l = k + 1; l < CONTEXTS; l++) begin
+        if (used[k] && used[l] && !frame_only[k] && !frame_only[l] &&
+            rx_id[k*RX_ID_W+:RX_ID_W] == rx_id[l*RX_ID_W+:RX_ID_W])
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // ---- Reset -----------------------------------------------------------------
   a_idle_in_reset :
@@ -145,6 +174,20 @@ module cfx_tx_checker (
   assert property (@(posedge clk) disable iff (rst)
       {1'b0, tx_active_count} + tx_waiting_count <= 7'd32 + 7'd16);
 
+  a_active_within_contexts :
+  assert property (@(posedge clk) disable iff (rst) int'(tx_active_count) <= $countones(
+      context_used
+  ));
+
+  // ---- Sequence contexts ---------------------------------------------------------
+  a_one_sequence_per_exchange :
+  assert property (@(posedge clk) disable iff (rst) !exchange_twice(
+      context_used, context_frame_only, context_rx_id
+  ));
+
+  a_end_after_last_frame :
+  assert property (@(posedge clk) disable iff (rst) m_end_valid |-> !end_in_flight);
+
   // ---- Payload buffer ------------------------------------------------------------
   a_rows_bound :
   assert property (@(posedge clk) disable iff (rst) int'(free_rows) <= ROWS);
@@ -171,6 +214,9 @@ module cfx_tx_checker (
 
   c_all_slots :
   cover property (@(posedge clk) disable iff (rst) tx_active_count == 5'd16 && tx_waiting_count != 0);
+
+  c_all_contexts :
+  cover property (@(posedge clk) disable iff (rst) &context_used && tx_active_count < 5'd16);
 
   c_read_error_end :
   cover property (@(posedge clk) disable iff (rst) m_end_valid && m_end_status == 8'd1);

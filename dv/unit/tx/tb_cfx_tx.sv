@@ -1587,5 +1587,8 @@ endmodule
 
 bind cfx_tx cfx_tx_checker tx_checker (
     .*,
-    .free_rows(fetch.free_rows_reg)
+    .free_rows(fetch.free_rows_reg),
+    .context_used(contexts.used_reg),
+    .context_static(contexts.static_reg),
+    .end_in_flight(contexts.inflight_reg[contexts.end_context_reg*7+:7] != 7'd0)
 );
