@@ -969,7 +969,7 @@ without an idle cycle.
 
 A retired sequence ends when none of its frames is left in the pipeline, that
 is once its last frame was accepted by the MAC or dropped. Ready contexts are
-taken lowest first into the end register, one per cycle while the tracker
+taken round-robin into the end register, one per cycle while the tracker
 accepts them. The status is 1 (read error) when a frame was dropped for a read
 error, 2 (stopped) when the sequence was stopped while it still had frames to
 choose or a frame was dropped after the stop, and 0 otherwise. The last

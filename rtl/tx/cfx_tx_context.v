@@ -131,6 +131,8 @@ module cfx_tx_context (
   reg                               end_valid_next;
   reg     [          CONTEXT_W-1:0] end_context_reg;
   reg     [          CONTEXT_W-1:0] end_context_next;
+  reg     [          CONTEXT_W-1:0] end_pointer_reg;
+  reg     [          CONTEXT_W-1:0] end_pointer_next;
   reg                               end_frame_only_reg;
   reg     [            RX_ID_W-1:0] end_rx_id_reg;
   reg     [                   31:0] end_tag_reg;
@@ -148,6 +150,7 @@ module cfx_tx_context (
   reg                               free_found;
   reg     [          CONTEXT_W-1:0] free_pick;
   reg     [           CONTEXTS-1:0] end_ready;
+  reg     [           CONTEXTS-1:0] end_ready_high;
   reg                               end_found;
   reg     [          CONTEXT_W-1:0] end_pick;
   reg     [                    7:0] end_status;
@@ -170,15 +173,25 @@ module cfx_tx_context (
 
   // ---- End choice --------------------------------------------------------------------
   // A retired sequence ends once each of its frames has been sent or dropped.
+  // Ready contexts are taken round-robin, because freed contexts are reused
+  // lowest first and would otherwise keep a high context waiting.
   always @(*) begin
     end_found = 1'b0;
     end_pick  = {CONTEXT_W{1'b0}};
-    for (i = CONTEXTS - 1; i >= 0; i = i - 1) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
       end_ready[i] = retired_reg[i] &&
           (inflight_reg[i*INFLIGHT_W+:INFLIGHT_W] == {INFLIGHT_W{1'b0}});
+      end_ready_high[i] = end_ready[i] && (i[CONTEXT_W-1:0] >= end_pointer_reg);
+    end
+    for (i = CONTEXTS - 1; i >= 0; i = i - 1) begin
       if (end_ready[i]) begin
         end_found = 1'b1;
         end_pick  = i[CONTEXT_W-1:0];
+      end
+    end
+    for (i = CONTEXTS - 1; i >= 0; i = i - 1) begin
+      if (end_ready_high[i]) begin
+        end_pick = i[CONTEXT_W-1:0];
       end
     end
   end
@@ -214,6 +227,7 @@ module cfx_tx_context (
     login_next         = login_reg;
     end_valid_next     = end_valid_reg;
     end_context_next   = end_context_reg;
+    end_pointer_next   = end_pointer_reg;
 
     // new sequence
     if (s_alloc_valid) begin
@@ -283,6 +297,7 @@ module cfx_tx_context (
     if (end_load) begin
       end_valid_next = 1'b1;
       end_context_next = end_pick;
+      end_pointer_next = end_pick + 1'b1;
       retired_next[end_pick] = 1'b0;
     end
   end
@@ -310,6 +325,7 @@ module cfx_tx_context (
       login_valid_reg <= {CONTEXTS{1'b0}};
       inflight_reg    <= {(CONTEXTS * INFLIGHT_W) {1'b0}};
       end_valid_reg   <= 1'b0;
+      end_pointer_reg <= {CONTEXT_W{1'b0}};
     end else begin
       used_reg        <= used_next;
       retired_reg     <= retired_next;
@@ -321,6 +337,7 @@ module cfx_tx_context (
       login_valid_reg <= login_valid_next;
       inflight_reg    <= inflight_next;
       end_valid_reg   <= end_valid_next;
+      end_pointer_reg <= end_pointer_next;
     end
   end
 
