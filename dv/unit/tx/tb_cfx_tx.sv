@@ -1500,7 +1500,13 @@ module tb_cfx_tx #(
         end
       end
       repeat ($urandom_range(100, 3000)) @(negedge clk);
-      for (int s = 0; s < $urandom_range(0, 3); s++) stop_exchange($urandom_range(0, 39));
+      for (int s = 0; s < $urandom_range(0, 3); s++) begin
+        int x;
+        x = $urandom_range(0, 39);
+        // a late stop names the SEQ_ID before the exchange's last one
+        if ($urandom_range(3) == 0) stop_sequence(x, exchanges[x].tx_seq_id - 8'd1);
+        else stop_exchange(x);
+      end
       if ($urandom_range(9) == 0) apply_reset($urandom_range(1, 3));
     end
     defaults();
