@@ -215,7 +215,7 @@ module cfx_tx_sched #(
   wire    [                  7:0] command_flags;
 
   // ---- Dispatch ----------------------------------------------------------------
-  // A command takes a free slot and a free sequence context.
+  // free slot and context
   always @(*) begin
     free_any  = 1'b0;
     free_slot = {SLOT_W{1'b0}};
