@@ -280,11 +280,13 @@ deletes wait in a write buffer that later lookups read first.
 --------------------
 
 The sequence tracker receives the records with both results, host operations,
-timer checks from the wheel, terminations from the reclaim unit and the
-unsolicited slot reservation. It drives the placement records, the lookup
-commits, deletes and frees, the login RAM reads and sequence counter updates,
-the wheel arms and disarms, the login map updates and the drop events. Its
-ports are listed in the table of section 3.7.
+timer checks from the wheel, terminations from the reclaim unit, transmit
+starts and ends from the transmit sequencer and the unsolicited slot
+reservation. It drives the placement records, the lookup commits, deletes and
+frees, the login RAM reads and sequence counter updates, the wheel arms and
+disarms, the login map updates, the drop events, the answers to transmit
+starts and the transmit stops. Its ports are listed in the table of section
+3.7.
 
 The context pipeline issues one operation per cycle through the stages E (ESB
 read), S (SSB read), D (decide) and W (write and side effects). A sequence that
@@ -310,6 +312,8 @@ a frame opens while it ends another is parked in the ESB until its next frame
      - header pass plan and end pass decision of a received frame
    * - ``cfx_tracker_host``, ``cfx_tracker_terminate``, ``cfx_tracker_timer``
      - host commands, terminations, timer checks
+   * - ``cfx_tracker_transmit``
+     - transmit start and end decisions, start answers and stops
    * - ``cfx_tracker_events``
      - stage W: placement records in entry order, free-list returns, counter updates, wheel and map requests
    * - ``cfx_tracker_free_list``
@@ -318,10 +322,14 @@ a frame opens while it ends another is parked in the ESB until its next frame
 RX operations have priority. The other sources share one issue slot in four
 while RX operations wait, in this order: the second pass of a close, the
 second pass of a timer check, terminations of replaced exchanges, new timer
-checks, host commands and reclaim terminations. A close is issued as two
-back-to-back passes. One timer check at a time is between its passes, and
-its second pass is issued once its first pass has left D with the exchange
-found in the SSB.
+checks, host commands, transmit starts and ends, and reclaim terminations. A
+transmit request that has waited 8 cycles moves up to just behind the second
+passes, so it is issued within a bounded time whatever the other sources do.
+An end goes before a start, so a start that the transmit sequencer sends after
+the end of its exchange's previous sequence finds the row that end left. A
+close is issued as two back-to-back passes. One timer check at a time is
+between its passes, and its second pass is issued once its first pass has left
+D with the exchange found in the SSB.
 
 A header pass waits at issue while the end pass of the frame before it, which
 moves the sequence pointers of the same exchange, is in E, S or D. A header
@@ -339,6 +347,65 @@ a sequence and a check that finds it alive each add one arm. A frame that
 parks a new sequence on the SSB of the sequence it ends (section 3.11)
 disarms that SSB at the ended sequence's slot without returning it. W sends
 them in that order, at most three per operation.
+
+Transmit operations read the ESB at E, read no SSB and decide at D. They
+travel in the operation record with their request fields in the bits of the
+frame header, which no other field of a transmit operation uses. The ESB
+fields they keep are listed below, above the parked record's time (section
+3.11.1), and take the row to 473 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``TX_INITIATIVE``
+     - 462
+     - the port holds the sequence initiative
+   * - ``TX_ACTIVE``
+     - 463
+     - a transmit sequence of the exchange is started and not ended
+   * - ``TX_WAIT``
+     - 464
+     - an abort or a termination waits for the transmit sequence to end
+   * - ``TX_SEQ_ID``
+     - 472:465
+     - SEQ_ID of the last transmitted sequence
+
+The decisions of the transmit operations and the changes that other
+operations make for them are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Decision
+   * - transmit start
+     - refused with ``COMMAND_ERROR`` when the index is out of range or the ESB is not valid (``RX_ID``), the exchange is terminated (``TERMINATED``), it is not open or ``TX_ACTIVE`` is set (``STATE``), or ``TX_INITIATIVE`` is clear (``INITIATIVE``); otherwise sets ``TX_ACTIVE``, advances ``TX_SEQ_ID`` and answers with it, the first SEQ_CNT (0, or ``NEXT_SEQ_CNT`` in continuously increasing mode), the OX_ID, the peer, ``RX_SIZE``, the login slot and its concurrent-sequence limit. A refusal for ``RX_ID`` carries only RX_ID, tag and opcode
+   * - transmit end of a sequence
+     - clears ``TX_ACTIVE``; with status 0, clears ``TX_INITIATIVE`` when ``SEQ_INIT`` was asked and ends an open exchange when ``LAST_SEQ`` was asked (state ENDED, tag deleted); sets ``NEXT_SEQ_CNT`` to the last SEQ_CNT plus one in continuously increasing mode; writes ``TX_DONE``; when ``TX_WAIT`` is set, clears it and writes the waiting ``ABORTED`` or ``TERMINATED`` after ``TX_DONE``
+   * - transmit end of a ``SEND_FRAME``
+     - reads no ESB and writes ``TX_DONE`` from the request
+   * - end pass that completes a sequence
+     - sets ``TX_INITIATIVE`` when the frame has the sequence initiative flag
+   * - ABTS, ``ABORT_EXCHANGE``, termination
+     - when ``TX_ACTIVE`` is set, sets ``TX_WAIT``, keeps the entry's last SEQ_CNT in ``HIGH_SEQ_CNT`` and writes no ``ABORTED`` or ``TERMINATED``; the stop is sent
+   * - ``CLOSE_EXCHANGE``
+     - when ``TX_ACTIVE`` is set, both passes change nothing, the second fails with ``BUSY`` and the stop is sent
+
+The waiting entry is built at the transmit end from the ESB: the type from the
+state (``TERMINATED`` when terminated, else ``ABORTED``), the delivered
+sequence fields as an abort writes them, and ``HIGH_SEQ_CNT`` as the last
+SEQ_CNT. A termination that meets an abort already waiting replaces it, so only
+``TERMINATED`` is written for that exchange. The exchange cannot be freed
+while ``TX_ACTIVE`` is set, because a close fails, so the end always finds its
+ESB.
+
+The start answer and the stop are registered at the cycle where the operation
+leaves D, so each is a one-cycle pulse in the cycle after. ``TX_DONE``,
+``COMMAND_ERROR`` and the waiting entries go through the placement records
+like every other entry, so they follow the earlier writes of their exchange.
 
 3.5 Placement engine
 --------------------
@@ -584,6 +651,26 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out
      - 1, 4, 1
      - one drop or accept event per frame, at its end pass
+   * - ``s_start_valid``, ``s_start_ready``, ``s_start_slot``, ``s_start_rx_id``, ``s_start_tag``
+     - in/out/in/in/in
+     - 1, 1, 4, 12, 32
+     - transmit start of a ``SEND_SEQUENCE``
+   * - ``m_started_valid``, ``m_started_slot``, ``m_started_ok``, ``m_started_seq_id``, ``m_started_seq_cnt``, ``m_started_ox_id``, ``m_started_d_id``, ``m_started_frame_size``, ``m_started_login_slot``, ``m_started_concurrent``
+     - out
+     - 1, 4, 1, 8, 16, 16, 24, 12, 9, 8
+     - one answer per start, no ready; with ok 0 the refusal entry is already on its way
+   * - ``m_stop_valid``, ``m_stop_rx_id``, ``m_stop_seq_id``
+     - out
+     - 1, 12, 8
+     - one-cycle pulse: stop the active transmit sequence of the exchange at its next frame boundary; the SEQ_ID is ``TX_SEQ_ID`` as the stopping operation read it, so a stop that arrives after that sequence ended leaves the next one alone
+   * - ``s_end_valid``, ``s_end_ready``, ``s_end_frame_only``, ``s_end_rx_id``, ``s_end_tag``, ``s_end_opcode``, ``s_end_status``, ``s_end_flags``
+     - in/out/in/in/in/in/in/in
+     - 1, 1, 1, 16, 32, 8, 8, 4
+     - transmit end of a sequence or of a ``SEND_FRAME`` (frame only); status 0 sent, 1 read error, 2 stopped; the RX_ID is the exchange of a sequence or the header RX_ID of a frame, and ``cfx_top`` fills its upper 4 bits with zeros because the sequencer gives 12
+   * - ``s_end_seq_id``, ``s_end_first_seq_cnt``, ``s_end_last_seq_cnt``, ``s_end_bytes``, ``s_end_ox_id``, ``s_end_d_id``, ``s_end_login_slot``
+     - in
+     - 8, 16, 16, 32, 16, 24, 9
+     - the ``TX_DONE`` fields of the end
    * - ``busy``, ``init_done``
      - out
      - 
@@ -601,7 +688,15 @@ exchange commands to the sequence tracker and scatter loads to the placement
 engine, writes completion entries through the ``cw`` requester, and keeps the
 unsolicited ring's reserved, filled and consumer indices. Commands it rejects
 itself (unknown opcode, range, read error) get their ``COMMAND_ERROR`` entry
-directly.
+directly. The fetcher passes the whole 64-byte entry on. Transmit commands that
+pass their checks go whole to the transmit sequencer on ``m_send_valid``,
+``m_send_ready`` and ``m_send_data[511:0]``, and the executor stalls while the
+sequencer holds them back. They are not counted among the commands whose
+completion an error entry waits for, and the completion writer does not count
+a ``COMMAND_DONE`` or ``COMMAND_ERROR`` of a transmit opcode as the completion
+of such a command. ``TX_FRAMES`` counts the sequencer's ``tx_frame`` pulses
+after one register stage, and ``TX_STATUS`` reads ``tx_active_count`` and
+``tx_waiting_count`` directly.
 
 3.9 Login reclaim
 -----------------
@@ -1145,6 +1240,333 @@ writes ``LOSS`` (gap, 2, 5 to 6) and ``SEQ_DELIVERED`` (2, 4 to 4, ``LOSS``)
 from the record and parks C on the same index k with ``PARK_EXPECTED`` 8 (1,
 1, 0, 0).
 
+3.12 Transmit sequencer
+-----------------------
+
+The transmit sequencer ``cfx_tx`` takes checked ``SEND_SEQUENCE`` and
+``SEND_FRAME`` commands from the command executor, sends their frames on the
+MAC transmit stream and reports each command back to the sequence tracker. It
+is built from the modules below, in the order a frame passes through them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - ``cfx_tx_queue``
+     - 32 waiting commands (one ``cfx_ram_sp`` of 32 x 512 bits), exchange order in flops
+   * - ``cfx_tx_sched``
+     - 16 slots in flops, start operation, stop match, login limit, frame choice
+   * - ``cfx_tx_context``
+     - 48 sequence contexts in flops, frame results, end operation
+   * - ``cfx_tx_fetch``
+     - buffer row reservation, AXI read bursts, frame record and realignment job queues
+   * - ``cfx_tx_align``
+     - read data realignment and row assembly
+   * - ``cfx_tx_buffer``
+     - payload buffer (one ``cfx_ram_sp`` of 256 x 512 bits)
+   * - ``cfx_tx_frame``
+     - frame headers, buffer row reads and the MAC transmit stream
+
+The ports other than the MAC transmit stream are listed below. Their meaning
+is the one given for the start, stop and end operations between the
+sequencer and the sequence tracker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_data``
+     - in/out/in
+     - 1, 1, 512
+     - command entry as read from the ring; ready is low while 32 commands wait
+   * - ``m_start_*``, ``s_started_*``
+     - out/in
+     - 
+     - start operation and its answer, identified by the slot
+   * - ``s_stop_valid``, ``s_stop_rx_id``, ``s_stop_seq_id``
+     - in
+     - 1, 12, 8
+     - stop the sequence of an exchange with this SEQ_ID at a frame boundary
+   * - ``m_end_*``
+     - out
+     - 
+     - end operation with status, SEQ_CNT range and byte count
+   * - ``m_tr_ar_*``, ``m_tr_r_*``
+     - out/in
+     - 
+     - transmit read requester of the AXI manager; ``m_tr_r_ready`` is high outside reset
+   * - ``cfg_port_id``
+     - in
+     - 24
+     - S_ID of sequence frames
+   * - ``tx_frame``
+     - out
+     - 1
+     - one pulse per frame taken by the MAC
+   * - ``tx_active_count``, ``tx_waiting_count``
+     - out
+     - 5, 6
+     - active sequences (slots in use) and commands waiting for a slot
+   * - ``busy``
+     - out
+     - 1
+     - 
+
+3.12.1 Command queue
+^^^^^^^^^^^^^^^^^^^^
+
+A command waits in the queue until it is handed to a slot. It is written to
+the lowest free entry of the queue RAM, and the entry is free again once the
+command has been handed over. Beside the RAM each entry has flops for its
+valid bit, its RX_ID, a tail bit and a pointer to what it waits behind.
+
+The tail of an exchange is its last command, either a waiting entry or the
+sequence context its command was handed to (section 3.12.2). On arrival the
+RX_ID of a ``SEND_SEQUENCE`` is compared with every tail entry and every tail
+context (32 and 48 comparators). The one match becomes the new entry's
+predecessor and loses its tail. When an entry is handed over, its tail bit
+passes to its context, and an entry that waits behind it then waits for that
+context. A context releases the entry behind it when its end operation is
+accepted or its start is refused. An entry is eligible when it is valid, not
+yet chosen and waits for nothing. Sequences of one exchange therefore start in
+command order, each only after the end operation of the one before was
+accepted, and a waiting entry never blocks the entries of other exchanges.
+
+The eligible entries are chosen round-robin, one at a time, and only when a
+slot and a context are free. The chosen entry is read from the RAM and handed
+to a slot two cycles later. Commands are not taken while an entry is being
+read or handed over, because the RAM has one port.
+
+3.12.2 Slots and sequence contexts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every command handed over takes a slot and a sequence context. The slot holds
+what the frame choice needs and is given back once the last frame of the
+sequence has been chosen. The context holds what the frames and the end
+operation need and is kept until the end operation is accepted. A sequence is
+active while it holds a slot and retired from the release of its slot to its
+end operation. At most 16 sequences are active and at most 48 are active or
+retired, so up to 32 sequences can have all their frames chosen and still
+wait for their read data or for the MAC. ``tx_active_count`` and bits 4:0 of
+``TX_STATUS`` count active sequences only.
+
+A ``SEND_SEQUENCE`` slot sends its start operation and waits for the answer.
+A refused start frees the slot and the context without an end operation. An
+accepted start brings the SEQ_ID, first SEQ_CNT, OX_ID, D_ID, login slot,
+concurrent-sequence limit and frame size. The SEQ_CNT of each later frame is
+one more than that of the frame before, modulo 65,536, so the normal and the
+continuously increasing mode differ only in the tracker's answer. The segment
+is the frame size rounded down to a multiple of 4, raised to 256 when
+smaller, and limited to ``MAX_PAYLOAD``, so every frame but the last needs no
+fill. A ``SEND_FRAME`` needs no start, and its context holds the header of its
+command.
+
+The fields of both tables are flops. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Fields
+   * - slot (16)
+     - state, context, RX_ID, SEQ_ID, remaining length (24 bits), next host address, next SEQ_CNT, next Parameter, segment, login slot and limit, stop flags, same-login row
+   * - context (48)
+     - header fields, tag, flags, first and last SEQ_CNT sent, data bytes sent, login slot, frames in the pipeline, sending, stopped, failed, dropped and retired flags
+
+The remaining length is counted down by the length of each frame, so no
+divide is needed. Frame records carry the context, not the slot, so a frame
+chosen before its slot was released is built from the right fields.
+
+3.12.3 Frame choice
+^^^^^^^^^^^^^^^^^^^
+
+A slot is eligible when its start was accepted, it has data left, it is not
+stopped or failed and its login allows it to send. The choice is round-robin
+from the slot after the last one chosen. The chosen slot's fields are
+registered in the next cycle, and in the third cycle the frame is formed, its
+record is queued for fetch and the slot is advanced. A choice is made at most
+every second cycle, and the slot being advanced is not chosen again in that
+cycle, so a single slot gets a frame every third cycle and several slots one
+every second cycle. Frames leave the MAC in the order they are chosen. One
+cycle after its last frame is formed, or once it is stopped or failed and has
+no frame in the choice stages, the slot is released and its sequence
+retired. One slot is released per cycle.
+
+A sequence counts as sending from its first choice until its end operation,
+so a retired sequence still counts. Each slot keeps a row of 48 same-login
+flags, one per context, written when its start answer arrives. The column of
+the answered context is written in every other slot in the same cycle. The
+number of sending contexts in the row is registered, and a slot that is not
+yet sending is eligible only while that number is below the login's limit (a
+limit of 0 counts as 1). A slot answered in a cycle is not eligible in the
+next, because its row is written in that cycle. Single frames are not counted.
+
+3.12.4 Fetch and buffer
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The payload buffer holds 256 rows of 64 bytes, four frames of 2,112 bytes and
+more. Fetch takes a frame only when its rows (length / 64, rounded up) are
+free, so read data is never refused and ``m_tr_r_ready`` stays high. The read
+covers the 32-byte beats from the first payload byte to the last and is split
+into bursts of at most 16 beats that do not cross a 4 KB boundary. Bursts are
+issued back to back, and the number outstanding is bounded only by the free
+rows and the frame record queue. For every frame
+fetch queues a frame record for the frame builder and a realignment job,
+each in a 32-entry queue.
+
+The realigner takes read beats in order. Aligned beat ``j`` of a frame is the
+32 bytes from the buffer offset plus ``32 j``, so it is complete when raw beat
+``j + 1`` arrives. A last aligned beat that ends within the last raw beat is
+written in the next cycle, which is always free, because the next frame's
+first raw beat emits nothing. Bytes past the frame length are zero, which
+gives the fill bytes. Aligned beats are paired into rows, every frame starts
+on a new row, and the read error flag of the frame is queued when its last row
+is written. Row writes take the single RAM port whenever they come, and row
+reads take the other cycles.
+
+3.12.5 Header and transmit
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The frame builder takes the frame record at the head of its queue when the
+frame is complete in the buffer. A frame with a read error, and every frame of
+a stopped or failed sequence, is dropped there together with its rows. Any
+other frame gets its header from the fields of its context. The header is
+queued in a two-entry queue, and the rows are read into a four-row queue. The header fields of sequence frames are set as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - R_CTL, TYPE, DF_CTL
+     - from the command
+   * - D_ID, OX_ID, SEQ_ID
+     - from the start answer
+   * - S_ID
+     - ``cfg_port_id``
+   * - CS_CTL
+     - 0
+   * - RX_ID
+     - from the command
+   * - SEQ_CNT
+     - first SEQ_CNT plus the frame number, modulo 65,536
+   * - Parameter
+     - base plus the frame's offset in the sequence with ``RO``, otherwise the base
+   * - F_CTL
+     - exchange context on every frame, first sequence and relative offset on every frame when asked, end of sequence on the last frame, last sequence and sequence initiative on the last frame when asked, fill bytes on the last frame
+
+A ``SEND_FRAME`` goes out with the header of its command, except that the
+fill bits of F_CTL are set to ``(4 - L mod 4) mod 4``. The decoded flags are
+copies of the F_CTL bits, and ``m_tx_sof_initiate`` is set on the first frame
+of a sequence and on every single frame. The MAC stream is driven from the
+heads of the header and row queues, so a frame follows the previous one
+without an idle cycle.
+
+3.12.6 End, stop and errors
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A retired sequence ends when none of its frames is left in the pipeline, that
+is once its last frame was accepted by the MAC or dropped. Ready contexts are
+taken round-robin into the end register, one per cycle while the tracker
+accepts them. The status is 1 (read error) when a frame was dropped for a read
+error, 2 (stopped) when the sequence was stopped while it still had frames to
+choose or a frame was dropped after the stop, and 0 otherwise. The last
+SEQ_CNT is the one of the last frame sent, or the first minus one when none
+was sent, and the byte count is the data bytes sent. A single frame reports
+its header's SEQ_CNT as first and last.
+
+A stop is registered and compared with the RX_ID and SEQ_ID of every active
+sequence whose start answer has arrived. A matching slot chooses no further
+frame. Frames already complete in the buffer are dropped when they reach the
+frame builder, and at most the two frames whose headers are queued still go
+out. A frame dropped after the stop reports no read error. A slot whose start
+request the tracker has taken but whose answer has not yet arrived keeps the
+SEQ_ID of a stop with its RX_ID, and the stop takes effect when the answer
+carries the same SEQ_ID. Such a sequence ends with no frame. A stop that names
+a retired sequence finds no frame left to choose and changes nothing, so that
+sequence sends every frame and ends as it would without the stop. Every other
+stop is ignored. This covers a close that found the sequence active just
+before its end operation was processed. Its stop names the ended SEQ_ID, so
+it cannot stop the next sequence of the exchange. After a read error the
+failing frame and every later frame of its sequence are dropped.
+
+``busy`` is high while a command waits, a slot or a context is in use, a frame
+is in any queue or a read is outstanding. The clock enable of the unit is
+``rst | busy | s_cmd_valid | s_started_valid | s_stop_valid | m_tr_r_valid``.
+
+3.12.7 Measured rate
+^^^^^^^^^^^^^^^^^^^^
+
+``make test-tx_rate`` and ``make test-tx_rate_small`` measure the MAC rate
+with a read latency of 128 cycles, an always-ready MAC and AXI port, and the
+MAC held while the buffer fills. Multi-frame sequences run on 16 exchanges and
+single-frame sequences on 64. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Buffer alignment
+     - Transfers per cycle
+   * - sequences of 2,112-byte frames
+     - 32-byte aligned
+     - 1.000
+   * - sequences of 2,112-byte frames
+     - offset 13
+     - 1.000
+   * - sequences of 256-byte frames
+     - 32-byte aligned
+     - 1.000
+   * - sequences of 256-byte frames
+     - offset 13
+     - 1.000
+   * - single-frame sequences of 2,112 bytes
+     - 32-byte aligned
+     - 1.000
+   * - single-frame sequences of 2,112 bytes
+     - offset 13
+     - 1.000
+   * - single-frame sequences of 256 bytes
+     - 32-byte aligned
+     - 1.000
+   * - single-frame sequences of 256 bytes
+     - offset 13
+     - 1.000
+   * - single-frame sequences of 128 bytes
+     - 32-byte aligned
+     - 1.000
+   * - single-frame sequences of 128 bytes
+     - offset 13
+     - 1.000
+
+An exchange has at most one sequence in flight, and its next sequence starts
+only after the end operation of the one before. Single-frame sequences of 128
+bytes therefore need about 30 exchanges with commands waiting to cover the
+read latency. On 16 exchanges they reach 0.51 transfers per cycle, and on 32
+exchanges 0.99.
+
+The unit was also synthesized alone by the flow of ``make synth``, with
+``TOP`` and ``DESIGN_NAME`` set to ``cfx_tx`` and the RAMs on fakeram7 macros,
+and its netlist was timed with the same timing script. The results at the slow
+corner, before placement, are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 108,800
+   * - area
+     - 22,713 um\ :sup:`2` (24 % in flops)
+   * - worst setup slack at 3,125 ps
+     - +1,290 ps (exchange order flops of the command queue)
+
 4 Clock Gating
 ==============
 
@@ -1180,9 +1602,33 @@ reads to check the idle target.
    * - 8
      - timer wheel
    * - 9
-     - transmit sequencer (not built)
+     - transmit sequencer
    * - 10
      - login reclaim
+
+The transmit sequencer ``cfx_tx`` runs on bit 9. Its enable is ``rst``, its
+``busy``, a transmit command from the host queues, a start answer or a stop
+from the sequence tracker, or read data on the ``tr`` requester. The sequence
+tracker's enable also includes the sequencer's start and end valids, the AXI
+manager's includes the ``tr`` read address valid, and the registers' includes
+the ``tx_frame`` pulse. The sequencer's connections in ``cfx_top`` are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports of ``cfx_tx``
+     - Connected to
+   * - ``s_cmd_*``
+     - ``m_send_*`` of the host queues
+   * - ``m_start_*``, ``s_started_*``, ``s_stop_*``, ``m_end_*``
+     - the transmit ports of the sequence tracker
+   * - ``m_tr_ar_*``, ``m_tr_r_*``
+     - the ``tr`` read requester of the AXI manager (ID 2)
+   * - ``m_tx_*``
+     - the MAC transmit port of ``cfx_top``
+   * - ``cfg_port_id``, ``tx_frame``, ``tx_active_count``, ``tx_waiting_count``
+     - ``PORT_ID``, ``TX_FRAMES`` and ``TX_STATUS`` of the registers
 
 5 Verification Observation Points
 =================================

@@ -51,6 +51,7 @@ tracker/cfx_tracker_operands.v
 tracker/cfx_tracker_store.v
 tracker/cfx_tracker_terminate.v
 tracker/cfx_tracker_timer.v
+tracker/cfx_tracker_transmit.v
 
 // ---- place -----------------------------------------------------------------
 place/cfx_place.v
@@ -86,6 +87,17 @@ reclaim/cfx_reclaim_map.v
 // ---- timer -----------------------------------------------------------------
 timer/cfx_timer_tick.v
 timer/cfx_timer_wheel.v
+
+// ---- tx --------------------------------------------------------------------
++incdir+tx
+tx/cfx_tx.v
+tx/cfx_tx_align.v
+tx/cfx_tx_buffer.v
+tx/cfx_tx_context.v
+tx/cfx_tx_fetch.v
+tx/cfx_tx_frame.v
+tx/cfx_tx_queue.v
+tx/cfx_tx_sched.v
 
 // ---- top -------------------------------------------------------------------
 cfx_top.v

@@ -55,16 +55,24 @@ module cfx_seq_tracker_checker #(
     input logic                   dec_ssb_we,
     input logic                   dec_inc_valid,
     input logic [            1:0] dec_dec_count,
-    input logic [            1:0] dec_push_count
+    input logic [            1:0] dec_push_count,
+    input logic                   s_start_valid,
+    input logic                   s_start_ready,
+    input logic                   s_end_valid,
+    input logic                   s_end_ready,
+    input logic                   m_started_valid,
+    input logic                   m_stop_valid
 );
 
-  // ---- Reset and initialisation ------------------------------------------------  a_idle_in_reset :
+  // ---- Reset and initialisation ------------------------------------------------
+  a_idle_in_reset :
   assert property (@(posedge clk) rst |-> !s_op_ready && !s_host_ready && !s_check_ready
       && !s_term_ready);
 
   a_no_output_in_reset :
   assert property (@(posedge clk) rst |=> !m_plop_valid && !m_drop_valid && !m_accept_valid
-      && !m_commit_valid && !m_delete_valid && !m_free_valid && !m_seq_inc_valid      && !m_seq_dec_valid && !m_uns_reserve_valid && !m_arm_valid && !m_map_valid);
+      && !m_commit_valid && !m_delete_valid && !m_free_valid && !m_seq_inc_valid
+      && !m_seq_dec_valid && !m_uns_reserve_valid && !m_arm_valid && !m_map_valid);
 
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_op_ready && !s_host_ready);
@@ -141,5 +149,39 @@ module cfx_seq_tracker_checker #(
   a_unpark_with_esb :
   assert property (@(posedge clk) disable iff (rst)
       d_end_pass && held_plan_reg[`CFX_PLAN_PARKED] && dec_ssb_we |-> dec_esb_we);
+
+  // ---- Transmit operations -----------------------------------------------------------
+  a_transmit_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !s_start_ready && !s_end_ready);
+
+  a_transmit_after_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_start_ready && !s_end_ready);
+
+  a_transmit_no_answer_in_reset :
+  assert property (@(posedge clk) rst |=> !m_started_valid && !m_stop_valid);
+
+  a_transmit_ready_with_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      (!s_start_ready || s_start_valid) && (!s_end_ready || s_end_valid) &&
+      !(s_start_ready && s_end_ready));
+
+  // An end goes before a waiting start.
+  a_transmit_end_first :
+  assert property (@(posedge clk) disable iff (rst) s_start_ready |-> !s_end_valid);
+
+  // Exactly one answer per start: a start is answered as it leaves D, so at
+  // most E, S, D and the answer register hold starts not yet answered.
+  int starts_open;
+
+  always @(posedge clk) begin
+    if (rst) starts_open <= 0;
+    else starts_open <= starts_open + int'(s_start_valid && s_start_ready) - int'(m_started_valid);
+  end
+
+  a_transmit_answer_expected :
+  assert property (@(posedge clk) disable iff (rst) m_started_valid |-> starts_open > 0);
+
+  a_transmit_answers_bounded :
+  assert property (@(posedge clk) disable iff (rst) starts_open <= 4);
 
 endmodule

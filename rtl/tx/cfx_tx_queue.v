@@ -1,0 +1,324 @@
+// ============================================================================
+// cfx_tx_queue.v : held send commands in exchange order
+// ============================================================================
+`include "cfx_defs.vh"
+`include "cfx_tx.vh"
+
+module cfx_tx_queue (
+    input wire clk,
+    input wire rst,
+
+    // ---- Commands ----------------------------------------------------------
+    input  wire                  s_cmd_valid,
+    output wire                  s_cmd_ready,
+    input  wire [`CFX_CMD_W-1:0] s_cmd_data,
+
+    // ---- Dispatch to a slot --------------------------------------------------
+    input  wire                                   slot_available,
+    output wire                                   m_dispatch_valid,
+    input  wire                                   m_dispatch_ready,
+    output wire [                 `CFX_CMD_W-1:0] m_dispatch_data,
+    input  wire [          `CFX_TX_CONTEXT_W-1:0] dispatch_context,
+    input  wire [`CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id,
+
+    // ---- Sequences that end ------------------------------------------------------
+    input wire                         s_retire_valid,
+    input wire [`CFX_TX_CONTEXT_W-1:0] s_retire_context,
+    input wire                         s_refuse_valid,
+    input wire [`CFX_TX_CONTEXT_W-1:0] s_refuse_context,
+
+    output wire [`CFX_TX_ENTRY_W:0] held_count,
+    output wire [`CFX_TX_ENTRY_W:0] waiting_count,
+    output wire                     busy
+);
+
+  localparam ENTRIES = `CFX_TX_QUEUE;
+  localparam ENTRY_W = `CFX_TX_ENTRY_W;
+  localparam COUNT_W = `CFX_TX_ENTRY_W + 1;
+  localparam RX_ID_W = `CFX_ESB_W;
+  localparam CONTEXTS = `CFX_TX_CONTEXTS;
+  localparam CONTEXT_W = `CFX_TX_CONTEXT_W;
+
+  reg     [  ENTRIES-1:0] valid_reg;
+  reg     [  ENTRIES-1:0] valid_next;
+  reg     [  ENTRIES-1:0] dispatched_reg;
+  reg     [  ENTRIES-1:0] dispatched_next;
+  reg     [  ENTRIES-1:0] tail_reg;
+  reg     [  ENTRIES-1:0] tail_next;
+  reg     [  ENTRIES-1:0] behind_reg;
+  reg     [  ENTRIES-1:0] behind_next;
+  reg     [  ENTRIES-1:0] on_context_reg;
+  reg     [  ENTRIES-1:0] on_context_next;
+  reg     [ CONTEXTS-1:0] context_tail_reg;
+  reg     [ CONTEXTS-1:0] context_tail_next;
+  reg     [  RX_ID_W-1:0] rx_id_reg          [0:ENTRIES-1];
+  reg     [CONTEXT_W-1:0] ahead_reg          [0:ENTRIES-1];
+  reg     [  ENTRY_W-1:0] free_index_reg;
+  reg     [  ENTRY_W-1:0] free_index_next;
+  reg                     free_any_reg;
+  reg                     free_any_next;
+  reg     [  ENTRY_W-1:0] pointer_reg;
+  reg     [  ENTRY_W-1:0] pointer_next;
+  reg                     pick_valid_reg;
+  reg                     pick_valid_next;
+  reg     [  ENTRY_W-1:0] pick_index_reg;
+  reg     [  ENTRY_W-1:0] pick_index_next;
+  reg                     out_valid_reg;
+  reg                     out_valid_next;
+  reg     [  ENTRY_W-1:0] out_index_reg;
+  reg     [  COUNT_W-1:0] held_count_reg;
+  reg     [  COUNT_W-1:0] held_count_next;
+  reg     [  COUNT_W-1:0] waiting_count_reg;
+  reg     [  COUNT_W-1:0] waiting_count_next;
+
+  reg     [  ENTRIES-1:0] match;
+  reg     [ CONTEXTS-1:0] context_match;
+  reg     [ CONTEXTS-1:0] context_end;
+  reg                     match_any;
+  reg                     match_context;
+  reg     [CONTEXT_W-1:0] match_index;
+  reg     [  ENTRIES-1:0] repoint;
+  reg     [  ENTRIES-1:0] eligible;
+  reg     [  ENTRIES-1:0] eligible_high;
+  reg                     pick_found;
+  reg     [  ENTRY_W-1:0] pick_found_index;
+  integer                 i;
+
+  wire                    accept;
+  wire                    new_frame_only;
+  wire    [  RX_ID_W-1:0] new_rx_id;
+  wire                    pick;
+  wire                    dispatch;
+
+  // ---- Accept ----------------------------------------------------------------
+  // The RAM port is shared, so commands wait while an entry is read or its data
+  // is presented.
+  assign s_cmd_ready = !rst && free_any_reg && !pick_valid_reg && !out_valid_reg;
+  assign accept = s_cmd_valid && s_cmd_ready;
+  assign new_frame_only = (s_cmd_data[`CFX_CMD_OPCODE] == `CFX_CMD_SEND_FRAME);
+  assign new_rx_id = s_cmd_data[RX_ID_W+15:16];
+
+  // ---- Exchange order ----------------------------------------------------------
+  // The last command of an exchange is the tail, either a held entry or the
+  // sequence context it was dispatched to, so at most one tail matches. A new
+  // command waits behind it. A context that ends in this cycle is not waited
+  // on. An end and a refused start can end two contexts in one cycle.
+  always @(*) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      context_end[i] = (s_retire_valid && (s_retire_context == i[CONTEXT_W-1:0])) ||
+          (s_refuse_valid && (s_refuse_context == i[CONTEXT_W-1:0]));
+      context_match[i] = context_tail_reg[i] && !context_end[i] &&
+          (context_rx_id[i*RX_ID_W+:RX_ID_W] == new_rx_id) && !new_frame_only;
+    end
+  end
+
+  always @(*) begin
+    match_any     = 1'b0;
+    match_context = 1'b0;
+    match_index   = {CONTEXT_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      match[i] = valid_reg[i] && tail_reg[i] && (rx_id_reg[i] == new_rx_id) && !new_frame_only;
+      if (match[i]) begin
+        match_any   = 1'b1;
+        match_index = i[CONTEXT_W-1:0];
+      end
+    end
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      if (context_match[i]) begin
+        match_any     = 1'b1;
+        match_context = 1'b1;
+        match_index   = i[CONTEXT_W-1:0];
+      end
+    end
+  end
+
+  // An entry that waits behind the one being dispatched now waits for its
+  // context.
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      repoint[i] = behind_reg[i] && !on_context_reg[i] &&
+          (ahead_reg[i] == {{(CONTEXT_W - ENTRY_W) {1'b0}}, out_index_reg});
+    end
+  end
+
+  // ---- Round-robin pick ------------------------------------------------------------
+  always @(*) begin
+    pick_found       = 1'b0;
+    pick_found_index = {ENTRY_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      eligible[i]      = valid_reg[i] && !dispatched_reg[i] && !behind_reg[i];
+      eligible_high[i] = eligible[i] && (i[ENTRY_W-1:0] >= pointer_reg);
+    end
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (eligible[i]) begin
+        pick_found       = 1'b1;
+        pick_found_index = i[ENTRY_W-1:0];
+      end
+    end
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (eligible_high[i]) begin
+        pick_found_index = i[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  assign pick = pick_found && slot_available && !pick_valid_reg && !out_valid_reg;
+  assign dispatch = m_dispatch_valid && m_dispatch_ready;
+
+  // ---- Entry state -------------------------------------------------------------------
+  always @(*) begin
+    valid_next         = valid_reg;
+    dispatched_next    = dispatched_reg;
+    tail_next          = tail_reg;
+    behind_next        = behind_reg;
+    on_context_next    = on_context_reg;
+    context_tail_next  = context_tail_reg;
+    pointer_next       = pointer_reg;
+    pick_valid_next    = pick;
+    pick_index_next    = pick_index_reg;
+    out_valid_next     = out_valid_reg;
+    held_count_next    = held_count_reg;
+    waiting_count_next = waiting_count_reg;
+
+    // contexts that end release the entries behind them
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      if (context_end[i]) begin
+        context_tail_next[i] = 1'b0;
+      end
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (behind_reg[i] && on_context_reg[i] && context_end[ahead_reg[i]]) begin
+        behind_next[i] = 1'b0;
+      end
+    end
+
+    // dispatch frees the entry, and its tail passes to its context
+    if (dispatch) begin
+      valid_next[out_index_reg]           = 1'b0;
+      dispatched_next[out_index_reg]      = 1'b0;
+      tail_next[out_index_reg]            = 1'b0;
+      context_tail_next[dispatch_context] = tail_reg[out_index_reg];
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (repoint[i]) begin
+          on_context_next[i] = 1'b1;
+        end
+      end
+    end
+
+    // accept
+    if (accept) begin
+      valid_next[free_index_reg]      = 1'b1;
+      dispatched_next[free_index_reg] = 1'b0;
+      tail_next[free_index_reg]       = !new_frame_only;
+      behind_next[free_index_reg]     = match_any;
+      on_context_next[free_index_reg] = match_context;
+      if (match_any && !match_context) begin
+        tail_next[match_index[ENTRY_W-1:0]] = 1'b0;
+      end
+      if (match_context) begin
+        context_tail_next[match_index] = 1'b0;
+      end
+    end
+
+    // pick, read, present
+    if (pick) begin
+      dispatched_next[pick_found_index] = 1'b1;
+      pick_index_next                   = pick_found_index;
+      pointer_next                      = pick_found_index + 1'b1;
+    end
+    if (pick_valid_reg) begin
+      out_valid_next = 1'b1;
+    end else if (dispatch) begin
+      out_valid_next = 1'b0;
+    end
+
+    // counts
+    held_count_next = held_count_reg + {{(COUNT_W - 1) {1'b0}}, accept} -
+        {{(COUNT_W - 1) {1'b0}}, dispatch};
+    if (accept && !pick) begin
+      waiting_count_next = waiting_count_reg + 1'b1;
+    end else if (!accept && pick) begin
+      waiting_count_next = waiting_count_reg - 1'b1;
+    end
+  end
+
+  // ---- Free entry ------------------------------------------------------------------------
+  always @(*) begin
+    free_any_next   = 1'b0;
+    free_index_next = {ENTRY_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!valid_next[i]) begin
+        free_any_next   = 1'b1;
+        free_index_next = i[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  // ---- Entry RAM ---------------------------------------------------------------------------
+  cfx_ram_sp #(
+      .DEPTH(ENTRIES),
+      .WIDTH(`CFX_CMD_W)
+  ) ram (
+      .clk  (clk),
+      .en   (accept || pick_valid_reg),
+      .we   (accept),
+      .addr (accept ? free_index_reg : pick_index_reg),
+      .wdata(s_cmd_data),
+      .rdata(m_dispatch_data)
+  );
+
+  // ---- Registers -----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg         <= {ENTRIES{1'b0}};
+      dispatched_reg    <= {ENTRIES{1'b0}};
+      tail_reg          <= {ENTRIES{1'b0}};
+      behind_reg        <= {ENTRIES{1'b0}};
+      on_context_reg    <= {ENTRIES{1'b0}};
+      context_tail_reg  <= {CONTEXTS{1'b0}};
+      free_index_reg    <= {ENTRY_W{1'b0}};
+      free_any_reg      <= 1'b1;
+      pointer_reg       <= {ENTRY_W{1'b0}};
+      pick_valid_reg    <= 1'b0;
+      out_valid_reg     <= 1'b0;
+      held_count_reg    <= {COUNT_W{1'b0}};
+      waiting_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      valid_reg         <= valid_next;
+      dispatched_reg    <= dispatched_next;
+      tail_reg          <= tail_next;
+      behind_reg        <= behind_next;
+      on_context_reg    <= on_context_next;
+      context_tail_reg  <= context_tail_next;
+      free_index_reg    <= free_index_next;
+      free_any_reg      <= free_any_next;
+      pointer_reg       <= pointer_next;
+      pick_valid_reg    <= pick_valid_next;
+      out_valid_reg     <= out_valid_next;
+      held_count_reg    <= held_count_next;
+      waiting_count_reg <= waiting_count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    pick_index_reg <= pick_index_next;
+    if (pick_valid_reg) begin
+      out_index_reg <= pick_index_reg;
+    end
+    if (accept) begin
+      rx_id_reg[free_index_reg] <= new_rx_id;
+      ahead_reg[free_index_reg] <= match_index;
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (dispatch && repoint[i]) begin
+        ahead_reg[i] <= dispatch_context;
+      end
+    end
+  end
+
+  assign m_dispatch_valid = out_valid_reg;
+  assign held_count       = held_count_reg;
+  assign waiting_count    = waiting_count_reg;
+  assign busy             = (held_count_reg != {COUNT_W{1'b0}}) || out_valid_reg;
+
+endmodule
