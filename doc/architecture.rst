@@ -1058,11 +1058,17 @@ corner, before placement, are listed below.
    * - Figure
      - Value
    * - cells
-     - 108,800
+     - 197,867 (102,690 in the sequence contexts)
    * - area
-     - 22,713 um\ :sup:`2` (24 % in flops)
+     - 33,759 um\ :sup:`2` (27 % in flops, 12,900 um\ :sup:`2` in the sequence contexts)
    * - worst setup slack at 3,125 ps
-     - +1,290 ps (exchange order flops of the command queue)
+     - +1,166 ps (start answer port to the context fields)
+
+The 48 sequence contexts hold about 13,000 flops. On the rate test a build
+with 32 contexts also reaches 1.000 transfers per cycle for 128-byte
+sequences, and one with 28 reaches 0.89. The larger table leaves room for
+start and end operations that take longer than the one to four cycles of the
+testbench.
 
 4 Clock Gating
 ==============
