@@ -250,10 +250,197 @@ of a frame is its payload length less its fill bytes.
 4.3 MAC transmit
 ----------------
 
-The transmit stream has the same form as the receive stream, driven by the
-engine, with the prefix ``m_tx_`` and without a CRC flag (the MAC computes the
-CRC). ``m_tx_valid`` never falls before its transfer. The transmit sequencer is
-not built in this release (section 17), so ``m_tx_valid`` is held low.
+The transmit stream has the form of the receive stream, driven by the engine.
+A frame is one header transfer followed by zero or more payload transfers, and
+a transfer takes place in a cycle where ``m_tx_valid`` and ``m_tx_ready`` are
+both high. Once ``m_tx_valid`` is high it stays high, with all outputs stable,
+until the transfer takes place. The MAC may hold ``m_tx_ready`` low on any
+transfer. There is no CRC flag, because the MAC computes the CRC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_tx_valid``
+     - out
+     - 1
+     - transfer valid
+   * - ``m_tx_ready``
+     - in
+     - 1
+     - MAC accepts the transfer
+   * - ``m_tx_header``
+     - out
+     - 1
+     - this transfer is the header transfer of a frame
+   * - ``m_tx_r_ctl``
+     - out
+     - 8
+     - R_CTL (header transfers)
+   * - ``m_tx_d_id``
+     - out
+     - 24
+     - D_ID
+   * - ``m_tx_cs_ctl``
+     - out
+     - 8
+     - CS_CTL
+   * - ``m_tx_s_id``
+     - out
+     - 24
+     - S_ID
+   * - ``m_tx_type``
+     - out
+     - 8
+     - TYPE
+   * - ``m_tx_f_ctl``
+     - out
+     - 24
+     - F_CTL
+   * - ``m_tx_seq_id``
+     - out
+     - 8
+     - SEQ_ID
+   * - ``m_tx_df_ctl``
+     - out
+     - 8
+     - DF_CTL
+   * - ``m_tx_seq_cnt``
+     - out
+     - 16
+     - SEQ_CNT
+   * - ``m_tx_ox_id``
+     - out
+     - 16
+     - OX_ID
+   * - ``m_tx_rx_id``
+     - out
+     - 16
+     - RX_ID
+   * - ``m_tx_parameter``
+     - out
+     - 32
+     - Parameter
+   * - ``m_tx_flags``
+     - out
+     - 11
+     - ``m_tx_f_ctl`` decoded as in table 4.2.1
+   * - ``m_tx_sof_initiate``
+     - out
+     - 1
+     - the frame is the first frame of a sequence (SOFi3)
+   * - ``m_tx_data``
+     - out
+     - 256
+     - payload, first byte in bits 7:0
+   * - ``m_tx_bytes``
+     - out
+     - 6
+     - valid bytes of a last payload beat, 1 to 32; 32 on other payload beats
+   * - ``m_tx_last``
+     - out
+     - 1
+     - last transfer of the frame
+
+Header fields are valid on header transfers and payload fields on payload
+transfers. The payload of a frame is its data bytes followed by its fill bytes,
+which are zero, so ``m_tx_bytes`` of the last beat counts the fill. A frame
+without payload is a header transfer with ``m_tx_last`` set.
+
+Frames come from the two transmit commands of section 11.1. A
+``SEND_SEQUENCE`` sends the L bytes at its host address as one sequence of the
+exchange named by its RX_ID. The segment size is the smaller of ``RX_SIZE`` of
+the exchange's login and ``MAX_PAYLOAD``. Every frame but the last carries one
+segment, and the last carries the rest, 1 byte to one segment. The frames carry
+the header fields listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - R_CTL, TYPE, DF_CTL
+     - from the command
+   * - D_ID
+     - the S_ID of the exchange (the peer's N_Port ID)
+   * - S_ID
+     - ``PORT_ID``
+   * - CS_CTL
+     - 0
+   * - SEQ_ID
+     - the SEQ_ID of the exchange's previous transmitted sequence plus one, wrapping from FFh to 00h; the first transmitted sequence of an exchange has 01h
+   * - SEQ_CNT
+     - first frame as in section 8.3, then one more per frame, wrapping from FFFFh to 0000h
+   * - OX_ID
+     - the OX_ID of the exchange
+   * - RX_ID
+     - the RX_ID of the exchange
+   * - Parameter
+     - with ``RO`` the Parameter base plus the byte offset of the frame's first data byte in the sequence, otherwise the Parameter base
+   * - ``m_tx_sof_initiate``
+     - set on the first frame
+
+In normal SEQ_CNT mode the first frame has SEQ_CNT 0. In continuously
+increasing mode it has the exchange's next SEQ_CNT, which is one counter for
+both directions. It is one more than the last SEQ_CNT received or sent on the
+exchange, and the first sequence of an exchange starts at 0. The F_CTL bits of
+a ``SEND_SEQUENCE`` frame are listed below. Every other F_CTL bit is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - F_CTL bit
+     - Name
+     - Value
+   * - 23
+     - exchange context
+     - 1 (sent by the exchange responder)
+   * - 22
+     - sequence context
+     - 0 (sent by the sequence initiator)
+   * - 21
+     - first sequence
+     - ``FIRST_SEQ`` of the command, on every frame
+   * - 20
+     - last sequence
+     - ``LAST_SEQ`` of the command, on the last frame only
+   * - 19
+     - end of sequence
+     - 1 on the last frame only
+   * - 16
+     - sequence initiative transferred
+     - ``SEQ_INIT`` of the command, on the last frame only
+   * - 3
+     - relative offset present
+     - ``RO`` of the command, on every frame
+   * - 1:0
+     - fill bytes
+     - (4 - n mod 4) mod 4 on the last frame, where n is its data length; 0 on other frames
+
+``RX_SIZE`` is a multiple of 4 for every login that PLOGI gives. A value that
+is not is used as given, and the frames before the last then have a payload
+that is not a multiple of 4 and no fill.
+
+A ``SEND_FRAME`` sends one frame with the header of its command entry as
+given, except that F_CTL bits 1:0 are set to (4 - L mod 4) mod 4.
+``m_tx_flags`` is decoded from the F_CTL sent, and ``m_tx_sof_initiate`` is
+set. The payload is the L bytes at the command's host address and its fill.
+
+A frame is sent only after all of its payload has been read from host memory
+without an error response. Frames of up to 16 sequences are interleaved frame
+by frame, in round-robin order over the sequencer slots (section 11.1). After a
+frame of one slot, the next frame comes from the next slot in slot order whose
+frame is ready to send, so a slot whose payload has not yet arrived is passed
+over for that turn. Frames of one sequence are sent in SEQ_CNT order. At most
+``CONCURRENT_SEQ`` sequences of one login send at a time, and a started
+sequence beyond that sends no frame until one of them ends.
+
+A reset ends the frame in progress without its last transfer, and the MAC
+must discard such a frame. Transmit commands held in the sequencer are lost and
+produce no entry, and ``TX_FRAMES`` returns to zero.
 
 4.4 AXI manager
 ---------------
@@ -295,14 +482,16 @@ The IDs in use are listed below.
      - scatter page lists
    * - 2
      - completion ring entries
-     - transmit payload (not built)
+     - transmit payload
 
 Write data follows the order of the write addresses. A write response other
 than OKAY on a data burst is reported in the completion of the sequence whose
 data it carried (flag ``WRITE_ERROR``). A response error on a ring write sets
 ``IRQ_STATUS.AXI_ERROR`` and the write error status of the slot or entry. A
 read error on a command entry produces a ``COMMAND_ERROR`` entry with reason
-``READ``.
+``READ``. A read error on transmit payload ends the sequence or frame with
+``TX_DONE`` reason 1 (section 11.2). Transmit payload is read from any byte
+alignment, in bursts that follow the rules above.
 
 4.5 APB subordinate
 -------------------
@@ -972,7 +1161,9 @@ engine reads entries in order while ``CMD_CONSUMER`` differs from
      - host address of the page list (``N`` 8-byte entries)
 
 The opcodes are listed below. Every command produces exactly one
-``COMMAND_DONE`` or ``COMMAND_ERROR`` entry carrying its tag and opcode.
+``COMMAND_DONE`` or ``COMMAND_ERROR`` entry carrying its tag and opcode,
+except that a ``SEND_SEQUENCE`` or ``SEND_FRAME`` produces exactly one
+``TX_DONE`` or one ``COMMAND_ERROR``.
 
 .. list-table::
    :header-rows: 1
@@ -985,10 +1176,10 @@ The opcodes are listed below. Every command produces exactly one
      - load the page list and attach the buffer to the exchange; error ``BUSY`` when a buffer is already attached
    * - 02h
      - ``SEND_SEQUENCE``
-     - not built; error ``OPCODE``
+     - send L bytes of host memory as one sequence of the exchange (section 4.3)
    * - 03h
      - ``SEND_FRAME``
-     - not built; error ``OPCODE``
+     - send one frame with the header given, outside any exchange state
    * - 04h
      - ``ABORT_EXCHANGE``
      - abort the exchange (section 9.4)
@@ -1006,6 +1197,105 @@ range, range, page list read error (``READ``), ESB not valid (``RX_ID``),
 ``TERMINATED``, ``BUSY``. The engine reads up to four entries ahead, and
 ``CMD_CONSUMER`` advances when an entry has been read. Entries that the host
 queues reject themselves are written after every earlier command's entry.
+
+A ``SEND_SEQUENCE`` entry holds the fields below. Bytes that are not listed
+are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - opcode 02h
+   * - 3:2
+     - RX_ID
+   * - 7:4
+     - tag
+   * - 11:8
+     - length L in bytes, 1 to 16,777,215
+   * - 27:20
+     - host byte address of the payload, any alignment, contiguous
+   * - 28
+     - R_CTL
+   * - 29
+     - TYPE
+   * - 30
+     - DF_CTL
+   * - 31
+     - flags: bit 0 ``FIRST_SEQ``, bit 1 ``LAST_SEQ``, bit 2 ``SEQ_INIT`` (pass the sequence initiative with the last frame), bit 3 ``RO`` (Parameter carries the relative offset)
+   * - 35:32
+     - Parameter base
+
+A ``SEND_FRAME`` entry holds the fields below. The header words are in the
+order of the frame header, each in the byte order of the entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - opcode 03h
+   * - 7:4
+     - tag
+   * - 11:8
+     - length L in bytes, 0 to ``MAX_PAYLOAD``
+   * - 27:20
+     - host byte address of the payload, any alignment
+   * - 43:40
+     - word 0: R_CTL (bits 31:24), D_ID (23:0)
+   * - 47:44
+     - word 1: CS_CTL (31:24), S_ID (23:0)
+   * - 51:48
+     - word 2: TYPE (31:24), F_CTL (23:0)
+   * - 55:52
+     - word 3: SEQ_ID (31:24), DF_CTL (23:16), SEQ_CNT (15:0)
+   * - 59:56
+     - word 4: OX_ID (31:16), RX_ID (15:0)
+   * - 63:60
+     - word 5: Parameter
+
+A transmit command is checked in two steps. When it is read, after the entry
+read and the opcode, a ``SEND_SEQUENCE`` fails with ``RX_ID`` when its RX_ID
+is at or above the exchange count and with ``RANGE`` when L is 0 or above
+16,777,215. A ``SEND_FRAME`` fails with ``RANGE`` when L is above
+``MAX_PAYLOAD``. These errors are written in ring order. A command that passes
+goes to the transmit sequencer, which holds up to 32 commands. When it is
+full, the reading of command entries stalls until a command leaves it.
+
+The sequencer has 16 slots, and a slot holds one active sequence or frame.
+Each exchange has at most one active sequence. A later ``SEND_SEQUENCE`` of an
+exchange waits, in ring order, until the active one has ended, and it never
+holds up the commands of other exchanges. A ``SEND_FRAME`` waits only for a
+free slot. A waiting ``SEND_SEQUENCE`` is started when it is the oldest
+waiting command of its exchange, no sequence of the exchange is active and a
+slot is free. The start checks the exchange in the order below, and a command
+that fails is reported in a ``COMMAND_ERROR`` entry and sends nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check at the start
+     - Reason
+   * - ESB not valid
+     - ``RX_ID``
+   * - exchange terminated
+     - ``TERMINATED``
+   * - exchange ended, discarding or aborting
+     - ``STATE``
+   * - the port does not hold the sequence initiative
+     - ``INITIATIVE``
+
+The port takes the sequence initiative when it accepts a frame with the
+end-of-sequence and sequence-initiative flags. It gives the initiative away
+when a ``SEND_SEQUENCE`` with ``SEQ_INIT`` has sent all of its frames. A new
+exchange opens without it. The FCP command frame that opens an exchange
+usually transfers the initiative, which gives it to the port.
+
+The ``TX_DONE`` and ``COMMAND_ERROR`` entries of transmit commands that reach
+the sequencer are written when the command ends or its start fails, so they
+do not keep ring order with the entries of other commands.
 
 11.2 Completion ring
 --------------------
@@ -1059,7 +1349,9 @@ and that sequence's result, a ``FIRST_MISSING`` loss, ``LIMIT`` or
 ``REFUSED``, the operation's own
 ``LOSS``, its sequence's result, a held sequence released by it, another
 sequence discarded with it, ``ABORTED`` or ``TERMINATED``, and last
-``COMMAND_DONE`` or ``COMMAND_ERROR``.
+``COMMAND_DONE`` or ``COMMAND_ERROR``. An abort or termination that
+finds a transmit sequence of its exchange active writes its ``ABORTED`` or
+``TERMINATED`` entry right after that sequence's ``TX_DONE``.
 
 A ``REFUSED`` entry carries the frame header in bits 255:64 instead of the
 fields above, in the layout of the unsolicited descriptor (word 0, R_CTL and
@@ -1097,13 +1389,64 @@ D_ID, in bits 255:224, Parameter in bits 95:64).
      - a terminated exchange has quiesced (section 9.5)
    * - 09h
      - ``TX_DONE``
-     - not built
+     - a ``SEND_SEQUENCE`` or ``SEND_FRAME`` ended; reason 0 sent, 1 read error, 2 stopped
    * - 0Ah
      - ``COMMAND_DONE``
      - a command finished
    * - 0Bh
      - ``COMMAND_ERROR``
-     - a command failed; reason 1 opcode, 2 RX_ID, 3 busy, 4 range, 5 read error, 6 terminated
+     - a command failed; reason 1 opcode, 2 RX_ID, 3 busy, 4 range, 5 read error, 6 terminated, 7 initiative, 8 state
+
+A ``TX_DONE`` entry holds the fields below. Fields that are not listed are
+zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - ``SEND_SEQUENCE``
+     - ``SEND_FRAME``
+   * - reason
+     - 0 all frames sent, 1 a payload read failed, 2 stopped by an abort, close or termination before its last frame
+     - 0 sent, 1 the payload read failed
+   * - flags
+     - ``LAST_SEQ`` and ``SEQ_INIT`` as the command asked, only with reason 0; ``EXCH_ENDED`` when the sequence ended the exchange; ``SEQ_ID_VALID``
+     - ``SEQ_ID_VALID``
+   * - RX_ID, OX_ID
+     - of the exchange
+     - from the header
+   * - S_ID
+     - the peer's N_Port ID
+     - D_ID of the header
+   * - SEQ_ID
+     - SEQ_ID of the sequence
+     - from the header
+   * - first SEQ_CNT
+     - SEQ_CNT of the first frame
+     - from the header
+   * - last SEQ_CNT
+     - SEQ_CNT of the last frame sent; the first less one when no frame was sent
+     - from the header
+   * - byte count
+     - data bytes sent, without fill
+     - L when sent, 0 otherwise
+   * - login slot
+     - login of the exchange
+     - 0
+   * - command tag, opcode
+     - from the command
+     - from the command
+
+A sequence ends with reason 0 exactly when all of its frames were sent. With
+reason 1 the frames before the one whose payload read failed were sent, and
+that frame and every later one were not. With reason 2 every frame that had
+begun when the stop reached the sequencer was sent whole, and no later one
+was. When a ``SEND_SEQUENCE`` with ``LAST_SEQ`` ends with reason 0 on an open
+exchange, the exchange ends as at the completion of a received last sequence
+(section 8.6), and ``TX_DONE`` has ``EXCH_ENDED`` set. A ``SEND_SEQUENCE``
+with ``SEQ_INIT`` that ends with reason 0 gives the initiative away. In
+continuously increasing SEQ_CNT mode the exchange's next SEQ_CNT becomes the
+last SEQ_CNT of ``TX_DONE`` plus one, whatever the reason.
 
 11.3 Unsolicited ring
 ---------------------
@@ -1262,6 +1605,14 @@ The registers are listed below. Reset values are zero unless given.
      - ``TIMER_CHECKS``
      - RW
      - sequence checks sent by the timer wheel; saturating; a write clears
+   * - 0C0h
+     - ``TX_FRAMES``
+     - RO
+     - frames accepted by the MAC transmit port; wraps at 32 bits
+   * - 0C4h
+     - ``TX_STATUS``
+     - RO
+     - [4:0] sequencer slots in use, [13:8] transmit commands held that have not started
    * - 100h to 13Ch
      - ``DROP_COUNT[0..15]``
      - RW
@@ -1399,6 +1750,24 @@ arrival at the pipeline, and each outcome below follows from that order.
      - the exchange is terminated once, by the first of the two, and reported once
    * - terminate request and an ESB index closed and opened again
      - the request acts on the exchange that holds the index when it is executed, and leaves it unless that exchange's login is stale too
+   * - ABTS or ``ABORT_EXCHANGE`` and an active transmit sequence of the exchange
+     - the exchange is aborting as in section 9.4 and the sequence stops at its next frame boundary; its ``TX_DONE`` (reason 2, or 0 when its last frame had begun) is followed by ``ABORTED``
+   * - termination and an active transmit sequence of the exchange
+     - as for an abort, with ``TERMINATED`` after the ``TX_DONE``
+   * - ``CLOSE_EXCHANGE`` and an active transmit sequence of the exchange
+     - the close fails with ``BUSY`` and changes nothing else, and the sequence stops as for an abort; the host repeats the close after the ``TX_DONE``
+   * - abort, close or termination and a ``SEND_SEQUENCE`` of the exchange that has not started
+     - the start that comes after it in the pipeline fails (``STATE``, ``RX_ID`` after a close, ``TERMINATED``)
+   * - two ``SEND_SEQUENCE`` commands of one exchange
+     - the second waits until the first has ended, and its start sees the state the first left: after ``SEQ_INIT`` it fails (``INITIATIVE``), after ``LAST_SEQ`` it fails (``STATE``)
+   * - ``SEND_SEQUENCE`` and the received frame that passes the initiative to the port
+     - applied in pipeline order; a start before the frame's end pass fails (``INITIATIVE``)
+   * - a received frame while the port holds the initiative or sends a sequence of the exchange
+     - handled by sections 8 and 9 as any other frame; the initiative stays with the port and the transmit sequence goes on
+   * - received frames and transmit ends in continuously increasing SEQ_CNT mode
+     - one next SEQ_CNT per exchange; a received frame moves it as in section 8.2, the end of a transmit sequence sets it to the sequence's last SEQ_CNT plus one, in pipeline order
+   * - 17 or more exchanges with transmit sequences
+     - 16 are active; each further one waits for a free slot, in ring order
    * - login command during a reclaim pass
      - ignored while ``BUSY`` is set; the next command runs after ``DONE``
    * - two commands
@@ -1491,6 +1860,8 @@ make target that measured it.
      - at most 40 cycles from the acceptance of a frame's last payload beat to the acceptance of the last W beat of its payload, with AWREADY and WREADY always high
    * - write-response latency at full rate
      - up to 128 cycles from the last W beat of a burst to its B response
+   * - transmit rate
+     - back-to-back frames of 128 bytes or more at one transfer per cycle to the MAC, with ``m_tx_ready`` high and AXI read latency up to 128 cycles, at full receive rate at the same time
    * - idle
      - 1,000 cycles after the last transfer on any port, every unit clock enable is low except the timer tick
    * - clock
@@ -1523,9 +1894,6 @@ by the protocol model.
 
 17 Not Built in This Release
 ============================
-
-The transmit sequencer is not built yet: ``m_tx_valid`` is held low, and
-``SEND_SEQUENCE`` and ``SEND_FRAME`` fail with ``OPCODE``.
 
 The parked opening of a sequence (Coalinga-FC2 Microarchitecture, section 6)
 is not built. A frame that opens a sequence while another sequence of its
