@@ -222,6 +222,43 @@ int ref_dpi_expected_byte(long long addr, int *expected, int *tolerated,
   return b.expected > 0 || b.tolerated;
 }
 
+/* ---- Transmit ----------------------------------------------------------- */
+int ref_dpi_tx_command(int opcode, int rx_id, int tag, int length,
+                       long long addr, int r_ctl, int type, int df_ctl,
+                       int flags, int parameter, int word0, int word1,
+                       int word2, int word3, int word4, int word5,
+                       int entry_read_error) {
+  ref_tx_command_t c;
+  memset(&c, 0, sizeof(c));
+  c.opcode = (uint8_t)opcode;
+  c.rx_id = (uint16_t)rx_id;
+  c.tag = (uint32_t)tag;
+  c.length = (uint32_t)length;
+  c.addr = (uint64_t)addr;
+  c.r_ctl = (uint8_t)r_ctl;
+  c.type = (uint8_t)type;
+  c.df_ctl = (uint8_t)df_ctl;
+  c.flags = (uint8_t)flags;
+  c.parameter = (uint32_t)parameter;
+  c.header[0] = (uint32_t)word0;
+  c.header[1] = (uint32_t)word1;
+  c.header[2] = (uint32_t)word2;
+  c.header[3] = (uint32_t)word3;
+  c.header[4] = (uint32_t)word4;
+  c.header[5] = (uint32_t)word5;
+  c.entry_read_error = entry_read_error;
+  return ref_tx_command(&c);
+}
+
+void ref_dpi_tx_read_error(long long lo, long long hi) {
+  ref_tx_read_error((uint64_t)lo, (uint64_t)hi);
+}
+void ref_dpi_tx_clear_read_errors(void) { ref_tx_clear_read_errors(); }
+int ref_dpi_tx_pending(void) { return ref_tx_pending(); }
+int ref_dpi_tx_active(void) { return ref_tx_active(); }
+int ref_dpi_tx_waiting(void) { return ref_tx_waiting(); }
+int ref_dpi_tx_sent(int tag) { return ref_tx_sent((uint32_t)tag); }
+
 #ifdef __cplusplus
 }
 #endif

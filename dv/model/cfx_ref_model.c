@@ -581,6 +581,7 @@ void ref_reset(const ref_config_t *config) {
   tag_ways = (tag_way_t *)calloc(tag_sets * TAG_WAYS, sizeof(tag_way_t));
   ref_pagemap_init(&expect_map, sizeof(expect_page_t));
   last_error[0] = 0;
+  ref_tx_reset();
 }
 
 void ref_set_port_id(uint32_t value) { port_id = value & 0xFFFFFF; }
@@ -1094,6 +1095,7 @@ static void terminate_exchange(int id) {
   tag_delete(e);
   close_all_silently(e);
   exch_entry(REF_CPL_TERMINATED, id);
+  if (!quiet) ref_tx_quiesce(id);
 }
 
 static void abort_exchange(int id) {
@@ -1117,6 +1119,7 @@ static void abort_exchange(int id) {
   if (e->highest_valid)
     set_field(entry->bytes, entry->care, CPL_SEQ_CNT_LAST, 16,
               e->highest_cnt);
+  if (!quiet) ref_tx_quiesce(id);
 }
 
 /* ---- Unsolicited ring --------------------------------------------------- */
@@ -1275,6 +1278,8 @@ int ref_command(const ref_command_t *c) {
     check_conflict(id, "ABORT_EXCHANGE");
     abort_exchange(id);
   }
+  if (!error && c->opcode == REF_CMD_CLOSE_EXCHANGE && ref_tx_close(id))
+    error = REF_CMDERR_BUSY;
   if (!error && c->opcode == REF_CMD_CLOSE_EXCHANGE) {
     exch_t *e = &exchs[id];
     loss_t l;
@@ -1947,6 +1952,8 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
                                     : REF_FC_MIDDLE;
 
   /* ---- completion ---- */
+  if ((h->flags & REF_RXF_END_SEQ) && (h->flags & REF_RXF_SEQ_INIT))
+    ref_tx_take_initiative(id);
   if (h->flags & REF_RXF_END_SEQ) {
     s->end_flags = h->flags;
     complete(id, s);
@@ -2164,4 +2171,57 @@ void ref_format_completion(const uint8_t bytes[32], char *text, size_t size) {
            (unsigned)get_bits(bytes, CPL_LOGIN_SLOT, 16),
            (unsigned)get_bits(bytes, CPL_CMD_TAG, 32),
            (unsigned)get_bits(bytes, CPL_CMD_OPCODE, 8));
+}
+
+/* ---- Transmit hooks ----------------------------------------------------- */
+int ref_exch_view(int id, ref_exch_view_t *view) {
+  const exch_t *e;
+  memset(view, 0, sizeof(*view));
+  if (id < 0 || id >= exch_ids) return -1;
+  e = &exchs[id];
+  view->live = e->live;
+  view->state = e->state;
+  view->s_id = e->s_id;
+  view->ox_id = e->ox_id;
+  view->rx_id = e->rx_id;
+  view->slot = e->slot;
+  view->param = e->param;
+  view->cnt_started = e->cnt_started;
+  view->next_cnt = e->next_cnt;
+  return 0;
+}
+
+int ref_exch_by_index(uint16_t rx_id) { return exch_by_index(rx_id); }
+unsigned ref_exch_limit(void) { return exch_count; }
+unsigned ref_max_payload(void) { return cfg.max_payload; }
+uint32_t ref_port_id(void) { return port_id; }
+
+void ref_exch_tx_end(int id, uint16_t next_cnt, int ends) {
+  exch_t *e = &exchs[id];
+  if (LP_SEQCNT_CI(e->param)) {
+    e->next_cnt = next_cnt;
+    e->cnt_started = 1;
+  }
+  if (ends) end_exchange(e);
+}
+
+int ref_cpl_pop_last(ref_completion_t *entry) {
+  if (cpl_tail == cpl_head) return 0;
+  *entry = cpl_queue[--cpl_tail];
+  return 1;
+}
+
+ref_completion_t *ref_cpl_new(int type, int stream, int exch) {
+  return cpl_push(type, stream, exch);
+}
+
+ref_completion_t *ref_cpl_push_copy(const ref_completion_t *entry) {
+  ref_completion_t *copy = cpl_push(0, entry->stream, entry->exch);
+  *copy = *entry;
+  return copy;
+}
+
+void ref_cpl_field(ref_completion_t *entry, unsigned lo, unsigned width,
+                   uint64_t value) {
+  set_field(entry->bytes, entry->care, lo, width, value);
 }

@@ -104,7 +104,9 @@ enum ref_cmd_error {
   REF_CMDERR_BUSY = 3,
   REF_CMDERR_RANGE = 4,
   REF_CMDERR_READ = 5,
-  REF_CMDERR_TERMINATED = 6
+  REF_CMDERR_TERMINATED = 6,
+  REF_CMDERR_INITIATIVE = 7,
+  REF_CMDERR_STATE = 8
 };
 
 enum ref_login_op {
@@ -214,7 +216,12 @@ typedef struct {
  * (byte 0 = bits 7:0); care has a 1 in every bit that is checked. The RX_ID
  * field of an exchange entry is zero with care clear; it is the RX_ID bound
  * to exch. The phase bit is never set here. */
-enum ref_stream { REF_STREAM_EXCH = 0, REF_STREAM_COMMAND = 1, REF_STREAM_REFUSED = 2 };
+enum ref_stream {
+  REF_STREAM_EXCH = 0,
+  REF_STREAM_COMMAND = 1,
+  REF_STREAM_REFUSED = 2,
+  REF_STREAM_TX = 3 /* TX_DONE and start errors, matched by tag */
+};
 
 typedef struct {
   uint8_t bytes[32];
@@ -228,6 +235,8 @@ typedef struct {
   int timed;           /* first entry of a timeout, seen in the cycles below */
   uint64_t not_before; /* exclusive */
   uint64_t not_after;
+  int after_tag_care; /* the TX_DONE of after_tag comes first */
+  uint32_t after_tag;
 } ref_completion_t;
 
 /* Expected unsolicited slot. desc and desc_care as ref_completion_t, 64
@@ -381,6 +390,112 @@ unsigned ref_login_set(uint32_t s_id, unsigned login_log2);
 const char *ref_last_error(void);
 /* Decodes a completion entry into text for messages. */
 void ref_format_completion(const uint8_t bytes[32], char *text, size_t size);
+
+/* ---- Transmit ----------------------------------------------------------- */
+/* Transmit commands, frames and completions are in cfx_ref_tx.c. The model
+ * keeps no time: a sequence ends when its last frame is seen, or, when it
+ * was stopped or meets a read error, when its TX_DONE is seen. */
+typedef struct {
+  uint8_t opcode; /* 02h SEND_SEQUENCE or 03h SEND_FRAME */
+  uint16_t rx_id;
+  uint32_t tag;
+  uint32_t length;
+  uint64_t addr;
+  uint8_t r_ctl;
+  uint8_t type;
+  uint8_t df_ctl;
+  uint8_t flags;         /* FIRST_SEQ, LAST_SEQ, SEQ_INIT, RO */
+  uint32_t parameter;    /* Parameter base */
+  uint32_t header[6];    /* SEND_FRAME header words 0 to 5 */
+  int entry_read_error;
+} ref_tx_command_t;
+
+enum ref_tx_flag {
+  REF_TX_FIRST_SEQ = 1 << 0,
+  REF_TX_LAST_SEQ = 1 << 1,
+  REF_TX_SEQ_INIT = 1 << 2,
+  REF_TX_RO = 1 << 3
+};
+
+enum ref_tx_reason { REF_TX_SENT = 0, REF_TX_READ_ERROR = 1, REF_TX_STOPPED = 2 };
+
+#define REF_TX_SLOTS 16
+#define REF_TX_QUEUE 32
+#define REF_TX_LENGTH_MAX 0xFFFFFFu
+
+void ref_tx_reset(void);
+/* Host memory as the transmit payload reads see it */
+void ref_tx_set_reader(uint8_t (*read)(uint64_t addr));
+/* Payload reads of bytes lo to hi (inclusive) return an error response on
+ * every beat that holds one of them */
+void ref_tx_read_error(uint64_t lo, uint64_t hi);
+void ref_tx_clear_read_errors(void);
+/* One transmit command in ring order. Returns the error written in ring
+ * order (enum ref_cmd_error), or 0 when it went to the sequencer. */
+int ref_tx_command(const ref_tx_command_t *command);
+/* One frame seen at the MAC transmit port. Returns 0 when it is the next
+ * expected frame of an active sequence or frame, else -1 with a reason in
+ * ref_tx_message. */
+int ref_tx_frame(const ref_header_t *header, int sof, const uint8_t *payload,
+                 unsigned length);
+/* A TX_DONE with this tag was written; a sequence that waited for it to
+ * learn how it ended ends now. */
+void ref_tx_done_seen(uint32_t tag);
+/* Commands held, active sequences and frames still expected */
+int ref_tx_pending(void);
+int ref_tx_active(void);
+int ref_tx_waiting(void);
+uint32_t ref_tx_frames_seen(void);
+/* Frames an active sequence of this tag has sent, or -1 */
+int ref_tx_sent(uint32_t tag);
+const char *ref_tx_message(void);
+/* Prints every command the model still holds */
+void ref_tx_report(void);
+
+/* Hooks of the receive model */
+void ref_tx_take_initiative(int exch);
+/* An abort or termination of exch just queued its entry: returns 1 when an
+ * active sequence holds that entry back until its TX_DONE. */
+int ref_tx_quiesce(int exch);
+/* A close of exch: returns 1 when it meets an active sequence (BUSY). */
+int ref_tx_close(int exch);
+
+/* Exchange view for the transmit model */
+typedef struct {
+  int live;
+  int state; /* 0 open, 1 discarding, 2 aborting, 3 ended, 4 terminated, 5 closed */
+  uint32_t s_id;
+  uint16_t ox_id;
+  int rx_id;
+  unsigned slot;
+  uint64_t param;
+  int cnt_started;
+  uint16_t next_cnt;
+} ref_exch_view_t;
+
+enum ref_exch_state {
+  REF_EX_OPEN = 0,
+  REF_EX_DISCARDING = 1,
+  REF_EX_ABORTING = 2,
+  REF_EX_ENDED = 3,
+  REF_EX_TERMINATED = 4,
+  REF_EX_CLOSED = 5
+};
+
+int ref_exch_view(int exch, ref_exch_view_t *view);
+int ref_exch_by_index(uint16_t rx_id);
+unsigned ref_exch_limit(void);
+unsigned ref_max_payload(void);
+uint32_t ref_port_id(void);
+/* The end of a transmit sequence: the next SEQ_CNT of the exchange, and the
+ * end of the exchange at a last sequence */
+void ref_exch_tx_end(int exch, uint16_t next_cnt, int ends);
+/* Entry queue access for entries held back behind a TX_DONE */
+int ref_cpl_pop_last(ref_completion_t *entry);
+ref_completion_t *ref_cpl_push_copy(const ref_completion_t *entry);
+ref_completion_t *ref_cpl_new(int type, int stream, int exch);
+void ref_cpl_field(ref_completion_t *entry, unsigned lo, unsigned width,
+                   uint64_t value);
 
 #ifdef __cplusplus
 }

@@ -156,4 +156,34 @@ package cfx_ref_pkg;
     output int exch
   );
 
+  // ---- Transmit -------------------------------------------------------------
+  import "DPI-C" function int ref_dpi_tx_command(
+    int opcode,
+    int rx_id,
+    int tag,
+    int length,
+    longint addr,
+    int r_ctl,
+    int type_,
+    int df_ctl,
+    int flags,
+    int parameter_,
+    int word0,
+    int word1,
+    int word2,
+    int word3,
+    int word4,
+    int word5,
+    int entry_read_error
+  );
+  import "DPI-C" function void ref_dpi_tx_read_error(
+    longint lo,
+    longint hi
+  );
+  import "DPI-C" function void ref_dpi_tx_clear_read_errors();
+  import "DPI-C" function int ref_dpi_tx_pending();
+  import "DPI-C" function int ref_dpi_tx_active();
+  import "DPI-C" function int ref_dpi_tx_waiting();
+  import "DPI-C" function int ref_dpi_tx_sent(int tag);
+
 endpackage

@@ -6,7 +6,8 @@ MODELS += tracker tracker_full
 
 tracker_TOP     := tb_cfx_seq_tracker
 tracker_SOURCES := dv/model/cfx_ref_pkg.sv dv/checkers/cfx_seq_tracker_checker.sv \
-                   dv/unit/tracker/tb_cfx_seq_tracker.sv dv/model/cfx_ref_model.c dv/model/cfx_ref_dpi.c
+                   dv/unit/tracker/tb_cfx_seq_tracker.sv dv/model/cfx_ref_model.c dv/model/cfx_ref_tx.c \
+                   dv/model/cfx_ref_dpi.c
 tracker_FLAGS   := -Idv/unit/tracker
 
 # Default build: 4,096 exchanges and 512 logins
