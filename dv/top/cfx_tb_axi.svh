@@ -25,14 +25,14 @@ class AxiMemory;
   int                   b_latency_max;
   int                   r_latency_min;
   int                   r_latency_max;
-  longint               error_lo           [$];
-  longint               error_hi           [$];
-  bit                   error_on_write     [$];
+  longint               error_lo             [$];
+  longint               error_hi             [$];
+  bit                   error_on_write       [$];
 
   // ---- State ----------------------------------------------------------------
-  AxiBurst              aw_queue           [$];
-  AxiBurst              b_queue            [$];
-  AxiBurst              ar_queue           [$];
+  AxiBurst              aw_queue             [$];
+  AxiBurst              b_queue              [$];
+  AxiBurst              ar_queue             [$];
   AxiBurst              b_current;
   AxiBurst              r_current;
   bit                   r_presented;
@@ -42,6 +42,8 @@ class AxiMemory;
   int                   writes;
   int                   reads;
   int                   write_errors_sent;
+  int                   transmit_reads;
+  int                   transmit_errors_sent;
   longint               first_read_cycle;
 
   function new(virtual cfx_tb_axi_if vif);
@@ -189,7 +191,8 @@ class AxiMemory;
       b.error = hits_error(b.addr, b.len, 1'b0);
       b.due = TbStats::cycle + $urandom_range(r_latency_max, r_latency_min);
       check_address("AR", b.id, b.addr, b.len, vif.arsize, vif.arburst, vif.arcache, vif.arprot);
-      if (b.id > 1) fail($sformatf("AR with ID %0d; transmit reads are not built", b.id));
+      if (b.id > 2) fail($sformatf("AR with ID %0d, only 0 to 2 are used", b.id));
+      if (b.id == `CFX_AXI_ID_TRANSMIT) transmit_reads++;
       ar_queue.push_back(b);
       if (reads == 0) first_read_cycle = TbStats::cycle;
       reads++;
@@ -244,8 +247,16 @@ class AxiMemory;
       vif.rvalid <= 1'b1;
       vif.rid    <= 4'(r_current.id);
       vif.rdata  <= data;
-      vif.rresp  <= r_current.error ? 2'b10 : 2'b00;
-      vif.rlast  <= (r_current.beats == r_current.len);
+      // transmit reads fail beat by beat, so the failing frame is known
+      if (r_current.id == `CFX_AXI_ID_TRANSMIT) begin
+        longint beat_addr = (r_current.addr & ~64'd31) + 32 * r_current.beats;
+        bit beat_error = hits_error(beat_addr, 0, 1'b0);
+        vif.rresp <= beat_error ? 2'b10 : 2'b00;
+        if (beat_error && !r_presented) transmit_errors_sent++;
+      end else begin
+        vif.rresp <= r_current.error ? 2'b10 : 2'b00;
+      end
+      vif.rlast <= (r_current.beats == r_current.len);
       r_presented = 1'b1;
     end else begin
       vif.rvalid <= 1'b0;

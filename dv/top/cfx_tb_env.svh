@@ -165,6 +165,7 @@ class Env;
     tb_sb_region(UNS_BASE, 4096 << uns_log2, REGION_UNSOLICITED);
     tb_sb_region(LIST_BASE, LIST_SIZE, REGION_LIST);
     tb_sb_region(DATA_BASE, DATA_SIZE, REGION_DATA);
+    tb_sb_region(TX_BASE, TX_SIZE, REGION_TRANSMIT);
     host.cmd_log2 = cmd_log2;
     host.cpl_log2 = cpl_log2;
     host.uns_log2 = uns_log2;

@@ -163,6 +163,64 @@ class HostDriver;
     env.reg_write(`CFX_REG_CMD_PRODUCER, 32'(cmd_producer));
   endtask
 
+  // One SEND_SEQUENCE or SEND_FRAME entry. SEND_FRAME leaves bytes 28 to 35
+  // zero and SEND_SEQUENCE leaves the header words zero.
+  task submit_tx(int opcode, int rx_id, int tag, int length, longint addr, int r_ctl, int type_,
+                 int df_ctl, int flags, int parameter_, bit [31:0] words[6], bit entry_error = 0);
+    int size = 1 << cmd_log2;
+    longint entry = CMD_BASE + 64 * cmd_producer;
+    int wait_cycles = 0;
+    while (((cmd_producer + 1) % size) == cmd_consumer) begin
+      bit [31:0] consumer;
+      env.reg_read(`CFX_REG_CMD_CONSUMER, consumer);
+      cmd_consumer = int'(consumer);
+      if (((cmd_producer + 1) % size) == cmd_consumer) begin
+        repeat (16) @(negedge env.ctrl.clk);
+        wait_cycles += 16;
+        if (wait_cycles > 200000) begin
+          env.fatal("command ring stays full, CMD_CONSUMER does not advance");
+          return;
+        end
+      end
+    end
+    for (int i = 0; i < 64; i++) tb_mem_host_write(entry + i, 0);
+    write_bytes(entry + 0, opcode, 1);
+    write_bytes(entry + 4, tag, 4);
+    write_bytes(entry + 8, length, 4);
+    write_bytes(entry + 20, addr, 8);
+    if (opcode == `CFX_CMD_SEND_SEQUENCE) begin
+      write_bytes(entry + 2, rx_id, 2);
+      write_bytes(entry + 28, r_ctl, 1);
+      write_bytes(entry + 29, type_, 1);
+      write_bytes(entry + 30, df_ctl, 1);
+      write_bytes(entry + 31, flags, 1);
+      write_bytes(entry + 32, parameter_, 4);
+    end else begin
+      foreach (words[i]) write_bytes(entry + 40 + 4 * i, words[i], 4);
+    end
+    void'(ref_dpi_tx_command(
+        opcode,
+        rx_id,
+        tag,
+        length,
+        addr,
+        r_ctl,
+        type_,
+        df_ctl,
+        flags,
+        parameter_,
+        int'(words[0]),
+        int'(words[1]),
+        int'(words[2]),
+        int'(words[3]),
+        int'(words[4]),
+        int'(words[5]),
+        int'(entry_error)
+    ));
+    cmd_producer = (cmd_producer + 1) % size;
+    env.reg_write(`CFX_REG_CMD_PRODUCER, 32'(cmd_producer));
+  endtask
+
   function void model_command(int opcode, int rx_id, int tag, int length, int shift, int first,
                               int base, longint pages[$], longint list, bit entry_error,
                               bit list_error);

@@ -41,9 +41,22 @@ interface cfx_tb_mac_tx_if (
   logic         valid;
   logic         ready;
   logic         header;
+  logic [  7:0] r_ctl;
+  logic [ 23:0] d_id;
+  logic [  7:0] cs_ctl;
+  logic [ 23:0] s_id;
+  logic [  7:0] type_;
+  logic [ 23:0] f_ctl;
+  logic [  7:0] seq_id;
+  logic [  7:0] df_ctl;
+  logic [ 15:0] seq_cnt;
   logic [ 15:0] ox_id;
   logic [ 15:0] rx_id;
+  logic [ 31:0] parameter_;
+  logic [ 10:0] flags;
+  logic         sof_initiate;
   logic [255:0] data;
+  logic [  5:0] bytes;
   logic         last;
 endinterface
 

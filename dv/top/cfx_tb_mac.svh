@@ -254,3 +254,149 @@ class MacDriver;
     TbStats::frame_latest = -1;
   endfunction
 endclass
+
+// ---- MAC transmit sink ----------------------------------------------------------
+// Frames seen at m_tx, for the tests that look at order and timing
+class TxRecord;
+  bit     [15:0] rx_id;
+  bit     [15:0] ox_id;
+  bit     [ 7:0] seq_id;
+  bit     [15:0] seq_cnt;
+  bit     [23:0] f_ctl;
+  bit     [23:0] d_id;
+  int            length;
+  longint        header_cycle;
+  longint        last_cycle;
+endclass
+
+// Sampled from the top module at every rising edge; the MAC takes a
+// transfer whenever m_tx_ready is high, and m_tx_ready follows ready_percent.
+class TxSink;
+  static int                   ready_percent       = 70;
+  static bit                   keep_log            = 1'b1;
+  static TxRecord              log            [$];
+  static int                   frames;
+  static longint               transfers;
+  static bit                   rate_window;
+  static longint               rate_cycles;
+  static longint               rate_transfers;
+
+  static bit                   waiting;
+  static logic         [467:0] waiting_value;
+  static bit                   in_frame;
+  static TxRecord              current;
+  static bit           [ 31:0] header_words   [6];
+  static bit           [ 10:0] header_flags;
+  static bit                   header_sof;
+  static byte unsigned         payload        [$];
+
+  static function void clear_log();
+    log.delete();
+  endfunction
+
+  static function void complete();
+    int beats = (payload.size() + 31) / 32;
+    for (int beat = 0; beat < beats; beat++) begin
+      bit [255:0] data = '0;
+      for (int i = 0; i < 32 && beat * 32 + i < payload.size(); i++)
+      data[8*i+:8] = payload[beat*32+i];
+      ref_dpi_stage_beat(beat, data);
+    end
+    tb_sb_tx_frame(
+        int'(header_words[0][31:24]), int'(header_words[0][23:0]), int'(header_words[1][31:24]),
+        int'(header_words[1][23:0]), int'(header_words[2][31:24]), int'(header_words[2][23:0]),
+        int'(header_words[3][31:24]), int'(header_words[3][23:16]), int'(header_words[3][15:0]),
+        int'(header_words[4][31:16]), int'(header_words[4][15:0]), int'(header_words[5]),
+        int'(header_flags), int'(header_sof), payload.size());
+    current.length = payload.size();
+    current.last_cycle = TbStats::cycle;
+    if (keep_log) log.push_back(current);
+    frames++;
+    in_frame = 1'b0;
+  endfunction
+
+  static function void sample (logic rst, logic valid, logic ready, logic header, logic [7:0] r_ctl,
+                               logic [23:0] d_id, logic [7:0] cs_ctl, logic [23:0] s_id,
+                               logic [7:0] type_, logic [23:0] f_ctl, logic [7:0] seq_id,
+                               logic [7:0] df_ctl, logic [15:0] seq_cnt, logic [15:0] ox_id,
+                               logic [15:0] rx_id, logic [31:0] parameter_, logic [10:0] flags,
+                               logic sof, logic [255:0] data, logic [5:0] bytes, logic last);
+    logic [467:0] value = {
+      header,
+      r_ctl,
+      d_id,
+      cs_ctl,
+      s_id,
+      type_,
+      f_ctl,
+      seq_id,
+      df_ctl,
+      seq_cnt,
+      ox_id,
+      rx_id,
+      parameter_,
+      flags,
+      sof,
+      data,
+      bytes,
+      last
+    };
+    if (rst) begin
+      if (valid !== 1'b0) tb_sb_fail("m_tx_valid is not low during reset");
+      waiting  = 1'b0;
+      in_frame = 1'b0;
+      frames   = 0;
+      payload.delete();
+      return;
+    end
+    if (valid !== 1'b0 && valid !== 1'b1) tb_sb_fail("m_tx_valid is unknown");
+
+    // handshake rules
+    if (waiting) begin
+      if (valid !== 1'b1) tb_sb_fail("m_tx_valid fell before its transfer");
+      else if (value !== waiting_value)
+        tb_sb_fail("m_tx outputs changed while m_tx_valid waited for m_tx_ready");
+    end
+    waiting = valid === 1'b1 && ready !== 1'b1;
+    waiting_value = value;
+    if (rate_window) rate_cycles++;
+    if (valid !== 1'b1 || ready !== 1'b1) return;
+    transfers++;
+    if (rate_window) rate_transfers++;
+
+    // frames
+    if (header) begin
+      if (in_frame) tb_sb_fail("m_tx header transfer inside a frame");
+      current = new();
+      current.rx_id = rx_id;
+      current.ox_id = ox_id;
+      current.seq_id = seq_id;
+      current.seq_cnt = seq_cnt;
+      current.f_ctl = f_ctl;
+      current.d_id = d_id;
+      current.header_cycle = TbStats::cycle;
+      header_words[0] = {r_ctl, d_id};
+      header_words[1] = {cs_ctl, s_id};
+      header_words[2] = {type_, f_ctl};
+      header_words[3] = {seq_id, df_ctl, seq_cnt};
+      header_words[4] = {ox_id, rx_id};
+      header_words[5] = parameter_;
+      header_flags = flags;
+      header_sof = sof;
+      payload.delete();
+      in_frame = 1'b1;
+      if (last) complete();
+    end else if (!in_frame) begin
+      tb_sb_fail("m_tx payload transfer outside a frame");
+    end else begin
+      int count = last ? int'(bytes) : 32;
+      if (!last && bytes != 6'd32)
+        tb_sb_fail($sformatf("m_tx_bytes %0d on a payload beat that is not the last", bytes));
+      if (last && (bytes == 0 || bytes > 32))
+        tb_sb_fail($sformatf("m_tx_bytes %0d on the last beat", bytes));
+      if (count > 32) count = 32;
+      for (int i = 0; i < count; i++) payload.push_back(data[8*i+:8]);
+      if (last) complete();
+    end
+  endfunction
+endclass

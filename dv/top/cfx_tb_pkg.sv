@@ -98,6 +98,23 @@ package cfx_tb_pkg;
     int crc_good
   );
   import "DPI-C" function int tb_sb_race_result(output int timed_out);
+  import "DPI-C" function void tb_sb_tx_frame(
+    int r_ctl,
+    int d_id,
+    int cs_ctl,
+    int s_id,
+    int type_,
+    int f_ctl,
+    int seq_id,
+    int df_ctl,
+    int seq_cnt,
+    int ox_id,
+    int rx_id,
+    int parameter_,
+    int flags,
+    int sof,
+    int length
+  );
   import "DPI-C" function int tb_sb_timeout_stats(
     output longint first,
     output longint last
@@ -109,6 +126,7 @@ package cfx_tb_pkg;
   localparam int REGION_COMPLETION = 3;
   localparam int REGION_UNSOLICITED = 4;
   localparam int REGION_DATA = 5;
+  localparam int REGION_TRANSMIT = 6;
 
   localparam longint CMD_BASE = 64'h0000_0001_0000_0000;
   localparam longint CPL_BASE = 64'h0000_0002_0000_0000;
@@ -117,6 +135,8 @@ package cfx_tb_pkg;
   localparam longint LIST_SIZE = 64'h0000_0000_0100_0000;
   localparam longint DATA_BASE = 64'h0000_0010_0000_0000;
   localparam longint DATA_SIZE = 64'h0000_0010_0000_0000;
+  localparam longint TX_BASE = 64'h0000_0005_0000_0000;
+  localparam longint TX_SIZE = 64'h0000_0001_0000_0000;
 
   // ---- Frame fields -----------------------------------------------------------
   localparam bit [7:0] RCTL_DATA = 8'h01;
@@ -206,5 +226,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests.svh"
   `include "cfx_tb_tests_wide.svh"
   `include "cfx_tb_tests_reclaim.svh"
+  `include "cfx_tb_tests_tx.svh"
 
 endpackage

@@ -22,7 +22,8 @@ enum region_kind {
   REGION_LIST = 2,
   REGION_COMPLETION = 3,
   REGION_UNSOLICITED = 4,
-  REGION_DATA = 5
+  REGION_DATA = 5,
+  REGION_TRANSMIT = 6
 };
 
 #define MEM_HOST 0x01
@@ -212,6 +213,8 @@ static void clear_bursts(void) {
   }
 }
 
+static uint8_t transmit_read(uint64_t addr) { return mem_value(addr); }
+
 void tb_sb_reset(int exch_log2, int login_log2, int max_payload, int timer,
                  int reclaim) {
   ref_config_t config;
@@ -221,6 +224,7 @@ void tb_sb_reset(int exch_log2, int login_log2, int max_payload, int timer,
   config.timer_built = timer;
   config.reclaim_built = reclaim;
   ref_reset(&config);
+  ref_tx_set_reader(transmit_read);
   ref_pagemap_clear(&memory);
   ref_pagemap_init(&memory, sizeof(mem_page_t));
   clear_bursts();
@@ -409,6 +413,25 @@ static int first_pending_of_exch(int exch) {
   return -1;
 }
 
+/* Result of a transmit command that ended with TX_DONE: this plus the reason */
+#define TX_DONE_RESULT 0x100
+
+static int tx_pending_of(uint32_t tag) {
+  int i;
+  for (i = 0; i < pending_count; i++)
+    if (!pending[i].matched && pending[i].entry.stream == REF_STREAM_TX &&
+        pending[i].entry.tag == tag)
+      return i;
+  return -1;
+}
+
+static int tx_done_written(uint32_t tag) {
+  int i;
+  for (i = command_count - 1; i >= 0; i--)
+    if (commands[i].tag == tag && commands[i].result >= TX_DONE_RESULT) return 1;
+  return 0;
+}
+
 static void record_command(uint32_t tag, int result) {
   if (command_count == command_cap) {
     command_cap = command_cap ? command_cap * 2 : 256;
@@ -549,7 +572,19 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
     timeout_last = now;
   }
 
-  if (type == REF_CPL_COMMAND_DONE || type == REF_CPL_COMMAND_ERROR) {
+  if (type == REF_CPL_TX_DONE) {
+    /* transmit entries keep no ring order; the tag names the command */
+    uint32_t tag = (uint32_t)bits_of(bytes, 192, 32);
+    ref_tx_done_seen(tag);
+    pull_expected();
+    chosen = tx_pending_of(tag);
+    if (chosen >= 0) record_command(tag, TX_DONE_RESULT + bytes[2]);
+  } else if ((type == REF_CPL_COMMAND_DONE || type == REF_CPL_COMMAND_ERROR) &&
+             tx_pending_of((uint32_t)bits_of(bytes, 192, 32)) >= 0) {
+    uint32_t tag = (uint32_t)bits_of(bytes, 192, 32);
+    chosen = tx_pending_of(tag);
+    record_command(tag, type == REF_CPL_COMMAND_DONE ? 0 : bytes[2]);
+  } else if (type == REF_CPL_COMMAND_DONE || type == REF_CPL_COMMAND_ERROR) {
     /* one entry per command, in ring order */
     uint32_t tag = (uint32_t)bits_of(bytes, 192, 32);
     for (i = 0; i < pending_count && chosen < 0; i++)
@@ -638,6 +673,9 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
       }
     }
     check_data_before(p, text, &errored);
+    if (p->entry.after_tag_care && !tx_done_written(p->entry.after_tag))
+      fail("completion %s written before the TX_DONE of tag %08x", text,
+           p->entry.after_tag);
     if (p->entry.timed && (uint64_t)now > p->entry.not_after &&
         masked_equal(bytes, expected, care, 32))
       fail("timeout reported late: %s at cycle %lld, bound cycle %llu", text,
@@ -793,10 +831,14 @@ static void slot_complete(unsigned slot) {
 /* ---- AXI ---------------------------------------------------------------- */
 void tb_axi_read_beat(int id, long long addr, svBitVecVal *data) {
   int kind = region_of((uint64_t)addr);
-  if (!((id == 0 && kind == REGION_COMMAND) || (id == 1 && kind == REGION_LIST)))
+  if (!((id == 0 && kind == REGION_COMMAND) || (id == 1 && kind == REGION_LIST) ||
+        (id == 2 && kind == REGION_TRANSMIT)))
     fail("AXI read with ID %d at %016llx outside the %s", id,
          (unsigned long long)addr,
-         id == 0 ? "command ring" : id == 1 ? "page lists" : "readable regions");
+         id == 0   ? "command ring"
+         : id == 1 ? "page lists"
+         : id == 2 ? "transmit buffers"
+                   : "readable regions");
   tb_mem_peek_beat(addr, data);
 }
 
@@ -864,8 +906,11 @@ static void write_byte(int id, uint64_t addr, uint8_t value, int serial) {
       break;
     case REGION_COMMAND:
     case REGION_LIST:
+    case REGION_TRANSMIT:
       fail("write at %016llx into host-owned %s", (unsigned long long)addr,
-           kind == REGION_COMMAND ? "command ring" : "page list");
+           kind == REGION_COMMAND ? "command ring"
+           : kind == REGION_LIST  ? "page list"
+                                  : "transmit buffer");
       break;
     default:
       fail("invariant: write at %016llx outside every host structure",
@@ -928,11 +973,38 @@ void tb_axi_write_resp(int serial, int resp) {
   b->count = 0;
 }
 
+/* ---- Transmit frames ---------------------------------------------------- */
+/* One frame seen at the MAC transmit port, payload staged beat by beat */
+void tb_sb_tx_frame(int r_ctl, int d_id, int cs_ctl, int s_id, int type,
+                    int f_ctl, int seq_id, int df_ctl, int seq_cnt, int ox_id,
+                    int rx_id, int parameter, int flags, int sof, int length) {
+  ref_header_t h;
+  memset(&h, 0, sizeof(h));
+  h.r_ctl = (uint8_t)r_ctl;
+  h.d_id = (uint32_t)d_id & 0xFFFFFF;
+  h.cs_ctl = (uint8_t)cs_ctl;
+  h.s_id = (uint32_t)s_id & 0xFFFFFF;
+  h.type = (uint8_t)type;
+  h.f_ctl = (uint32_t)f_ctl & 0xFFFFFF;
+  h.seq_id = (uint8_t)seq_id;
+  h.df_ctl = (uint8_t)df_ctl;
+  h.seq_cnt = (uint16_t)seq_cnt;
+  h.ox_id = (uint16_t)ox_id;
+  h.rx_id = (uint16_t)rx_id;
+  h.parameter = (uint32_t)parameter;
+  h.flags = (uint16_t)(flags & 0x7FF);
+  pull_expected();
+  if (ref_tx_frame(&h, sof, ref_dpi_staged_payload((unsigned)length),
+                   (unsigned)length) != 0)
+    fail("transmit %s", ref_tx_message());
+}
+
 /* ---- Status and final checks -------------------------------------------- */
 /* Completions and unsolicited slots still expected */
 int tb_sb_pending(void) {
   pull_expected();
-  return pending_unmatched + ref_pending_uns_slots() + race.active;
+  return pending_unmatched + ref_pending_uns_slots() + race.active +
+         ref_tx_pending();
 }
 
 int tb_sb_completions(void) { return completions_seen; }
@@ -962,6 +1034,7 @@ void tb_sb_report_pending(void) {
     }
   }
   if (shown > 20) printf("  ... %d pending completions in all\n", shown);
+  ref_tx_report();
 }
 
 typedef struct {
@@ -1015,8 +1088,10 @@ int tb_sb_final_check(void) {
            "times, %d wrong\n",
            check.missing, check.twice, check.wrong);
   pull_expected();
-  if (pending_unmatched > 0) {
-    fail("%d expected completions never written", pending_unmatched);
+  if (pending_unmatched > 0 || ref_tx_pending() > 0) {
+    fail("%d expected completions never written, %d transmit commands not "
+         "ended",
+         pending_unmatched, ref_tx_pending());
     tb_sb_report_pending();
   }
   if (ref_next_uns_slot(&slot)) {

@@ -1941,24 +1941,6 @@ class TestLib;
     env.check_counters();
   endtask
 
-  // The transmit sequencer has no specification in this release.
-  static task r7_tx_interleave(Env env);
-    Login l;
-    Xchg x;
-    int result;
-    int tag;
-    longint none[$];
-    env.start();
-    env.install(1, 24'h232301, env.param(), l);
-    env.open_exchange(l, 16'h1C00, POLICY_PROCESS, x);
-    tag = env.tag_next++;
-    env.host.submit(`CFX_CMD_SEND_SEQUENCE, x.rx_id, tag, 1024, 0, 0, 0, none);
-    env.wait_command(tag, result);
-    env.wait_quiet();
-    env.error(
-        "the transmit sequencer is not built and has no specification, so R7 (one active transmit sequence per exchange) cannot be tested");
-  endtask
-
   // A last-sequence sequence ends the exchange; the OX_ID is reused at once.
   static task r9_oxid_reuse(Env env);
     Login l;
@@ -3653,7 +3635,6 @@ class TestLib;
       "r4_held_bound": r4_held_bound(env);
       "r5_slot_reuse": r5_slot_reuse(env);
       "r6_tag_forwarding": r6_tag_forwarding(env);
-      "r7_tx_interleave": r7_tx_interleave(env);
       "r8_axi_headroom": r8_axi_headroom(env);
       "r9_oxid_reuse": r9_oxid_reuse(env);
       "r10_ram_access": r10_ram_access(env);

@@ -66,20 +66,6 @@ module cfx_tb_top #(
   );
 
   // ---- Design -------------------------------------------------------------------
-  logic [ 7:0] tx_r_ctl;
-  logic [23:0] tx_d_id;
-  logic [ 7:0] tx_cs_ctl;
-  logic [23:0] tx_s_id;
-  logic [ 7:0] tx_type;
-  logic [23:0] tx_f_ctl;
-  logic [ 7:0] tx_seq_id;
-  logic [ 7:0] tx_df_ctl;
-  logic [15:0] tx_seq_cnt;
-  logic [31:0] tx_parameter;
-  logic [10:0] tx_flags;
-  logic        tx_sof_initiate;
-  logic [ 5:0] tx_bytes;
-
   cfx_top #(
       .EXCH_LOG2  (EXCH_LOG2),
       .LOGIN_LOG2 (LOGIN_LOG2),
@@ -111,22 +97,22 @@ module cfx_tb_top #(
       .m_tx_valid       (tx.valid),
       .m_tx_ready       (tx.ready),
       .m_tx_header      (tx.header),
-      .m_tx_r_ctl       (tx_r_ctl),
-      .m_tx_d_id        (tx_d_id),
-      .m_tx_cs_ctl      (tx_cs_ctl),
-      .m_tx_s_id        (tx_s_id),
-      .m_tx_type        (tx_type),
-      .m_tx_f_ctl       (tx_f_ctl),
-      .m_tx_seq_id      (tx_seq_id),
-      .m_tx_df_ctl      (tx_df_ctl),
-      .m_tx_seq_cnt     (tx_seq_cnt),
+      .m_tx_r_ctl       (tx.r_ctl),
+      .m_tx_d_id        (tx.d_id),
+      .m_tx_cs_ctl      (tx.cs_ctl),
+      .m_tx_s_id        (tx.s_id),
+      .m_tx_type        (tx.type_),
+      .m_tx_f_ctl       (tx.f_ctl),
+      .m_tx_seq_id      (tx.seq_id),
+      .m_tx_df_ctl      (tx.df_ctl),
+      .m_tx_seq_cnt     (tx.seq_cnt),
       .m_tx_ox_id       (tx.ox_id),
       .m_tx_rx_id       (tx.rx_id),
-      .m_tx_parameter   (tx_parameter),
-      .m_tx_flags       (tx_flags),
-      .m_tx_sof_initiate(tx_sof_initiate),
+      .m_tx_parameter   (tx.parameter_),
+      .m_tx_flags       (tx.flags),
+      .m_tx_sof_initiate(tx.sof_initiate),
       .m_tx_data        (tx.data),
-      .m_tx_bytes       (tx_bytes),
+      .m_tx_bytes       (tx.bytes),
       .m_tx_last        (tx.last),
       .m_axi_awid       (axi.awid),
       .m_axi_awaddr     (axi.awaddr),
@@ -173,12 +159,12 @@ module cfx_tb_top #(
   );
 
   // ---- Transmit sink ------------------------------------------------------------
-  // The transmit sequencer is not built in this release, so m_tx_valid must stay low.
-  always @(negedge clk) tx.ready <= $urandom_range(99) < 70;
+  always @(negedge clk) tx.ready <= $urandom_range(99) < TxSink::ready_percent;
 
   always @(posedge clk) begin
-    if (!rst && tx.valid === 1'b1)
-      tb_sb_fail("m_tx_valid is high, but the transmit sequencer is not built in this release");
+    TxSink::sample (rst, tx.valid, tx.ready, tx.header, tx.r_ctl, tx.d_id, tx.cs_ctl, tx.s_id,
+                    tx.type_, tx.f_ctl, tx.seq_id, tx.df_ctl, tx.seq_cnt, tx.ox_id, tx.rx_id,
+                    tx.parameter_, tx.flags, tx.sof_initiate, tx.data, tx.bytes, tx.last);
   end
 
   // ---- Port activity and receive rate -------------------------------------------
@@ -270,6 +256,7 @@ module cfx_tb_top #(
              LOGIN_LOG2, MAX_PAYLOAD);
     env.start_components();
     ExtraTests::run(env, test_name, extra);
+    if (!extra) TxTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end

@@ -7,7 +7,7 @@ MODELS += top top_min top_model
 
 TOP_TB_SOURCES := dv/model/cfx_ref_pkg.sv dv/top/cfx_tb_if.sv dv/top/cfx_tb_pkg.sv \
                   dv/top/cfx_tb_ram_monitor.sv dv/checkers/cfx_top_checker.sv \
-                  dv/top/cfx_tb_top.sv dv/model/cfx_ref_model.c dv/model/cfx_ref_dpi.c \
+                  dv/top/cfx_tb_top.sv dv/model/cfx_ref_model.c dv/model/cfx_ref_tx.c dv/model/cfx_ref_dpi.c \
                   dv/top/cfx_tb_scoreboard.c
 
 # cfx_top.v is added here until it joins the build list
@@ -32,7 +32,7 @@ top_min_SOURCES := $(TOP_TB_RTL) $(TOP_TB_SOURCES)
 top_min_FLAGS   := $(TOP_TB_FLAGS) -GEXCH_LOG2=8 -GLOGIN_LOG2=4 -GMAX_PAYLOAD=256
 
 top_model_TOP     := cfx_ref_model_test
-top_model_SOURCES := dv/model/cfx_ref_model_test.sv dv/model/cfx_ref_model.c \
+top_model_SOURCES := dv/model/cfx_ref_model_test.sv dv/model/cfx_ref_model.c dv/model/cfx_ref_tx.c \
                      dv/model/cfx_ref_model_test.c
 top_model_FLAGS   := -CFLAGS -I$(abspath dv/model)
 
@@ -46,6 +46,12 @@ TOP_MODEL_CASES := model_s1 model_s2 model_s3 model_s4 model_s5 model_s6 model_s
 TOP_TIMEOUT_CASES := timeout_policies timeout_edge timeout_tick1 timeout_tick_max timeout_wrap \
                      timeout_full_slot timeout_abort_close timeout_held
 
+# Transmit sequencer, commands and completions
+TOP_TX_CASES := tx_segment_256 tx_segment_2112 tx_segment_odd tx_fill tx_seqcnt \
+                tx_write_exchange tx_read_exchange tx_round_robin tx_second_waiting \
+                tx_backpressure tx_read_latency tx_read_error tx_abort tx_close tx_reset \
+                tx_cmd_errors tx_idle tx_rate
+
 TOP_TESTS := smoke registers init filters firmware_frames policy_refused \
              loss_process loss_discard_seq loss_discard_exch duplicates crc_bad \
              seqcnt_wrap offset_modes random_reverse fill_bytes oversize limits \
@@ -58,9 +64,10 @@ TOP_TESTS := smoke registers init filters firmware_frames policy_refused \
              c1_ring_full_loss c2_command_reuse c3_boundary_loss \
              c4_firmware_frames c5_first_frame_offset \
              page_shift cmd_precedence drop_precedence reg_details close_open seq_rules \
-             $(TOP_MODEL_CASES) $(TOP_TIMEOUT_CASES) random_gaps
+             $(TOP_MODEL_CASES) $(TOP_TIMEOUT_CASES) random_gaps $(TOP_TX_CASES)
 
-TOP_MIN_TESTS := smoke sizes sizes_payload oversize tag_full login_commands rate random
+TOP_MIN_TESTS := smoke sizes sizes_payload oversize tag_full login_commands rate random \
+                 tx_segment_2112
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) $(addprefix top_min_,$(TOP_MIN_TESTS)) \
          top_random_seed2 top_model_selftest
