@@ -443,6 +443,46 @@ class TxTests;
     check_registers(env);
   endtask
 
+  // At most CONCURRENT_SEQ sequences of one login send at a time
+  static task concurrent(Env env);
+    Login l;
+    Xchg x[$];
+    int tags[$];
+    int sending;
+    int most;
+    bit open_seq[int];
+    begin_test(env);
+    env.install(1, 24'h3A0013, env.param(.rx_size(512), .concurrent(2)), l);
+    for (int i = 0; i < 5; i++) begin
+      Xchg one;
+      open_tx(env, l, 16'h2280 + 16'(i), one);
+      x.push_back(one);
+    end
+    foreach (x[i]) begin
+      int tag;
+      send_sequence(env, x[i], 12 * 512, 0, tag);
+      tags.push_back(tag);
+    end
+    foreach (tags[i]) expect_result(env, tags[i], TX_SENT, "sequence under CONCURRENT_SEQ 2");
+    sending = 0;
+    most = 0;
+    foreach (TxSink::log[i]) begin
+      int rx_id = int'(TxSink::log[i].rx_id);
+      if (!open_seq.exists(rx_id) || !open_seq[rx_id]) begin
+        open_seq[rx_id] = 1'b1;
+        sending++;
+      end
+      if (sending > most) most = sending;
+      if (TxSink::log[i].f_ctl[19]) begin
+        open_seq[rx_id] = 1'b0;
+        sending--;
+      end
+    end
+    env.check(most <= 2, $sformatf(
+              "%0d sequences of a login with CONCURRENT_SEQ 2 sent at one time", most));
+    check_registers(env);
+  endtask
+
   // A second sequence of one exchange waits; another exchange's does not
   static task second_waiting(Env env);
     Login l;
@@ -853,6 +893,7 @@ class TxTests;
       "tx_read_exchange": read_exchange(env);
       "tx_round_robin": round_robin(env);
       "tx_second_waiting": second_waiting(env);
+      "tx_concurrent": concurrent(env);
       "tx_backpressure": backpressure(env);
       "tx_read_latency": read_latency(env);
       "tx_read_error": read_error(env);
