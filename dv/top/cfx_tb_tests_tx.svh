@@ -330,6 +330,23 @@ class TxTests;
     check_registers(env);
   endtask
 
+  // The longest sequence: 65,536 frames of 256 bytes, SEQ_CNT 0000 to FFFF
+  static task length_max(Env env);
+    Login l;
+    Xchg  x;
+    int   tag;
+    TbStats::watchdog = 20_000_000;
+    begin_test(env);
+    TxSink::ready_percent = 100;
+    TxSink::keep_log = 1'b0;
+    env.install(1, 24'h3A0014, env.param(.rx_size(256)), l);
+    open_tx(env, l, 16'h2050, x);
+    send_sequence(env, x, 32'hFF_FFFF, TXF_RO, tag, 1);
+    expect_result(env, tag, TX_SENT, "sequence of 16,777,215 bytes", 4000000);
+    env.check(TxSink::frames == 65536, $sformatf("%0d frames, expected 65,536", TxSink::frames));
+    check_registers(env);
+  endtask
+
   // ---- Sequence initiative ----------------------------------------------------------
   // FCP write: transfer ready out, data in, response out
   static task write_exchange(Env env);
@@ -889,6 +906,7 @@ class TxTests;
       "tx_segment_odd": segment_odd(env);
       "tx_fill": fill(env);
       "tx_seqcnt": seqcnt(env);
+      "tx_length_max": length_max(env);
       "tx_write_exchange": write_exchange(env);
       "tx_read_exchange": read_exchange(env);
       "tx_round_robin": round_robin(env);

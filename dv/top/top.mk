@@ -47,7 +47,7 @@ TOP_TIMEOUT_CASES := timeout_policies timeout_edge timeout_tick1 timeout_tick_ma
                      timeout_full_slot timeout_abort_close timeout_held
 
 # Transmit sequencer, commands and completions
-TOP_TX_CASES := tx_segment_256 tx_segment_2112 tx_segment_odd tx_fill tx_seqcnt \
+TOP_TX_CASES := tx_segment_256 tx_segment_2112 tx_segment_odd tx_fill tx_seqcnt tx_length_max \
                 tx_write_exchange tx_read_exchange tx_round_robin tx_second_waiting tx_concurrent \
                 tx_backpressure tx_read_latency tx_read_error tx_abort tx_close tx_reset \
                 tx_cmd_errors tx_idle tx_rate
