@@ -353,8 +353,9 @@ without payload is a header transfer with ``m_tx_last`` set.
 Frames come from the two transmit commands of section 11.1. A
 ``SEND_SEQUENCE`` sends the L bytes at its host address as one sequence of the
 exchange named by its RX_ID. The segment size is the smaller of ``RX_SIZE`` of
-the exchange's login and ``MAX_PAYLOAD``. Every frame but the last carries one
-segment, and the last carries the rest, 1 byte to one segment. The frames carry
+the exchange's login, rounded down to a multiple of 4, and ``MAX_PAYLOAD``.
+Every frame but the last carries one segment, and the last carries the rest,
+1 byte to one segment, so only the last frame can need fill bytes. The frames carry
 the header fields listed below.
 
 .. list-table::
@@ -419,10 +420,6 @@ a ``SEND_SEQUENCE`` frame are listed below. Every other F_CTL bit is zero.
    * - 1:0
      - fill bytes
      - (4 - n mod 4) mod 4 on the last frame, where n is its data length; 0 on other frames
-
-``RX_SIZE`` is a multiple of 4 for every login that PLOGI gives. A value that
-is not is used as given, and the frames before the last then have a payload
-that is not a multiple of 4 and no fill.
 
 A ``SEND_FRAME`` sends one frame with the header of its command entry as
 given, except that F_CTL bits 1:0 are set to (4 - L mod 4) mod 4.

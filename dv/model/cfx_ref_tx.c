@@ -247,8 +247,8 @@ static int start_check(tx_cmd_t *c) {
   c->seq_id = t->seq_id;
   c->first_cnt =
       LP_SEQCNT_CI(view.param) && view.cnt_started ? view.next_cnt : 0;
-  c->segment = LP_RX_SIZE(view.param) < ref_max_payload()
-                   ? LP_RX_SIZE(view.param)
+  c->segment = (LP_RX_SIZE(view.param) & ~3u) < ref_max_payload()
+                   ? (LP_RX_SIZE(view.param) & ~3u)
                    : ref_max_payload();
   if (c->segment == 0) c->segment = ref_max_payload();
   c->frames = (c->cmd.length + c->segment - 1) / c->segment;

@@ -116,7 +116,7 @@ class TxTests;
   endtask
 
   static function int frames_of(Env env, Login l, int length);
-    int segment = l.rx_size() < env.max_payload ? l.rx_size() : env.max_payload;
+    int segment = (l.rx_size() & ~3) < env.max_payload ? (l.rx_size() & ~3) : env.max_payload;
     return (length + segment - 1) / segment;
   endfunction
 
@@ -220,7 +220,7 @@ class TxTests;
       env.check(TxSink::log.size() == want, $sformatf(
                 "%0d frames sent, segmentation at %0d gives %0d",
                 TxSink::log.size(),
-                rx_size < env.max_payload ? rx_size : env.max_payload,
+                (rx_size & ~3) < env.max_payload ? (rx_size & ~3) : env.max_payload,
                 want
                 ));
     end
@@ -276,12 +276,13 @@ class TxTests;
   static task seqcnt(Env env);
     Login normal;
     Login ci;
-    Xchg  x;
-    Xchg  y;
-    Frame frames [$];
+    Xchg x;
+    Xchg y;
+    Frame frames[$];
     Frame f;
-    int   tag;
-    int   losses;
+    int tag;
+    int losses;
+    bit [15:0] steps[2] = '{16'h7FF0, 16'hFFF0};
     begin_test(env);
 
     // normal mode: every sequence starts at 0
@@ -300,14 +301,19 @@ class TxTests;
                   i % 4
                   ));
 
-    // continuously increasing: the peer moves the counter near the wrap
+    // continuously increasing: the peer moves the counter near the wrap, in
+    // two steps because a SEQ_CNT half the range ahead counts as behind
     env.install(2, 24'h3A0004, env.param(.rx_size(256), .ci(1)), ci);
     open_tx(env, ci, 16'h2021, y, POLICY_PROCESS, 65536);
-    f = env.data(y, y.next_seq_id, 16'hFFF0, 0, 64, 1, 1);
-    f.flags[FL_SEQ_INIT] = 1'b1;
-    y.next_seq_id++;
-    env.send(f);
-    env.wait_quiet();
+    foreach (steps[i]) begin
+      f = env.data(y, y.next_seq_id, steps[i], 64 * i, 64, 1, 1);
+      f.flags[FL_SEQ_INIT] = 1'b1;
+      y.next_seq_id++;
+      env.send(f);
+      env.wait_quiet();
+      env.check(f.drop == REF_ACCEPT, $sformatf(
+                "the peer's frame with SEQ_CNT %04h was dropped (%0d)", steps[i], f.drop));
+    end
     TxSink::clear_log();
     send_sequence(env, y, 40 * 256 - 3, TXF_RO, tag);
     expect_result(env, tag, TX_SENT, "continuously increasing sequence across the wrap");
