@@ -668,6 +668,63 @@ class TxTests;
     check_registers(env);
   endtask
 
+  // A re-login terminates a sending exchange: TERMINATED follows the TX_DONE
+  static task terminate(Env env);
+    Login l;
+    Xchg  x;
+    int   tag;
+    int   waiting;
+    int   code;
+    begin_test(env);
+    TxSink::ready_percent = 20;
+    env.install(1, 24'h3A0015, env.param(.rx_size(512)), l);
+    open_tx(env, l, 16'h2580, x);
+    send_sequence(env, x, 64 * 512, 0, tag);
+    send_sequence(env, x, 512, 0, waiting);
+    wait_frames(env, 16'(x.rx_id), 2);
+    env.login_command(`CFX_LOGIN_OP_RELOGIN, 1, 24'h0, env.param(.rx_size(512)), code);
+    expect_result(env, tag, TX_STOPPED, "sequence stopped by a termination");
+    expect_result(env, waiting, ERR_TERMINATED, "sequence waiting behind the terminated one");
+    env.wait_quiet();
+    env.check(env.host.count_entries(`CFX_CPL_TERMINATED, x.rx_id) == 1,
+              "no TERMINATED entry for the exchange");
+    env.close_exchange(x);
+    check_registers(env);
+  endtask
+
+  // More commands than the sequencer holds: the command ring waits, nothing is lost
+  static task queue_full(Env env);
+    Login l;
+    Xchg a;
+    Xchg b;
+    int tags[$];
+    int active;
+    int waiting;
+    int most;
+    begin_test(env);
+    TxSink::ready_percent = 30;
+    env.install(1, 24'h3A0016, env.param(.rx_size(256)), l);
+    open_tx(env, l, 16'h2590, a);
+    open_tx(env, l, 16'h2591, b);
+    for (int i = 0; i < 48; i++) begin
+      int tag;
+      send_sequence(env, i % 3 == 2 ? b : a, 2 * 256 + i, 0, tag, i % 32);
+      tags.push_back(tag);
+    end
+    most = 0;
+    repeat (200) begin
+      read_status(env, active, waiting);
+      if (waiting > most) most = waiting;
+      env.check(active <= 2 && waiting <= 32, $sformatf(
+                "TX_STATUS shows %0d active and %0d waiting", active, waiting));
+    end
+    foreach (tags[i]) expect_result(env, tags[i], TX_SENT, $sformatf("command %0d of 48", i));
+    env.check(most >= 20, $sformatf(
+              "TX_STATUS showed at most %0d commands waiting with 48 queued", most));
+    check_no_interleave(env, "48 queued sequences");
+    check_registers(env);
+  endtask
+
   static task close(Env env);
     Login l;
     Xchg  x;
@@ -923,6 +980,8 @@ class TxTests;
       "tx_read_error": read_error(env);
       "tx_abort": abort(env);
       "tx_close": close(env);
+      "tx_terminate": terminate(env);
+      "tx_queue_full": queue_full(env);
       "tx_reset": reset(env);
       "tx_cmd_errors": cmd_errors(env);
       "tx_idle": idle(env);

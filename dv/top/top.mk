@@ -49,7 +49,8 @@ TOP_TIMEOUT_CASES := timeout_policies timeout_edge timeout_tick1 timeout_tick_ma
 # Transmit sequencer, commands and completions
 TOP_TX_CASES := tx_segment_256 tx_segment_2112 tx_segment_odd tx_fill tx_seqcnt tx_length_max \
                 tx_write_exchange tx_read_exchange tx_round_robin tx_second_waiting tx_concurrent \
-                tx_backpressure tx_read_latency tx_read_error tx_abort tx_close tx_reset \
+                tx_backpressure tx_read_latency tx_read_error tx_abort tx_close tx_terminate \
+                tx_queue_full tx_reset \
                 tx_cmd_errors tx_idle tx_rate
 
 TOP_TESTS := smoke registers init filters firmware_frames policy_refused \
