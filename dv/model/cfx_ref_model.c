@@ -1703,7 +1703,7 @@ static int cnt_behind(uint16_t a, uint16_t b) {
 
 /* The exchange's next SEQ_CNT and the highest SEQ_CNT received */
 static void advance(exch_t *e, uint16_t cnt) {
-  if (!e->cnt_started || cnt_ahead(cnt, (uint16_t)(e->next_cnt - 1)))
+  if (!e->cnt_started || !cnt_behind(cnt, e->next_cnt))
     e->next_cnt = (uint16_t)(cnt + 1);
   e->cnt_started = 1;
   if (!e->highest_valid || cnt_ahead(cnt, e->highest_cnt))
