@@ -329,7 +329,7 @@ class TxTests;
     losses = env.host.count_type(`CFX_CPL_LOSS);
     y.next_cnt = 16'h0019;
     y.next_offset = 0;
-    env.send_sequence(y, 3 * 512, 512, frames);
+    env.send_sequence(y, 3 * 256, 256, frames);
     env.wait_quiet();
     env.check(env.host.count_type(`CFX_CPL_LOSS) == losses,
               "the peer's sequence after the transmitted one reported a loss");
