@@ -439,16 +439,26 @@ class TxTests;
       send_sequence(env, x[i], 24 * 512, TXF_RO, tag, i);
       tags.push_back(tag);
     end
+
+    // a SEND_FRAME behind the 17th sequence takes the second free slot
+    begin
+      int tag;
+      bit [31:0] words[6];
+      reply_words(env, x[0], 8'h84, 16'h0, words);
+      words[4][15:0] = 16'hFFFF;
+      send_frame(env, words, 40, tag, 3);
+      tags.push_back(tag);
+    end
     seen = 1'b0;
     repeat (400) begin
       read_status(env, active, waiting);
-      if (active == 16 && waiting == 1) seen = 1'b1;
+      if (active == 16 && waiting == 2) seen = 1'b1;
       if (seen || count_frames(16'(x[16].rx_id)) != 0) break;
     end
     env.check(seen, $sformatf(
-              "TX_STATUS never showed 16 active and 1 waiting (last %0d and %0d)", active, waiting
+              "TX_STATUS never showed 16 active and 2 waiting (last %0d and %0d)", active, waiting
               ));
-    foreach (tags[i]) expect_result(env, tags[i], TX_SENT, $sformatf("exchange %0d", i));
+    foreach (tags[i]) expect_result(env, tags[i], TX_SENT, $sformatf("command %0d", i));
 
     first_end   = -1;
     seventeenth = -1;
