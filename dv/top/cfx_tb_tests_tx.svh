@@ -875,6 +875,102 @@ class TxTests;
     check_registers(env);
   endtask
 
+  // ---- Random traffic ------------------------------------------------------------------
+  // An abort or close goes out only when its outcome does not hang on timing:
+  // no received frame is queued, and the exchange holds no transmit command or
+  // one active sequence that has sent a frame and has at least 8 left.
+  static function bit settled(int tags[$], int frames[int]);
+    int held = 0;
+    bit safe = 1'b0;
+    foreach (tags[i]) begin
+      int sent = ref_dpi_tx_sent(tags[i]);
+      if (sent >= 0) held++;
+      if (sent >= 1 && frames[tags[i]] - sent >= 8) safe = 1'b1;
+    end
+    return held == 0 || (held == 1 && safe);
+  endfunction
+
+  static task random_traffic(Env env);
+    Login l[2];
+    Xchg x[$];
+    int tags[$];
+    int by_exchange[int][$];
+    int frames_of_tag[int];
+    bit gone[int];
+    int sizes[3] = '{256, 1000, 2112};
+    begin_test(env);
+    TxSink::ready_percent = 50;
+    env.mem.backpressure(20);
+    env.install(1, 24'h3A0020, env.param(.rx_size(sizes[$urandom_range(2)])), l[0]);
+    env.install(2, 24'h3A0021, env.param(.rx_size(sizes[$urandom_range(2)]), .ci(1)), l[1]);
+    for (int i = 0; i < 8; i++) begin
+      Xchg one;
+      open_tx(env, l[i/4], 16'h2C00 + 16'(i), one, POLICY_PROCESS, i < 4 ? 1 << 20 : 0);
+      x.push_back(one);
+    end
+    for (int step = 0; step < 80; step++) begin
+      int pick = $urandom_range(99);
+      int e = $urandom_range(7);
+      int tag;
+      if (pick < 55) begin
+        // exchanges 6 and 7 meet read errors and are never aborted or closed
+        int length = $urandom_range(9000, 1);
+        int align = $urandom_range(31);
+        if (e >= 6 && $urandom_range(3) == 0) begin
+          longint addr = ((buffer_next + 63) & ~64'd63) + longint'(align);
+          longint at = addr + $urandom_range(length - 1);
+          env.mem.add_error(at, at, 1'b0);
+          ref_dpi_tx_read_error(at, at);
+        end
+        send_sequence(env, x[e], length, ($urandom_range(1) ? TXF_RO : 0) | ($urandom_range(1
+                      ) ? TXF_FIRST_SEQ : 0), tag, align, RCTL_DATA, $urandom());
+        tags.push_back(tag);
+        by_exchange[e].push_back(tag);
+        frames_of_tag[tag] = frames_of(env, l[e/4], length);
+      end else if (pick < 70) begin
+        bit [31:0] words[6];
+        reply_words(env, x[e], 8'h84, 16'($urandom()), words);
+        words[2][23:0] = 24'($urandom()) & 24'h99_00FF;
+        send_frame(env, words, $urandom_range(env.max_payload), tag, $urandom_range(31));
+        tags.push_back(tag);
+      end else if (pick < 82) begin
+        Frame frames[$];
+        if (e < 4 && !gone.exists(e)) begin
+          env.send_sequence(x[e], $urandom_range(4000, 1), l[0].rx_size(), frames, 1, 1, 0);
+          TestLib::send_all(env, frames);
+        end
+      end else if (pick < 92) begin
+        if (e < 6 && !gone.exists(
+                e
+            ) && env.mac.idle_now() && settled(
+                by_exchange[e], frames_of_tag
+            )) begin
+          int result;
+          if ($urandom_range(1)) env.exchange_command(`CFX_CMD_ABORT_EXCHANGE, x[e], result, 1'b0);
+          else env.send(TestLib::abts(env, x[e]));
+          gone[e] = 1'b1;
+        end
+      end else begin
+        if (e < 6 && !gone.exists(
+                e
+            ) && env.mac.idle_now() && settled(
+                by_exchange[e], frames_of_tag
+            )) begin
+          int result;
+          env.exchange_command(`CFX_CMD_CLOSE_EXCHANGE, x[e], result, 1'b0);
+        end
+      end
+      repeat ($urandom_range(300)) @(negedge env.ctrl.clk);
+    end
+    foreach (tags[i]) begin
+      int result;
+      env.wait_command(tags[i], result, 2000000);
+    end
+    env.wait_quiet(2000000);
+    foreach (x[i]) if (ref_dpi_exchange_live(x[i].exch) != 0) env.close_exchange(x[i]);
+    check_registers(env);
+  endtask
+
   // ---- Idle and rate -------------------------------------------------------------------
   static task idle(Env env);
     Login l;
@@ -994,6 +1090,7 @@ class TxTests;
       "tx_queue_full": queue_full(env);
       "tx_reset": reset(env);
       "tx_cmd_errors": cmd_errors(env);
+      "tx_random": random_traffic(env);
       "tx_idle": idle(env);
       "tx_rate": rate(env);
       "r7_tx_interleave": r7_tx_interleave(env);

@@ -51,7 +51,7 @@ TOP_TX_CASES := tx_segment_256 tx_segment_2112 tx_segment_odd tx_fill tx_seqcnt 
                 tx_write_exchange tx_read_exchange tx_round_robin tx_second_waiting tx_concurrent \
                 tx_backpressure tx_read_latency tx_read_error tx_abort tx_close tx_terminate \
                 tx_queue_full tx_reset \
-                tx_cmd_errors tx_idle tx_rate
+                tx_cmd_errors tx_idle tx_rate tx_random
 
 TOP_TESTS := smoke registers init filters firmware_frames policy_refused \
              loss_process loss_discard_seq loss_discard_exch duplicates crc_bad \
@@ -71,10 +71,14 @@ TOP_MIN_TESTS := smoke sizes sizes_payload oversize tag_full login_commands rate
                  tx_segment_2112
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) $(addprefix top_min_,$(TOP_MIN_TESTS)) \
-         top_random_seed2 top_model_selftest
+         top_random_seed2 top_tx_random_seed2 top_model_selftest
 
 $(foreach t,$(TOP_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
 $(foreach t,$(TOP_MIN_TESTS),$(eval top_min_$(t)_MODEL := top_min)$(eval top_min_$(t)_ARGS := +test=$(t)))
+
+top_tx_random_seed2_MODEL := top
+top_tx_random_seed2_ARGS  := +test=tx_random
+top_tx_random_seed2_SEED  := 2
 
 top_random_seed2_MODEL := top
 top_random_seed2_ARGS  := +test=random
