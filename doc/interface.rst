@@ -1267,7 +1267,9 @@ exchange waits, in ring order, until the active one has ended, and it never
 holds up the commands of other exchanges. A ``SEND_FRAME`` waits only for a
 free slot. A waiting ``SEND_SEQUENCE`` is started when it is the oldest
 waiting command of its exchange, no sequence of the exchange is active and a
-slot is free. The start checks the exchange in the order below, and a command
+slot is free. Free slots go to the waiting commands that can start in ring
+order, so a ``SEND_FRAME`` never takes a slot ahead of an older
+``SEND_SEQUENCE`` that can start. The start checks the exchange in the order below, and a command
 that fails is reported in a ``COMMAND_ERROR`` entry and sends nothing.
 
 .. list-table::
