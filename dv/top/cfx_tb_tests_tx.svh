@@ -534,6 +534,16 @@ class TxTests;
     send_sequence(env, a, 30 * 512, 0, a1);
     send_sequence(env, a, 10 * 512, 0, a2);
     send_sequence(env, b, 10 * 512, 0, b1);
+
+    // the peer passes an initiative the port already holds, while it sends
+    begin
+      Frame f;
+      wait_frames(env, 16'(a.rx_id), 2);
+      f = env.data(a, a.next_seq_id, 16'h0, 0, 64, 1, 1);
+      f.flags[FL_SEQ_INIT] = 1'b1;
+      a.next_seq_id++;
+      env.send(f);
+    end
     expect_result(env, a1, TX_SENT, "first sequence");
     expect_result(env, a2, TX_SENT, "second sequence");
     expect_result(env, b1, TX_SENT, "other exchange");
