@@ -351,7 +351,7 @@ module cfx_top #(
   wire                           end_valid;
   wire                           end_ready;
   wire                           end_frame_only;
-  wire [         `CFX_ESB_W-1:0] end_rx_id;
+  wire [                   15:0] end_rx_id;
   wire [                   31:0] end_tag;
   wire [                    7:0] end_opcode;
   wire [                    7:0] end_status;
@@ -643,7 +643,7 @@ module cfx_top #(
       .s_end_frame_only    (end_frame_only),
       // The sequencer's end RX_ID has the exchange index width, so a SEND_FRAME
       // header RX_ID at or above 1000h reaches TX_DONE cut to that width.
-      .s_end_rx_id         ({{(16 - `CFX_ESB_W) {1'b0}}, end_rx_id}),
+      .s_end_rx_id         (end_rx_id),
       .s_end_tag           (end_tag),
       .s_end_opcode        (end_opcode),
       .s_end_status        (end_status),

@@ -44,7 +44,7 @@ module cfx_tx #(
     output wire                        m_end_valid,
     input  wire                        m_end_ready,
     output wire                        m_end_frame_only,
-    output wire [      `CFX_ESB_W-1:0] m_end_rx_id,
+    output wire [                15:0] m_end_rx_id,
     output wire [                31:0] m_end_tag,
     output wire [                 7:0] m_end_opcode,
     output wire [`CFX_TX_STATUS_W-1:0] m_end_status,

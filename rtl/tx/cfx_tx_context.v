@@ -55,7 +55,7 @@ module cfx_tx_context (
     output wire                         m_end_valid,
     input  wire                         m_end_ready,
     output wire                         m_end_frame_only,
-    output wire [       `CFX_ESB_W-1:0] m_end_rx_id,
+    output wire [                 15:0] m_end_rx_id,
     output wire [                 31:0] m_end_tag,
     output wire [                  7:0] m_end_opcode,
     output wire [ `CFX_TX_STATUS_W-1:0] m_end_status,
@@ -134,7 +134,7 @@ module cfx_tx_context (
   reg     [          CONTEXT_W-1:0] end_pointer_reg;
   reg     [          CONTEXT_W-1:0] end_pointer_next;
   reg                               end_frame_only_reg;
-  reg     [            RX_ID_W-1:0] end_rx_id_reg;
+  reg     [                   15:0] end_rx_id_reg;
   reg     [                   31:0] end_tag_reg;
   reg     [                    7:0] end_status_reg;
   reg     [                    3:0] end_flags_reg;
@@ -355,7 +355,7 @@ module cfx_tx_context (
   always @(posedge clk) begin
     if (end_load) begin
       end_frame_only_reg <= static_reg[end_pick*TXS_W+FRAME_ONLY_BIT];
-      end_rx_id_reg <= static_reg[end_pick*TXS_W+RX_ID_LSB+:RX_ID_W];
+      end_rx_id_reg <= static_reg[end_pick*TXS_W+RX_ID_LSB+:16];
       end_tag_reg <= tag_reg[end_pick*32+:32];
       end_status_reg <= end_status;
       end_flags_reg <= static_reg[end_pick*TXS_W+FLAGS_LSB+:4];

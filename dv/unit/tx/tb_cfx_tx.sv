@@ -47,7 +47,7 @@ module tb_cfx_tx #(
   logic m_end_valid;
   logic m_end_ready;
   logic m_end_frame_only;
-  logic [11:0] m_end_rx_id;
+  logic [15:0] m_end_rx_id;
   logic [31:0] m_end_tag;
   logic [7:0] m_end_opcode;
   logic [7:0] m_end_status;
@@ -685,12 +685,12 @@ module tb_cfx_tx #(
     if (c.frame_only) begin
       if (m_end_seq_id != c.header[95:88] || m_end_first_seq_cnt != c.header[79:64] ||
           m_end_last_seq_cnt != c.header[79:64] || m_end_ox_id != c.header[63:48] ||
-          m_end_rx_id != c.header[43:32] || m_end_d_id != c.header[183:160]) begin
+          m_end_rx_id != c.header[47:32] || m_end_d_id != c.header[183:160]) begin
         fail($sformatf("tag %0d frame end fields", tag));
       end
     end else begin
       last = c.first_seq_cnt + 16'(c.frames_seen) - 16'd1;
-      if (m_end_rx_id != 12'(c.rx_id) || m_end_seq_id != c.seq_id ||
+      if (m_end_rx_id != 16'(c.rx_id) || m_end_seq_id != c.seq_id ||
           m_end_first_seq_cnt != c.first_seq_cnt || m_end_last_seq_cnt != last ||
           m_end_ox_id != c.ox_id || m_end_d_id != c.d_id || m_end_login_slot != 9'(c.login) ||
           m_end_flags != c.flags) begin
