@@ -19,8 +19,9 @@ HEADER = """\
 # ============================================================================
 # Deliberate one-line test bugs. Each row is applied only to a copy of the
 # RTL tree under build/mutants/<id>/, never to the product files. A row is
-# killed when its test target fails on that copy. A survivor gets a new test
-# or a waiver with its reason in the last column.
+# killed when its test target fails on that copy. A survivor gets a new test,
+# an eqy proof of equivalence (last column starting "equivalent:", run by
+# scripts/mutants_equiv.sh) or a waiver with its reason in the last column.
 """
 
 # Declarations, port connections, directives, comment lines, constant

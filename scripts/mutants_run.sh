@@ -19,7 +19,7 @@ done
 # ---- One mutant ---------------------------------------------------------------
 # Writes killed, survived, build-error, line-gone or error to <dir>/status.
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6 waiver=$7
   local dir=$root/$id
   local copy=$dir/$file
   local found
@@ -66,6 +66,10 @@ run_one() {
     echo killed > "$dir/status"
   elif [[ ${summary%% *} -gt 0 ]]; then
     echo survived > "$dir/status"
+    # A survivor marked equivalent in the table must also be proved so.
+    if [[ $waiver == equivalent* ]]; then
+      scripts/mutants_equiv.sh "$dir" "$file" > "$dir/equiv.log" 2>&1
+    fi
   else
     echo error > "$dir/status"
   fi
@@ -81,7 +85,7 @@ while IFS=$'\t' read -r id unit file line old new target kind waiver; do
     grep -qx "$unit" <(sed 's/#.*//;s/[[:space:]]//g' "$enabled") || continue
   fi
   rows+=("$id")
-  run_one "$id" "$file" "$line" "$old" "$new" "$target" < /dev/null &
+  run_one "$id" "$file" "$line" "$old" "$new" "$target" "$waiver" < /dev/null &
   while (($(jobs -rp | wc -l) >= jobs)); do
     wait -n
   done
@@ -95,6 +99,7 @@ fi
 
 # ---- Report -------------------------------------------------------------------
 killed=0
+equivalent=0
 waived=0
 failed=0
 while IFS=$'\t' read -r id unit file line old new target kind waiver; do
@@ -108,7 +113,15 @@ while IFS=$'\t' read -r id unit file line old new target kind waiver; do
       echo "PASS $id killed by $target, $file:$line$note"
       ;;
     survived)
-      if [[ -n $waiver ]]; then
+      if [[ $waiver == equivalent* ]]; then
+        if grep -q '^PASS' "$root/$id/equiv.log" 2>/dev/null; then
+          equivalent=$((equivalent + 1))
+          echo "PASS $id survived $target, proved equivalent by eqy: ${waiver#equivalent: }"
+        else
+          failed=$((failed + 1))
+          echo "FAIL $id survived $target, equivalence not proved, see $root/$id/equiv.log"
+        fi
+      elif [[ -n $waiver ]]; then
         waived=$((waived + 1))
         echo "PASS $id survived $target, waived: $waiver"
       else
@@ -123,5 +136,5 @@ while IFS=$'\t' read -r id unit file line old new target kind waiver; do
   esac
 done < "$table"
 
-echo "$((killed + waived)) passed, $failed failed"
+echo "$((killed + equivalent + waived)) passed ($killed killed, $equivalent proved equivalent, $waived waived), $failed failed"
 ((failed == 0))

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# ============================================================================
+# mutants_equiv.sh : eqy proof that a surviving mutant is equivalent
+# ============================================================================
+# Usage: scripts/mutants_equiv.sh <mutant dir> <file>
+# Compares the module of <file> in rtl/ (gold) with the mutated copy under
+# <mutant dir>/ (gate). Prints PASS or FAIL and exits with 0 only on a proof.
+
+set -uo pipefail
+
+dir=$1
+file=$2
+module=$(basename "$file" .v)
+work=$dir/eqy
+
+command -v eqy > /dev/null || { echo "FAIL equivalence: eqy is not on PATH"; exit 1; }
+[[ -f $dir/$file ]] || { echo "FAIL equivalence: $dir/$file is missing"; exit 1; }
+
+rm -rf "$work"
+mkdir -p "$work"
+
+# Every other RTL file is read as it is, so submodules resolve on both sides.
+others=$(find rtl -name '*.v' ! -path "$file" | sort | sed "s#^#$(pwd)/#" | tr '\n' ' ')
+includes="-I$(pwd)/rtl/include $(find rtl -mindepth 1 -maxdepth 1 -type d | sed "s#^#-I$(pwd)/#" | tr '\n' ' ')"
+
+cat > "$work/mutant.eqy" << CONFIG
+[gold]
+read_verilog $includes $others $(pwd)/$file
+prep -top $module
+
+[gate]
+read_verilog $includes $others $(realpath "$dir/$file")
+prep -top $module
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
+CONFIG
+
+if (cd "$work" && timeout "${EQUIV_TIMEOUT:-600}" eqy -f mutant.eqy) > "$work/eqy.log" 2>&1 &&
+  grep -q 'DONE (PASS' "$work/eqy.log"; then
+  echo "PASS equivalence of $module proved by eqy"
+  exit 0
+fi
+echo "FAIL equivalence of $module not proved, see $work/eqy.log"
+exit 1
