@@ -327,7 +327,12 @@ transmit request that has waited 8 cycles moves up to just behind the second
 passes, so it is issued within a bounded time whatever the other sources do.
 An end goes before a start, so a start that the transmit sequencer sends after
 the end of its exchange's previous sequence finds the row that end left. A
-close is issued as two back-to-back passes. One timer check at a time is
+close and an ``ABORT_EXCHANGE`` are each issued as two back-to-back passes,
+and an ABTS header pass that reads its exchange is preceded by one pass of
+the same kind issued in its place. The first pass takes the older open
+sequence's highest SEQ_CNT into the ESB (``CFX_ESB_HIGH_SEQ_CNT``, followed
+along a sequence's own SEQ_CNTs by ``CFX_SSB_LEADS``), so the ``ABORTED``
+entry counts every frame received. One timer check at a time is
 between its passes, and its second pass is issued once its first pass has left
 D with the exchange found in the SSB.
 
@@ -346,7 +351,10 @@ the SSB was open in the row before the operation, and the end pass that opens
 a sequence and a check that finds it alive each add one arm. A frame that
 parks a new sequence on the SSB of the sequence it ends (section 3.11)
 disarms that SSB at the ended sequence's slot without returning it. W sends
-them in that order, at most three per operation.
+them in that order, at most three per operation. The loss and result
+entries of a sequence that a frame ends go out ahead of that frame's verdict,
+so that a write error on the frame's own payload is charged to its own
+sequence.
 
 Transmit operations read the ESB at E, read no SSB and decide at D. They
 travel in the operation record with their request fields in the bits of the
@@ -879,7 +887,7 @@ with the held delivery.
 The held delivery exists only under Discard Exchange and a parked sequence only
 under Process and Discard Sequence, and the policy of an exchange never
 changes. ``CFX_ESB_HELD_VALID`` (bit 233) stays clear under Process and Discard
-Sequence. Bits 320:311 are spare. The fields are listed below, bit 0 first as in
+Sequence. Bits 320:312 are spare. The fields are listed below, bit 0 first as in
 ``cfx_tracker_defs.vh``.
 
 .. list-table::
@@ -929,6 +937,10 @@ Sequence. Bits 320:311 are spare. The fields are listed below, bit 0 first as in
      - 310
      - 1
      - first SEQ_CNT is ``EXPECTED - 2`` (opened without the flag after a gap) instead of ``EXPECTED - 1``
+   * - ``CFX_ESB_PARK_LEADS``
+     - 311
+     - 1
+     - the sequence holds the exchange's highest SEQ_CNT (``CFX_SSB_LEADS``)
    * - ``CFX_ESB_PARK_TIME``
      - 461:446
      - 16

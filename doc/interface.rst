@@ -1731,8 +1731,10 @@ rejected frame gets its own ``LOSS`` entry.
 Under Process every loss gets its own ``LOSS`` entry, a later timeout or close
 included. A discarding sequence, and an exchange under Discard Exchange,
 report nothing further. An unflagged frame that opens a sequence after a gap in
-continuously increasing mode reports ``FIRST_MISSING`` with the range from the
-exchange's next SEQ_CNT to its own less one, before the limit check. A
+continuously increasing mode reports ``FIRST_MISSING`` before the limit check.
+With no other sequence of the exchange open, or under Discard Exchange, the
+range runs from the exchange's next SEQ_CNT to its own less one. With an open
+sequence the range is the frame's share of the split of section 8.3. A
 ``LIMIT`` entry carries the refused SEQ_ID. A refused sequence under Discard
 Exchange gets no ``SEQ_DISCARDED`` of its own, while the open and held
 sequences each get one. A rejected end-of-sequence frame still ends its
@@ -1766,7 +1768,7 @@ arrival at the pipeline, and each outcome below follows from that order.
    * - timer check and the last frame of a sequence
      - a frame between its header and end pass counts as activity, so the sequence completes and is not timed out
    * - timer check and another frame of the exchange
-     - only a frame of the sequence itself counts as activity; a frame of another sequence of the exchange does not delay its timeout
+     - a frame counts as activity of the sequences whose state its header pass read (section 9.3): its own sequence and, in continuously increasing mode, the open sequence that it would end by starting the next; a frame of another sequence does not delay a timeout
    * - timer check and an abort, close or termination of its exchange
      - whichever reaches the pipeline first ends the sequence; a check that comes later does nothing
    * - two timer checks of one sequence
@@ -1790,7 +1792,7 @@ arrival at the pipeline, and each outcome below follows from that order.
    * - terminate request and an ESB index closed and opened again
      - the request acts on the exchange that holds the index when it is executed, and leaves it unless that exchange's login is stale too
    * - ABTS or ``ABORT_EXCHANGE`` and an active transmit sequence of the exchange
-     - the exchange is aborting as in section 9.4 and the sequence stops at its next frame boundary; its ``TX_DONE`` (reason 2, or 0 when its last frame had begun) is followed by ``ABORTED``
+     - the exchange is aborting as in section 9.4 and the sequence stops at a frame boundary, after at most the two frames already queued for the MAC; its ``TX_DONE`` (reason 2, or 0 when its last frame had been chosen) is followed by ``ABORTED``
    * - termination and an active transmit sequence of the exchange
      - as for an abort, with ``TERMINATED`` after the ``TX_DONE``
    * - ``CLOSE_EXCHANGE`` and an active transmit sequence of the exchange

@@ -78,6 +78,7 @@
 `define CFX_ESB_PARK_DISCARDING 308
 `define CFX_ESB_PARK_OFFSET_UNKNOWN 309
 `define CFX_ESB_PARK_FIRST_BACK 310
+`define CFX_ESB_PARK_LEADS      311
 `define CFX_PARK_BYTES_W        12
 
 // Buffer descriptor fields within the ESB row

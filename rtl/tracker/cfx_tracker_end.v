@@ -116,6 +116,7 @@ module cfx_tracker_end (
       esb[`CFX_ESB_PARK_OFFSET_UNKNOWN] = row[`CFX_SSB_OFFSET_UNKNOWN];
       esb[`CFX_ESB_PARK_FIRST_BACK]     = row[`CFX_SSB_FIRST] != seq_cnt;
       esb[`CFX_ESB_PARK_TIME]           = row[`CFX_SSB_TIME];
+      esb[`CFX_ESB_PARK_LEADS]          = row[`CFX_SSB_LEADS];
     end
   endtask
 
