@@ -38,6 +38,20 @@ depth 5
 engine smtbmc bitwuzla
 CONFIG
 
+# Netlists that Yosys optimizes to the same text are equivalent, which settles
+# most mutants in seconds; eqy is run on the others.
+for side in gold gate; do
+  source=$(pwd)/$file
+  [[ $side == gate ]] && source=$(realpath "$dir/$file")
+  yosys -q -p "read_verilog $includes $others $source; prep -top $module; flatten;
+    opt -full; opt_clean -purge; rename -enumerate; write_verilog -noattr $work/$side.v" \
+    > "$work/$side.log" 2>&1
+done
+if [[ -s $work/gold.v ]] && cmp -s "$work/gold.v" "$work/gate.v"; then
+  echo "PASS equivalence of $module: identical netlists after Yosys optimization"
+  exit 0
+fi
+
 if (cd "$work" && timeout "${EQUIV_TIMEOUT:-600}" eqy -f mutant.eqy) > "$work/eqy.log" 2>&1 &&
   grep -q 'DONE (PASS' "$work/eqy.log"; then
   echo "PASS equivalence of $module proved by eqy"

@@ -143,15 +143,15 @@ module cfx_tracker_operands #(
                                                                    slot1[`CFX_SQ_OPEN];
       oldest = (slot0[`CFX_SQ_OPEN] && slot1[`CFX_SQ_OPEN]) ? row[`CFX_ESB_OLDER] :
                                                                  slot1[`CFX_SQ_OPEN];
-      wants_oldest = op[`CFX_OPR_KIND] == `CFX_TOP_HOST &&
-                     op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE && op[`CFX_OPR_CLOSE_FIRST];
+      wants_oldest = op[`CFX_OPR_KIND] == `CFX_TOP_HOST && op[`CFX_OPR_CLOSE_FIRST] &&
+                     (op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE ||
+                      op[`CFX_OPR_OPCODE] == `CFX_CMD_ABORT_EXCHANGE);
       wants_youngest = (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER &&
                         (op[`CFX_OPR_CLASS] == `CFX_CLASS_ABTS ||
                          (op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT && row[`CFX_ESB_SEQCNT_CI]))) ||
-                       (op[`CFX_OPR_KIND] == `CFX_TOP_HOST &&
+                       (op[`CFX_OPR_KIND] == `CFX_TOP_HOST && !op[`CFX_OPR_CLOSE_FIRST] &&
                         (op[`CFX_OPR_OPCODE] == `CFX_CMD_ABORT_EXCHANGE ||
-                         (op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE &&
-                          !op[`CFX_OPR_CLOSE_FIRST])));
+                         op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE));
       ssb_select = {(`CFX_SSB_W + 3) {1'b0}};
       if (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT &&
           slot0[`CFX_SQ_OPEN] && slot0[`CFX_SQ_ID] == id)

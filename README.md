@@ -2,11 +2,12 @@
 
 Coalinga-FC2 is a Fibre Channel Class 3 exchange and sequence engine for one
 storage-array target port. It sits between the port MAC and host memory,
-matches every received frame to its login, exchange and sequence, and places
-its payload in host memory at the buffer base plus its relative offset. The
-RTL is Verilog-2005 with the prefix `cfx_`, and the testbench is SystemVerilog
-with a C reference model over DPI. The default build holds 4,096 exchanges,
-1,024 sequences and 512 logins, and targets 320 MHz on ASAP7.
+matches every received frame to its login, exchange and sequence, places its
+payload in host memory at the buffer base plus its relative offset, and sends
+outbound sequences segmented at the peer's frame size. The RTL is
+Verilog-2005 with the prefix `cfx_`, and the testbench is SystemVerilog with a
+C reference model over DPI. The default build holds 4,096 exchanges, 1,024
+sequences and 512 logins, and targets 320 MHz on ASAP7.
 
 ## Block diagram
 
@@ -14,15 +15,19 @@ with a C reference model over DPI. The default build holds 4,096 exchanges,
            +------------+   +-------+   +--------+   +----------+   +-----------+
 MAC rx --->| RX ingress |-->| login |-->| lookup |-->| sequence |-->| placement |--+
            | payload buf|   | table |   | tags   |   | tracker  |   | scatter   |  |
-           +-----+------+   +---+---+   +--------+   +--+----+--+   +-----+-----+  |
-                 |              |                       ^    ^            |        v
-                 |              | stale   +---------+   |    |  +-------+ |   +---------+
-                 |              +-------->|  login  |---+    +--| timer | |   |   AXI   |--> host
-                 |                        | reclaim |terminate  | wheel | |   | manager |    memory
-                 |                        +---------+     checks+-------+ |   +---------+
-                 +------------------------------------------------------->+        ^
-           APB --> registers, counters, irq     host queues: command, completion   |
-                                                and unsolicited rings <------------+
+           +-----+------+   +---+---+   +--------+   +--+-+--+--+   +-----+-----+  |
+                 |              |                       ^ |  ^  ^         |        v
+                 |              | stale   +---------+   | |  |  | +-------+|   +---------+
+                 |              +-------->|  login  |---+ |  |  +-| timer ||   |   AXI   |--> host
+                 |                        | reclaim |     |  |    | wheel ||   | manager |    memory
+                 |                        +---------+     v  |    +-------+|   +---------+
+                 |                      start, end, stop +----------+      |     ^    ^
+MAC tx <------------------------------------------------| transmit |<-----|-----+    |
+                 |                                       | sequencer| reads|          |
+                 |                                       +----------+      |          |
+                 +-------------------------------------------------------->+          |
+           APB --> registers, counters, irq     host queues: command, completion     |
+                                                and unsolicited rings <--------------+
 ```
 
 ## Documents
@@ -30,7 +35,8 @@ MAC rx --->| RX ingress |-->| login |-->| lookup |-->| sequence |-->| placement 
 | Document | Contents |
 |---|---|
 | `doc/interface.rst` | ports, registers, ring formats, frame rules, error cases, targets |
-| `doc/architecture.rst` | units, records between them, clock gating, observation points, and the planned parked opening (section 6) |
+| `doc/architecture.rst` | units, records between them, the parked opening of a sequence, the transmit sequencer, clock gating, observation points |
+| `doc/verification.rst` | test plan, cover points, coverage figures and the formal proofs |
 | `doc/model.rst` | Murphi models of the sequence rules and the context pipeline |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `sw/cfx_regs.h` | C register header |
@@ -39,14 +45,16 @@ MAC rx --->| RX ingress |-->| login |-->| lookup |-->| sequence |-->| placement 
 
 The test command of this repository, which CI runs, is
 
-    make lint test elab mutants
+    make lint test elab mutants formal
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/cfx_top.f`, waivers in `rtl/lint_waivers.vlt` |
 | `make test` | unit and top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys `read_slang` of the whole design: no unintended latch, loop, undriven or multiply driven net |
-| `make mutants` | deliberate one-line faults from `mutants/mutants.tsv`, each run on a copy against its test |
+| `make mutants` | deliberate one-line test bugs from `mutants/mutants.tsv`, each run on a copy against its test; a survivor marked equivalent is proved so with eqy |
+| `make formal` | SymbiYosys proofs of the FIFO, both free lists, the unsolicited slot allocator, the AXI arbiter, the timer wheel and the login map (`dv/formal`) |
+| `make coverage` | line and branch coverage of the RTL over every test, the exclusions with their reasons, and the cover points of the test plan, in `build/coverage/report.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis on ASAP7 (outside CI), then `scripts/synth_report.py`: cells, area, flops and macros per unit and the setup endpoints at the slow corner, in `build/synth/report.txt` |
 | `make pnr` | the OpenROAD flow to a routed layout from `syn/config.mk` (outside CI, not run yet) |
@@ -61,8 +69,7 @@ netlist of the whole block.
 
 ## Features
 
-The features below are built and run at the top level. Section 17 of the
-interface specification lists what is not built yet.
+The features below are built and run at the top level.
 
 - MAC receive stream with a separate header transfer, classification of
   context, ABTS and firmware frames, D_ID filter and OX_ID FFFFh drop.
@@ -81,19 +88,31 @@ interface specification lists what is not built yet.
   register for the frame between its passes, SEQ_CNT normal and continuously
   increasing modes with wrap, continuously increasing and random relative
   offset, open-sequence limits, and the Process, Discard Sequence and Discard
-  Exchange policies with held delivery.
+  Exchange policies with held delivery. A sequence that a frame opens while
+  ending another is parked in the ESB, so every received data frame makes at
+  most three context accesses.
 - Timer wheel: per-sequence E_D_TOV in ticks of a programmable period, 64
   slots of SSB bitmaps in one RAM, two-pass timer checks in the context
   pipeline under RX priority, and a frame in its window counted as activity.
-- ABTS and host abort, host close with the ESB index kept until the close.
+- ABTS and host abort with the highest SEQ_CNT received for BA_ACC, host close
+  with the ESB index kept until the close.
 - Placement through a per-exchange scatter list with realignment, WSTRB
   masking of fill bytes and bytes past the buffer or the negotiated size,
   bursts split at 16 beats, pages and 4 KB, up to 32 data bursts in flight,
   cut-through for frames that match, and completions released only after
   their data's write responses.
-- Command ring (post buffer, abort, close), completion ring with phase bits,
-  unsolicited ring of 4 KB slots, interrupt, drop counters by reason, and the
-  tick registers `TICK_PERIOD`, `TIMER_NOW` and `TIMER_CHECKS`.
+- Transmit sequencer: `SEND_SEQUENCE` segments a host buffer at the smaller of
+  the peer's receive data field size and the build maximum, with SEQ_ID and
+  SEQ_CNT from the exchange, fill bytes, relative offset and the sequence
+  initiative; `SEND_FRAME` sends one frame with a firmware header. 16 active
+  sequences are interleaved frame by frame, a later sequence of an exchange
+  waits in order, the login's concurrent-sequence limit holds, payload is
+  read ahead over AXI from any byte address, and an abort, close or
+  termination stops a sequence at a frame boundary.
+- Command ring (post buffer, send sequence, send frame, abort, close),
+  completion ring with phase bits, unsolicited ring of 4 KB slots, interrupt,
+  drop counters by reason, and the registers `TICK_PERIOD`, `TIMER_NOW`,
+  `TIMER_CHECKS`, `TX_FRAMES` and `TX_STATUS`.
 - One AXI4 manager port with fixed IDs per requester, and an APB register
   port with a C register header (`sw/cfx_regs.h`).
 - A clock gate per unit, enabled by the unit's busy flag or an input valid.
