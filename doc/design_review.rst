@@ -30,12 +30,12 @@ The findings of the first review are listed below.
      - A long frame reads its ESB and SSB at its header pass. A timeout, post buffer, abort or close lands in its window, and the end pass writes back its stale copy, so the update is lost or an SSB is freed twice.
      - high
      - The in-window frame's rows sit in a held register that every other operation reads and updates; the end pass merges into it. A timer check counts the in-window frame as activity.
-     - top_r1_stale_writeback (fails while the timer wheel is not built); context pipeline model (make model)
+     - top_r1_stale_writeback (passes); context pipeline model (make model)
    * - R2
      - A sequence times out and frees its SSB, then its delayed last frame opens a phantom sequence that is delivered twice or written after a discard.
      - high
      - The ESB records the last ended sequence; its frames that are not a legal start are dropped and never written. The start of a sequence is marked by the start flag (SOFi3).
-     - top_r2_late_frame (fails while the timer wheel is not built); sequence rules model (make model)
+     - top_r2_late_frame (passes); sequence rules model (make model)
    * - R3
      - A CRC-bad frame with a corrupt offset is written cut-through over accepted bytes, or a corrupt SEQ_CNT moves the expected value.
      - high
@@ -60,7 +60,7 @@ The findings of the first review are listed below.
      - Two transmit sequences of one exchange are interleaved and reuse SEQ_CNT values.
      - high
      - One active transmit sequence per exchange; SEQ_ID and SEQ_CNT range reserved in the ESB at transmit start.
-     - not built; the transmit sequencer is listed in the known issues
+     - top_tx_second_waiting, top_tx_seqcnt, top_r7_tx_interleave, top_tx_random (pass); tx_order (passes)
    * - R8
      - With the header riding on the first payload beat, a 128-byte frame arrives in four cycles but needs five or six W beats.
      - high
@@ -85,7 +85,7 @@ The findings of the first review are listed below.
      - A reclaim walk of 4,096 ESBs after a login removal keeps units busy past the idle window.
      - medium
      - A login map packs 16 slots a row, so a pass takes 256 row reads.
-     - top_r12_reclaim_idle checks the idle target after a removal (passes); the reclaim pass itself is not built and is listed in the known issues
+     - top_r12_reclaim_idle checks the idle target after a removal (passes), top_reclaim_remove, top_reclaim_relogin and top_model_p3 (pass)
 
 3 Later Cases
 =============
@@ -115,7 +115,7 @@ The cases found by the later reading are listed below.
      - Two frames lost at a sequence boundary in continuously increasing mode let an incomplete sequence be delivered, or a complete one be discarded.
      - high
      - The MAC delivers a start flag from SOFi3; a gap before a flagged frame is charged to the earlier sequence.
-     - top_c3_boundary_loss (fails while the timer wheel is not built)
+     - top_c3_boundary_loss (passes)
    * - C4
      - Name-server replies and the fabric login accept are dropped by classification and the D_ID filter before firmware sees them.
      - high
@@ -132,32 +132,32 @@ The cases found by the later reading are listed below.
      - The reclaim unit reads no row before 9 cycles after the pass starts and sees every update of a row offered up to its read. The specification bounds the other side: the map update of an opening exchange is offered no later than 8 cycles after the pass starts, so the tracker must not queue it behind other updates.
      - reclaim_default, reclaim_small (updates racing the walk, passes); the tracker side is not yet covered at the top level
    * - C7
-     - The parked opening of a sequence (Coalinga-FC2 Microarchitecture, section 6) and the three outcomes it changes in the Interface Specification (sections 8.2 and 8.3) were reviewed. These cases were worked frame by frame and access by access with SEQ_CNT values: the last frame of A lost, two frames lost across the boundary, A's last frame arriving after B's first, a timeout of A, a timeout of a parked sequence, a timer check in the window of a parked opening, Discard Sequence and Discard Exchange with a held delivery, a close, an abort and a reclaim terminate that find a parked sequence, a CRC-bad middle frame, a rejected next frame (oversize, offset), wrap across FFFFh at the boundary, the per-login count and the SSB free list across park and unpark, and back-to-back frames with a header pass behind an end pass that parks. Every class of the access table (Interface Specification, section 14) was recomputed and holds, and the classes it leaves out (dropped, refused, a Discard Exchange loss, a held release) stay at three or fewer.
+     - The parked opening of a sequence (Coalinga-FC2 Microarchitecture, section 3.11) and the three outcomes it changes in the Interface Specification (sections 8.2 and 8.3) were reviewed. These cases were worked frame by frame and access by access with SEQ_CNT values: the last frame of A lost, two frames lost across the boundary, A's last frame arriving after B's first, a timeout of A, a timeout of a parked sequence, a timer check in the window of a parked opening, Discard Sequence and Discard Exchange with a held delivery, a close, an abort and a reclaim terminate that find a parked sequence, a CRC-bad middle frame, a rejected next frame (oversize, offset), wrap across FFFFh at the boundary, the per-login count and the SSB free list across park and unpark, and back-to-back frames with a header pass behind an end pass that parks. Every class of the access table (Interface Specification, section 14) was recomputed and holds, and the classes it leaves out (dropped, refused, a Discard Exchange loss, a held release) stay at three or fewer.
      - none
      - The three changed outcomes are accepted, and each is needed for the access limit. A start in continuously increasing mode that finds no SEQ_CNT missing, and so writes an empty ``LOSS`` range, only follows a broken initiator assumption. Under Process an unflagged start that ends the open sequence reports every lost SEQ_CNT once, where the earlier rule reported the open sequence's tail twice (first missing, then timeout). C9 gives the exception under Discard Sequence. The normal-mode copy rule follows from the SEQ_ID assumption. The scheme can be built once C8 to C10 are fixed. C11 and C12 are document changes.
-     - make model (both models with two threads, no error, state counts as in the Protocol and Pipeline Models document); the worked cases are not yet covered by a test
+     - make model (both models, no error, state counts as in the Protocol and Pipeline Models document); top_park_last_lost, top_park_boundary_lost, top_park_timeout, top_park_held, top_park_close, top_park_crc, top_park_second_loss, top_ctx_access with the new classes, tracker_park (pass)
    * - C8
      - The Interface Specification counts only a frame of the sequence as activity (sections 9.3 and 13). Continuously increasing mode, Process, ``E_D_TOV`` 10 ticks. A (SEQ_ID 1) takes frame 2 at tick 100 and loses frame 3. Frame 4 (flagged, SEQ_ID 2, 2,112 bytes) reads the ESB and A's SSB at its header pass, and A's check reaches the pipeline at tick 111, before frame 4's end pass. By the specification A times out (``LOSS`` timeout, 1, 3 to 3), and frame 4 then opens B with a new SSB, which is four accesses. The context pipeline model counts frame 4 as activity of A because the held frame read A's SSB, so A ends by frame 4's gap loss (reason 1, not 4). The reference model suspends every timeout of an exchange while any frame of it is in its window, so in normal mode a middle frame of B also keeps A from timing out.
      - high
      - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) states for sections 9.3 and 13 of the Interface Specification that a frame counts as activity of every sequence whose SSB or parked record its header pass read, from its header pass to its end pass, and of none when its header pass drops it for its login or its exchange. The timer check of the Coalinga-FC2 Microarchitecture (section 6.3) states the same rule. The context pipeline model already applied exactly this rule and is unchanged. The reference model is not yet aligned with it.
-     - not yet covered; the context pipeline model checks the design side only
+     - the reference model counts a start frame in its window as activity of the open sequence; no top-level race test
    * - C9
      - Under Discard Sequence a gap charged to a discarding open sequence is not reported (Interface Specification, section 12.2), and the range can hold whole sequences. Continuously increasing mode: A (SEQ_ID 1) is 0 to 3, Z (SEQ_ID 2) is 4, B (SEQ_ID 3) is 5 to 7. Frame 1 is oversize and rejected, so A is discarding and frame 2 is dropped. Frames 3, 4 and 5 are lost. Frame 6 arrives without the start flag, so ``b`` is 5. A's range 3 to 4 is not reported, A gets ``SEQ_DISCARDED`` and B reports ``LOSS`` (first missing, 3, 5 to 5). SEQ_CNT 4, all of Z, is in no ``LOSS`` entry, against the requirement that a missing frame is always reported. The earlier rule reported 3 to 5 as B's first missing loss. With frame 5 arriving flagged the same gap was already hidden before the scheme. The sequence rules model cannot find it, because it reports a sequence lost whole whatever the policy and allows two faults.
      - high
      - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) has section 8.3 of the Interface Specification write the gap charged at a sequence start in a ``LOSS`` entry with the charged sequence's SEQ_ID and the whole range, also when that sequence is discarding. Its text for section 12.2 names this as the one loss a discarding sequence still reports, and the end pass of the Coalinga-FC2 Microarchitecture (section 6.3) writes it.
-     - not yet covered
+     - top_park_boundary_lost (discarding A, range 3 to 4 reported), top_park_second_loss (discarding parked B) (pass)
    * - C10
      - Continuously increasing mode, Process, ``CONCURRENT_SEQ`` 1 (or all SSBs open across the exchanges). A is open on SSB k and its last frame 3 is lost. Frame 4 (flagged, good) starts B. Section 8.1 of the Interface Specification refuses B, because the login already has ``CONCURRENT_SEQ`` open sequences (or no SSB is free), so a good frame is lost and B is later delivered with ``LOSS``. The microarchitecture parks B on k with no free-list pop, and the completion order of section 11.2 puts A's result before ``LIMIT``. The sequence tracker today counts the ended sequence for the login and free-SSB checks but not for the exchange's own limit. The outcome is not specified.
      - medium
      - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) states for section 8.1 of the Interface Specification that a sequence ended by the same frame gives up its place in all three limits (exchange, ``CONCURRENT_SEQ``, free SSBs) before the check, so the sequence the frame opens is never refused, and that the park leaves the login's count unchanged. The Coalinga-FC2 Microarchitecture (sections 6.1 and 6.3) counts the ended sequence as gone in the exchange's limit too and no longer lists a refused parked opening.
-     - not yet covered
+     - top_park_limit (CONCURRENT_SEQ 1, exchange limit 1, no free SSB) (passes)
    * - C11
      - ABTS or ``ABORT_EXCHANGE`` finds B parked on SSB k with ``PARK_WHEEL`` 17, while row k still holds A's wheel slot 9. The operation table (Coalinga-FC2 Microarchitecture, section 6.3) gives only the highest SEQ_CNT for a parked sequence. An abort that disarms at the wheel slot of the SSB row, as it does for an unparked sequence, clears slot 9 and leaves bit 17 set. That bit's check later wakes the wheel and the tracker after traffic has stopped. The return of k to the free list and the per-login decrement are not stated either.
      - low
      - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) has section 9.4 of the Interface Specification release every open sequence at an abort, parked ones included, as a close does, and a termination follows it through section 9.5. The operation table of the Coalinga-FC2 Microarchitecture (section 6.3) releases a parked sequence at a close, an abort and a reclaim terminate with k returned to the free list, the login's counter decremented and the wheel disarmed at ``PARK_WHEEL``, and section 6.6.5 gives the reason for that slot.
-     - not yet covered
+     - top_park_close (close, ABORT_EXCHANGE, ABTS and re-login with B parked; TIMER_CHECKS with no sequence open, login count free again) (passes). As built, the wheel slot of every open sequence is kept in its ESB slot, so a parked slot holds its own wheel slot and no PARK_WHEEL field is needed
    * - C12
      - No model checks the SEQ_CNT state of a parked sequence. In the sequence rules model a sequence has at most two frames, so a frame that opens a sequence without the start flag is its last and nothing is parked after it, and the split ranges and ``FIRST_BACK`` are never reached. The context pipeline model has no SEQ_CNT, so the SEQ_CNT fields of the parked record are checked in neither model, and the case of the Coalinga-FC2 Microarchitecture, section 6.6.2, is reachable in neither. The Protocol and Pipeline Models document does not list this among what the models leave out.
      - low
      - The Protocol and Pipeline Models document (section 3) now lists the SEQ_CNT state of a parked sequence among what the models leave out, together with its wheel slot, per-login count and free-list use. The directed tests of the worked cases under each policy are not yet written.
-     - not yet covered
+     - the reference model self-test works the cases of the Coalinga-FC2 Microarchitecture, section 3.11.5, and top_park_* runs them under each policy (pass)
