@@ -139,25 +139,25 @@ The cases found by the later reading are listed below.
    * - C8
      - The Interface Specification counts only a frame of the sequence as activity (sections 9.3 and 13). Continuously increasing mode, Process, ``E_D_TOV`` 10 ticks. A (SEQ_ID 1) takes frame 2 at tick 100 and loses frame 3. Frame 4 (flagged, SEQ_ID 2, 2,112 bytes) reads the ESB and A's SSB at its header pass, and A's check reaches the pipeline at tick 111, before frame 4's end pass. By the specification A times out (``LOSS`` timeout, 1, 3 to 3), and frame 4 then opens B with a new SSB, which is four accesses. The context pipeline model counts frame 4 as activity of A because the held frame read A's SSB, so A ends by frame 4's gap loss (reason 1, not 4). The reference model suspends every timeout of an exchange while any frame of it is in its window, so in normal mode a middle frame of B also keeps A from timing out.
      - high
-     - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) states for sections 9.3 and 13 of the Interface Specification that a frame counts as activity of every sequence whose SSB or parked record its header pass read, from its header pass to its end pass, and of none when its header pass drops it for its login or its exchange. The timer check of the Coalinga-FC2 Microarchitecture (section 6.3) states the same rule. The context pipeline model already applied exactly this rule and is unchanged. The reference model is not yet aligned with it.
+     - The parked opening states for sections 9.3 and 13 of the Interface Specification that a frame counts as activity of every sequence whose SSB or parked record its header pass read, from its header pass to its end pass, and of none when its header pass drops it for its login or its exchange. The timer check of the Coalinga-FC2 Microarchitecture (section 3.11.2) states the same rule. The context pipeline model already applied exactly this rule and is unchanged. The reference model is not yet aligned with it.
      - the reference model counts a start frame in its window as activity of the open sequence; no top-level race test
    * - C9
      - Under Discard Sequence a gap charged to a discarding open sequence is not reported (Interface Specification, section 12.2), and the range can hold whole sequences. Continuously increasing mode: A (SEQ_ID 1) is 0 to 3, Z (SEQ_ID 2) is 4, B (SEQ_ID 3) is 5 to 7. Frame 1 is oversize and rejected, so A is discarding and frame 2 is dropped. Frames 3, 4 and 5 are lost. Frame 6 arrives without the start flag, so ``b`` is 5. A's range 3 to 4 is not reported, A gets ``SEQ_DISCARDED`` and B reports ``LOSS`` (first missing, 3, 5 to 5). SEQ_CNT 4, all of Z, is in no ``LOSS`` entry, against the requirement that a missing frame is always reported. The earlier rule reported 3 to 5 as B's first missing loss. With frame 5 arriving flagged the same gap was already hidden before the scheme. The sequence rules model cannot find it, because it reports a sequence lost whole whatever the policy and allows two faults.
      - high
-     - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) has section 8.3 of the Interface Specification write the gap charged at a sequence start in a ``LOSS`` entry with the charged sequence's SEQ_ID and the whole range, also when that sequence is discarding. Its text for section 12.2 names this as the one loss a discarding sequence still reports, and the end pass of the Coalinga-FC2 Microarchitecture (section 6.3) writes it.
+     - The parked opening has section 8.3 of the Interface Specification write the gap charged at a sequence start in a ``LOSS`` entry with the charged sequence's SEQ_ID and the whole range, also when that sequence is discarding. Its text for section 12.2 names this as the one loss a discarding sequence still reports, and the end pass of the Coalinga-FC2 Microarchitecture (section 3.11.2) writes it.
      - top_park_boundary_lost (discarding A, range 3 to 4 reported), top_park_second_loss (discarding parked B) (pass)
    * - C10
      - Continuously increasing mode, Process, ``CONCURRENT_SEQ`` 1 (or all SSBs open across the exchanges). A is open on SSB k and its last frame 3 is lost. Frame 4 (flagged, good) starts B. Section 8.1 of the Interface Specification refuses B, because the login already has ``CONCURRENT_SEQ`` open sequences (or no SSB is free), so a good frame is lost and B is later delivered with ``LOSS``. The microarchitecture parks B on k with no free-list pop, and the completion order of section 11.2 puts A's result before ``LIMIT``. The sequence tracker today counts the ended sequence for the login and free-SSB checks but not for the exchange's own limit. The outcome is not specified.
      - medium
-     - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) states for section 8.1 of the Interface Specification that a sequence ended by the same frame gives up its place in all three limits (exchange, ``CONCURRENT_SEQ``, free SSBs) before the check, so the sequence the frame opens is never refused, and that the park leaves the login's count unchanged. The Coalinga-FC2 Microarchitecture (sections 6.1 and 6.3) counts the ended sequence as gone in the exchange's limit too and no longer lists a refused parked opening.
+     - The parked opening states for section 8.1 of the Interface Specification that a sequence ended by the same frame gives up its place in all three limits (exchange, ``CONCURRENT_SEQ``, free SSBs) before the check, so the sequence the frame opens is never refused, and that the park leaves the login's count unchanged. The Coalinga-FC2 Microarchitecture (sections 3.11 and 3.11.2) counts the ended sequence as gone in the exchange's limit too and no longer lists a refused parked opening.
      - top_park_limit (CONCURRENT_SEQ 1, exchange limit 1, no free SSB) (passes)
    * - C11
-     - ABTS or ``ABORT_EXCHANGE`` finds B parked on SSB k with ``PARK_WHEEL`` 17, while row k still holds A's wheel slot 9. The operation table (Coalinga-FC2 Microarchitecture, section 6.3) gives only the highest SEQ_CNT for a parked sequence. An abort that disarms at the wheel slot of the SSB row, as it does for an unparked sequence, clears slot 9 and leaves bit 17 set. That bit's check later wakes the wheel and the tracker after traffic has stopped. The return of k to the free list and the per-login decrement are not stated either.
+     - ABTS or ``ABORT_EXCHANGE`` finds B parked on SSB k with ``PARK_WHEEL`` 17, while row k still holds A's wheel slot 9. The operation table (Coalinga-FC2 Microarchitecture, section 3.11.2) gives only the highest SEQ_CNT for a parked sequence. An abort that disarms at the wheel slot of the SSB row, as it does for an unparked sequence, clears slot 9 and leaves bit 17 set. That bit's check later wakes the wheel and the tracker after traffic has stopped. The return of k to the free list and the per-login decrement are not stated either.
      - low
-     - The planned change (Coalinga-FC2 Microarchitecture, section 6.7) has section 9.4 of the Interface Specification release every open sequence at an abort, parked ones included, as a close does, and a termination follows it through section 9.5. The operation table of the Coalinga-FC2 Microarchitecture (section 6.3) releases a parked sequence at a close, an abort and a reclaim terminate with k returned to the free list, the login's counter decremented and the wheel disarmed at ``PARK_WHEEL``, and section 6.6.5 gives the reason for that slot.
+     - The parked opening has section 9.4 of the Interface Specification release every open sequence at an abort, parked ones included, as a close does, and a termination follows it through section 9.5. The operation table of the Coalinga-FC2 Microarchitecture (section 3.11.2) releases a parked sequence at a close, an abort and a reclaim terminate with k returned to the free list, the login's counter decremented and the wheel disarmed at ``PARK_WHEEL``, and section 3.11.5 gives the reason for that slot.
      - top_park_close (close, ABORT_EXCHANGE, ABTS and re-login with B parked; TIMER_CHECKS with no sequence open, login count free again) (passes). As built, the wheel slot of every open sequence is kept in its ESB slot, so a parked slot holds its own wheel slot and no PARK_WHEEL field is needed
    * - C12
-     - No model checks the SEQ_CNT state of a parked sequence. In the sequence rules model a sequence has at most two frames, so a frame that opens a sequence without the start flag is its last and nothing is parked after it, and the split ranges and ``FIRST_BACK`` are never reached. The context pipeline model has no SEQ_CNT, so the SEQ_CNT fields of the parked record are checked in neither model, and the case of the Coalinga-FC2 Microarchitecture, section 6.6.2, is reachable in neither. The Protocol and Pipeline Models document does not list this among what the models leave out.
+     - No model checks the SEQ_CNT state of a parked sequence. In the sequence rules model a sequence has at most two frames, so a frame that opens a sequence without the start flag is its last and nothing is parked after it, and the split ranges and ``FIRST_BACK`` are never reached. The context pipeline model has no SEQ_CNT, so the SEQ_CNT fields of the parked record are checked in neither model, and the case of the Coalinga-FC2 Microarchitecture, section 3.11.5, is reachable in neither. The Protocol and Pipeline Models document does not list this among what the models leave out.
      - low
      - The Protocol and Pipeline Models document (section 3) now lists the SEQ_CNT state of a parked sequence among what the models leave out, together with its wheel slot, per-login count and free-list use. The directed tests of the worked cases under each policy are not yet written.
      - the reference model self-test works the cases of the Coalinga-FC2 Microarchitecture, section 3.11.5, and top_park_* runs them under each policy (pass)
