@@ -90,9 +90,10 @@ every feature and are not repeated in each row.
    * - Sequences
      - ``top_duplicates``, ``top_seqcnt_wrap``, ``top_offset_modes``,
        ``top_random_reverse``, ``top_limits``, ``top_seq_rules``,
-       ``top_c5_first_frame_offset``, ``top_model_s1`` to ``top_model_s12``
+       ``top_c5_first_frame_offset``, ``top_model_s1`` to ``top_model_s12``,
+       the ``top_park_`` tests
      - ``tracker_directed``, ``tracker_wrap``, ``tracker_random*``,
-       ``tracker_reference*``, ``tracker_full``
+       ``tracker_reference*``, ``tracker_full``, ``tracker_park``
    * - Error policy and delivery
      - ``top_policy_refused``, ``top_loss_process``,
        ``top_loss_discard_seq``, ``top_loss_discard_exch``,
@@ -139,8 +140,11 @@ every feature and are not repeated in each row.
        ``top_idle``, ``top_min_rate``, ``top_mid_rate``
      -
    * - Transmit sequencing
-     - ``top_r7_tx_interleave``
-     -
+     - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
+       fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
+       latency and errors, abort, close, termination, reset, command errors,
+       rate, random)
+     - ``tx_*``, ``tracker_transmit``
    * - RAM, FIFO and clock-gate wrappers
      -
      - ``common_*``, the ``_asap7`` unit tests
@@ -259,6 +263,24 @@ reclaim must be renamed there too.
    * - ``c_fifo_full``
      - FIFO
      - a push offered to a full FIFO
+   * - ``c_tx_stall``
+     - transmit sequencer
+     - the MAC holds back a transmit transfer
+   * - ``c_all_slots``
+     - transmit sequencer
+     - all 16 sequencer slots active with a command waiting
+   * - ``c_all_contexts``
+     - transmit sequencer
+     - every sequence context in use while a slot is free
+   * - ``c_read_error_end``
+     - transmit sequencer
+     - a sequence ends with a payload read error
+   * - ``c_stopped_end``
+     - transmit sequencer
+     - a sequence ends stopped by an abort, close or termination
+   * - ``c_queue_full``
+     - transmit sequencer
+     - a transmit command waits for a free queue entry
 
 2 Coverage
 ==========
