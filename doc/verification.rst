@@ -339,9 +339,11 @@ statement, and excluding it also removes the lines that the statement spans.
 2.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` on the default build
-lists, which do not yet hold the transmit sequencer. All 178 tests ran, 18 of
-them on the expected-failure lists, and every test left its data. The run took
+The figures below were measured with ``make coverage`` on the RTL before the
+parked opening, the transmit operations of the sequence tracker and the
+transmit sequencer joined it, and the run has not been repeated since. All
+178 tests of that time ran, 18 of them on the expected-failure lists, and
+every test left its data. The run took
 25 minutes from an empty compiler cache and 9 minutes with a filled one, with
 two model builds of two compiler jobs each on a machine shared with other
 work.
