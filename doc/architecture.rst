@@ -1348,8 +1348,10 @@ yet chosen and waits for nothing. Sequences of one exchange therefore start in
 command order, each only after the end operation of the one before was
 accepted, and a waiting entry never blocks the entries of other exchanges.
 
-The eligible entries are chosen round-robin, one at a time, and only when a
-slot and a context are free. The chosen entry is read from the RAM and handed
+The oldest eligible entry is chosen, one at a time, and only when a slot and a
+context are free, so free slots go to the commands that can start in ring
+order. An age matrix of 32 by 32 flops keeps the order: on arrival an entry's
+row is set to the entries held, and its column is cleared in every row. The chosen entry is read from the RAM and handed
 to a slot two cycles later. Commands are not taken while an entry is being
 read or handed over, because the RAM has one port.
 

@@ -39,56 +39,56 @@ module cfx_tx_queue (
   localparam CONTEXTS = `CFX_TX_CONTEXTS;
   localparam CONTEXT_W = `CFX_TX_CONTEXT_W;
 
-  reg     [  ENTRIES-1:0] valid_reg;
-  reg     [  ENTRIES-1:0] valid_next;
-  reg     [  ENTRIES-1:0] dispatched_reg;
-  reg     [  ENTRIES-1:0] dispatched_next;
-  reg     [  ENTRIES-1:0] tail_reg;
-  reg     [  ENTRIES-1:0] tail_next;
-  reg     [  ENTRIES-1:0] behind_reg;
-  reg     [  ENTRIES-1:0] behind_next;
-  reg     [  ENTRIES-1:0] on_context_reg;
-  reg     [  ENTRIES-1:0] on_context_next;
-  reg     [ CONTEXTS-1:0] context_tail_reg;
-  reg     [ CONTEXTS-1:0] context_tail_next;
-  reg     [  RX_ID_W-1:0] rx_id_reg          [0:ENTRIES-1];
-  reg     [CONTEXT_W-1:0] ahead_reg          [0:ENTRIES-1];
-  reg     [  ENTRY_W-1:0] free_index_reg;
-  reg     [  ENTRY_W-1:0] free_index_next;
-  reg                     free_any_reg;
-  reg                     free_any_next;
-  reg     [  ENTRY_W-1:0] pointer_reg;
-  reg     [  ENTRY_W-1:0] pointer_next;
-  reg                     pick_valid_reg;
-  reg                     pick_valid_next;
-  reg     [  ENTRY_W-1:0] pick_index_reg;
-  reg     [  ENTRY_W-1:0] pick_index_next;
-  reg                     out_valid_reg;
-  reg                     out_valid_next;
-  reg     [  ENTRY_W-1:0] out_index_reg;
-  reg     [  COUNT_W-1:0] held_count_reg;
-  reg     [  COUNT_W-1:0] held_count_next;
-  reg     [  COUNT_W-1:0] waiting_count_reg;
-  reg     [  COUNT_W-1:0] waiting_count_next;
+  reg     [        ENTRIES-1:0] valid_reg;
+  reg     [        ENTRIES-1:0] valid_next;
+  reg     [        ENTRIES-1:0] dispatched_reg;
+  reg     [        ENTRIES-1:0] dispatched_next;
+  reg     [        ENTRIES-1:0] tail_reg;
+  reg     [        ENTRIES-1:0] tail_next;
+  reg     [        ENTRIES-1:0] behind_reg;
+  reg     [        ENTRIES-1:0] behind_next;
+  reg     [        ENTRIES-1:0] on_context_reg;
+  reg     [        ENTRIES-1:0] on_context_next;
+  reg     [       CONTEXTS-1:0] context_tail_reg;
+  reg     [       CONTEXTS-1:0] context_tail_next;
+  reg     [        RX_ID_W-1:0] rx_id_reg          [0:ENTRIES-1];
+  reg     [      CONTEXT_W-1:0] ahead_reg          [0:ENTRIES-1];
+  reg     [        ENTRY_W-1:0] free_index_reg;
+  reg     [        ENTRY_W-1:0] free_index_next;
+  reg                           free_any_reg;
+  reg                           free_any_next;
+  reg     [ENTRIES*ENTRIES-1:0] older_reg;
+  reg     [ENTRIES*ENTRIES-1:0] older_next;
+  reg                           pick_valid_reg;
+  reg                           pick_valid_next;
+  reg     [        ENTRY_W-1:0] pick_index_reg;
+  reg     [        ENTRY_W-1:0] pick_index_next;
+  reg                           out_valid_reg;
+  reg                           out_valid_next;
+  reg     [        ENTRY_W-1:0] out_index_reg;
+  reg     [        COUNT_W-1:0] held_count_reg;
+  reg     [        COUNT_W-1:0] held_count_next;
+  reg     [        COUNT_W-1:0] waiting_count_reg;
+  reg     [        COUNT_W-1:0] waiting_count_next;
 
-  reg     [  ENTRIES-1:0] match;
-  reg     [ CONTEXTS-1:0] context_match;
-  reg     [ CONTEXTS-1:0] context_end;
-  reg                     match_any;
-  reg                     match_context;
-  reg     [CONTEXT_W-1:0] match_index;
-  reg     [  ENTRIES-1:0] repoint;
-  reg     [  ENTRIES-1:0] eligible;
-  reg     [  ENTRIES-1:0] eligible_high;
-  reg                     pick_found;
-  reg     [  ENTRY_W-1:0] pick_found_index;
-  integer                 i;
+  reg     [        ENTRIES-1:0] match;
+  reg     [       CONTEXTS-1:0] context_match;
+  reg     [       CONTEXTS-1:0] context_end;
+  reg                           match_any;
+  reg                           match_context;
+  reg     [      CONTEXT_W-1:0] match_index;
+  reg     [        ENTRIES-1:0] repoint;
+  reg     [        ENTRIES-1:0] eligible;
+  reg                           pick_found;
+  reg     [        ENTRY_W-1:0] pick_found_index;
+  integer                       i;
+  integer                       j;
 
-  wire                    accept;
-  wire                    new_frame_only;
-  wire    [  RX_ID_W-1:0] new_rx_id;
-  wire                    pick;
-  wire                    dispatch;
+  wire                          accept;
+  wire                          new_frame_only;
+  wire    [        RX_ID_W-1:0] new_rx_id;
+  wire                          pick;
+  wire                          dispatch;
 
   // ---- Accept ----------------------------------------------------------------
   // The RAM port is shared, so commands wait while an entry is read or its data
@@ -141,22 +141,18 @@ module cfx_tx_queue (
     end
   end
 
-  // ---- Round-robin pick ------------------------------------------------------------
+  // ---- Pick in ring order -----------------------------------------------------------
+  // Row i of the age matrix holds the entries that arrived before entry i, so
+  // the oldest entry that can start is the one with no such entry eligible.
   always @(*) begin
     pick_found       = 1'b0;
     pick_found_index = {ENTRY_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      eligible[i]      = valid_reg[i] && !dispatched_reg[i] && !behind_reg[i];
-      eligible_high[i] = eligible[i] && (i[ENTRY_W-1:0] >= pointer_reg);
+      eligible[i] = valid_reg[i] && !dispatched_reg[i] && !behind_reg[i];
     end
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (eligible[i]) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (eligible[i] && !(|(older_reg[i*ENTRIES+:ENTRIES] & eligible))) begin
         pick_found       = 1'b1;
-        pick_found_index = i[ENTRY_W-1:0];
-      end
-    end
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (eligible_high[i]) begin
         pick_found_index = i[ENTRY_W-1:0];
       end
     end
@@ -173,7 +169,7 @@ module cfx_tx_queue (
     behind_next        = behind_reg;
     on_context_next    = on_context_reg;
     context_tail_next  = context_tail_reg;
-    pointer_next       = pointer_reg;
+    older_next         = older_reg;
     pick_valid_next    = pick;
     pick_index_next    = pick_index_reg;
     out_valid_next     = out_valid_reg;
@@ -205,8 +201,14 @@ module cfx_tx_queue (
       end
     end
 
-    // accept
+    // accept; the new entry is younger than every entry held
     if (accept) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        for (j = 0; j < ENTRIES; j = j + 1) begin
+          if (free_index_reg == j[ENTRY_W-1:0]) older_next[i*ENTRIES+j] = 1'b0;
+        end
+        if (free_index_reg == i[ENTRY_W-1:0]) older_next[i*ENTRIES+:ENTRIES] = valid_reg;
+      end
       valid_next[free_index_reg]      = 1'b1;
       dispatched_next[free_index_reg] = 1'b0;
       tail_next[free_index_reg]       = !new_frame_only;
@@ -224,7 +226,6 @@ module cfx_tx_queue (
     if (pick) begin
       dispatched_next[pick_found_index] = 1'b1;
       pick_index_next                   = pick_found_index;
-      pointer_next                      = pick_found_index + 1'b1;
     end
     if (pick_valid_reg) begin
       out_valid_next = 1'b1;
@@ -278,7 +279,7 @@ module cfx_tx_queue (
       context_tail_reg  <= {CONTEXTS{1'b0}};
       free_index_reg    <= {ENTRY_W{1'b0}};
       free_any_reg      <= 1'b1;
-      pointer_reg       <= {ENTRY_W{1'b0}};
+      older_reg         <= {(ENTRIES * ENTRIES) {1'b0}};
       pick_valid_reg    <= 1'b0;
       out_valid_reg     <= 1'b0;
       held_count_reg    <= {COUNT_W{1'b0}};
@@ -292,7 +293,7 @@ module cfx_tx_queue (
       context_tail_reg  <= context_tail_next;
       free_index_reg    <= free_index_next;
       free_any_reg      <= free_any_next;
-      pointer_reg       <= pointer_next;
+      older_reg         <= older_next;
       pick_valid_reg    <= pick_valid_next;
       out_valid_reg     <= out_valid_next;
       held_count_reg    <= held_count_next;

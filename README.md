@@ -178,85 +178,94 @@ Each line is a missed target, a failing test, a part not built or a weakness
 found by a test, a probe or reading. Failing tests are also listed in
 `dv/top/expected_failures.txt` with their reasons.
 
-1. The transmit sequencer is not built: `m_tx_valid` is held low and
-   `SEND_SEQUENCE` and `SEND_FRAME` fail with `OPCODE`. `top_r7_tx_interleave`
-   fails for this reason.
-2. A frame that opens a sequence while another sequence of its exchange is
-   open, in continuously increasing SEQ_CNT mode, makes four context accesses,
-   because its start check reads the open sequence's SSB. The tests
-   `top_loss_process`, `top_loss_discard_seq`, `top_seq_rules`,
-   `top_random_seed2`, `top_r2_late_frame` and `top_wide_c5_write_error_held`
-   fail on it. A scheme that removes it
-   (the parked opening, microarchitecture section 6) has been reviewed and
-   model-checked but is not built; it changes three outcomes of the
-   specification, listed in its section 17. `top_wide_c5_write_error_held` also
-   shows a `SEQ_DELIVERED` without `WRITE_ERROR` when the error response was on
-   that first frame.
-3. Timing before placement (`make synth`): every endpoint meets the 3.125 ns
-   period at the slow corner, but 24 endpoints of the sequence tracker arrive
-   after the 2.6 ns aim, the worst at 2.844 ns: the decide stage, fed by the
-   forwarding from the write stage, still computes the whole end pass in one
-   cycle and is not yet split into pipelined steps. No layout has been made, so
-   wire delay and the buffering of high-fanout nets are not in these figures.
+1. `top_tx_round_robin`: when a sequencer slot frees, a `SEND_FRAME` queued
+   behind the 17th `SEND_SEQUENCE` takes it first, because the transmit
+   command queue picks waiting entries round-robin by entry index, not in ring
+   order as section 13 of the specification gives.
+2. `top_reclaim_window`: a frame of a removed login that is between its passes
+   when the reclaim pass terminates its exchange is counted `ABORTING` by the
+   block and `NO_LOGIN` by the model. Sections 12.2 and 13 of the
+   specification disagree on this meeting, so it is not settled.
+3. @TIMING@
 4. `make pnr` has not been run, so there is no routed layout, hold figure or
    gate-level test of the synthesized netlist.
-5. Abort reports against section 12.2: an ABTS that finds the unsolicited ring
-   full is counted `RING_FULL` but still aborts its exchange, and the highest
-   SEQ_CNT in `ABORTED` leaves out refused, rejected and discarded frames
-   (`top_drop_precedence`, `top_wide_c2_aborted_highest`). An ABTS for an
-   exchange that is discarding under Discard Exchange writes no `ABORTED`
-   (`top_wide_c1_abts_discarding`).
-6. A flagged frame whose gap ends an open sequence is refused `LIMIT` at the
-   login's `CONCURRENT_SEQ`, as if the limit check came before the gap check
-   (`top_wide_c3_gap_before_limit`). The wide random tests `top_wide`,
-   `top_wide_seed2`, `top_wide_seed3`, `top_wide_frames`, `top_wide_reclaim`
-   and `top_mid_wide`
-   fail on this and on item 5, so no wide-test seed passes yet and the wide
-   test guards against no regression until they are fixed.
-7. Frames held until their CRC result and longer than about 30 beats miss the
+5. The transmit fields take the ESB row to 473 bits, which the RAM wrapper
+   builds from 32 fakeram7_256x256 macros (the smallest footprint) instead of
+   the 24 fakeram7_2048x39 of the 446-bit row. The bank select of that RAM is
+   a new long path of the sequence tracker.
+6. The transmit sequencer maps to about 198,000 cells on its own (`make
+   synth` flow on `cfx_tx` alone), most of them the 48 sequence contexts in
+   flops that keep the rate of short sequences. 32 contexts reached the same
+   rate in trial builds with less margin for slow start and end operations.
+7. Single-frame 128-byte sequences reach one transfer per cycle at 128-cycle
+   read latency only when they are spread over about 30 exchanges or more
+   (0.51 on 16 exchanges, `make test-tx_rate_small` uses 64), because an
+   exchange's next sequence starts only after its end was accepted. 256-byte
+   frames from unaligned buffers reach 0.9982 at full receive rate
+   (`make test-top_tx_rate`).
+8. `TX_STATUS` counts the active sequences only, not those retired from a
+   slot and waiting for their last frame to leave. An abort followed by a
+   termination while a sequence is sending reports only `TERMINATED`. After a
+   stop, up to two frames already queued for the MAC are still sent, as the
+   specification states.
+9. Frames held until their CRC result and longer than about 30 beats miss the
    40-cycle latency target (89 cycles measured), as the specification states.
-8. The receive rate with unaligned buffers is 0.8774 transfers per cycle at the
-   default build, 0.8525 at the middle build and 0.8709 at the smallest.
-9. The upper timeout bound of section 9.3 holds only as stated there: checks
-   sent ahead of a sequence from slots that came due before its own count in
-   n, and below 64 cycles per tick an arm can miss its slot by one revolution.
-   With a full slot and `TICK_PERIOD` below 4, slot takes lag by up to 64 ticks.
-10. Under Discard Sequence, a discarding sequence that ends by its timeout
+10. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
+    the default build, 0.8525 at the middle build and 0.8709 at the smallest.
+11. The upper timeout bound of section 9.3 holds only as stated there: checks
+    sent ahead of a sequence from slots that came due before its own count in
+    n, and below 64 cycles per tick an arm can miss its slot by one
+    revolution. With a full slot and `TICK_PERIOD` below 4, slot takes lag by
+    up to 64 ticks.
+12. Under Discard Sequence, a discarding sequence that ends by its timeout
     reports nothing further, and section 12.2 then does not report the gap
     before the next flagged frame again, so SEQ_CNTs of sequences lost whole
     after it can go unreported. The rule is ambiguous in the specification and
     not settled.
-11. Login reclaim: `TERMINATED` entries of the old login can follow `DONE`, as
+13. Login reclaim: `TERMINATED` entries of the old login can follow `DONE`, as
     section 9.5 states. A walk waits at a row while updates of that row keep
     being offered, so a continuous stream of updates to one row delays the
     pass with no fixed bound. The pass relies on the sequence tracker offering
     the map update of an exchange that opens as its login goes stale within 8
     cycles (review row C6); no top-level test covers that window.
-12. The reference model releases the open sequences of a stale login at the
-    login command, and the block as each termination runs, so a
-    `CONCURRENT_SEQ` limit that meets a reclaim pass is not yet settled.
-13. Coverage and formal targets are not built yet.
-14. The exchange lookup holds a key lookup behind a frame that may delete its
-    tag for a fixed 8 cycles after the tracker takes that frame. A tracker
-    stall longer than that could let a new first-sequence frame find the old
-    tag. The lookup also has no flow control on commits and deletes, so the
-    tracker must keep to about one update per two cycles.
-15. The per-login sequence counter query has no valid signal, so the login
+14. Section 9.5 of the specification releases the open sequences of a stale
+    login from its `CONCURRENT_SEQ` count when the login command is accepted,
+    as the reference model does, but the block releases each one as its
+    termination runs. No test fails on it; a limit that meets a reclaim pass
+    can refuse a frame that the specification accepts.
+15. The exchange lookup holds a key lookup behind a frame that may delete its
+    tag for a fixed 8 cycles after the tracker takes that frame. A longer
+    tracker stall can let a new first-sequence frame find the old tag, which
+    was seen once in an intermediate wide run (an ABTS followed by a frame 26
+    cycles later counted `ABORTING` instead of `NO_EXCHANGE`). The lookup also
+    has no flow control on commits and deletes, so the tracker must keep to
+    about one update per two cycles.
+16. Placement marks write errors per exchange, not per sequence: a write
+    error of a sequence that is still open when a later sequence of the same
+    exchange completes can be reported on the later one. It was seen in an
+    intermediate wide run and no test fails on it now.
+17. The highest SEQ_CNT of `ABORTED` can miss the SEQ_CNTs of an open sequence
+    that Discard Exchange closes without reading its record, and a kept value
+    moved by another event is compared directly with an open sequence that
+    wrapped more than half the counter range. No test fails on either.
+18. The per-login sequence counter query has no valid signal, so the login
     table is clocked whenever the tracker is. The 512 counters sit in flops
     (about 48,000 cells after mapping).
-16. The ESB row is 446 bits instead of the planned 300. `cfx_seq_tracker.v` is
-    about 790 lines, most of them declarations and port connections.
-17. Mutants M032, M033 and M036 of the sequence tracker survive its whole unit
-    suite, so the tracker's rows do not run in CI yet. M036 only changes the
-    default of request data that is read only with its valid bit, so it is
-    probably equivalent, but that is not proved. M012 (lookup) and M040
-    (timer tick) are waived with their reasons in the table; both waivers rest
-    on reading, not on an equivalence proof.
-18. The unit tests of the RAM macro view run with ungated clocks, because the
+19. @MUTANTS@
+20. The unit tests of the RAM macro view run with ungated clocks, because the
     ASAP7 clock-gate cell has no simulation model here.
-19. The context pipeline model keeps one SSB per exchange, so the case where a
+21. The context pipeline model keeps one SSB per exchange, so the case where a
     timeout makes the older sequence the youngest is covered only by the
-    tracker unit test.
-20. `.ci/run` took 11 min 24 s on a clean clone with 8 cores and about 60 CPU
-    minutes, over the ten-minute aim; on a 2-core machine it would take about
-    half an hour.
+    tracker unit test. No model checks the SEQ_CNT state of a parked sequence.
+22. `make coverage` is not in CI, because it runs every test a second time with
+    instrumented models and CI aims at about ten minutes. Its figures in the
+    verification document (99.64% of lines, 99.08% of branches, all cover
+    points reached) were measured before the parked opening and the transmit
+    side joined the RTL. Points reached only from the random initial state
+    before reset count too.
+23. The formal proofs use the behavioural RAM model at small sizes. The wait
+    of the timer wheel from a slot coming due to the read of its row is not
+    bounded by a proof, its drain bound is proved only with the check output
+    always ready, and the ESB free list's staging is proved under a rate rule
+    that the lookup does not enforce.
+24. @CI@
