@@ -52,6 +52,17 @@ if [[ -s $work/gold.v ]] && cmp -s "$work/gold.v" "$work/gate.v"; then
   exit 0
 fi
 
+# Netlists that differ only a little are matched net by net by Yosys's own
+# equivalence checker, with induction over the flops.
+if [[ -s $work/gold.v && -s $work/gate.v ]] &&
+  timeout "${EQUIV_TIMEOUT:-600}" yosys -q -p "read_verilog $work/gold.v; rename $module gold;
+    read_verilog $work/gate.v; rename $module gate; proc; opt_clean;
+    equiv_make gold gate equiv; hierarchy -top equiv; equiv_simple; equiv_induct;
+    equiv_status -assert" > "$work/equiv.log" 2>&1; then
+  echo "PASS equivalence of $module proved by Yosys equiv_simple and equiv_induct"
+  exit 0
+fi
+
 if (cd "$work" && timeout "${EQUIV_TIMEOUT:-600}" eqy -f mutant.eqy) > "$work/eqy.log" 2>&1 &&
   grep -q 'DONE (PASS' "$work/eqy.log"; then
   echo "PASS equivalence of $module proved by eqy"
