@@ -15,19 +15,19 @@ sequences and 512 logins, and targets 320 MHz on ASAP7.
            +------------+   +-------+   +--------+   +----------+   +-----------+
 MAC rx --->| RX ingress |-->| login |-->| lookup |-->| sequence |-->| placement |--+
            | payload buf|   | table |   | tags   |   | tracker  |   | scatter   |  |
-           +-----+------+   +---+---+   +--------+   +--+-+--+--+   +-----+-----+  |
-                 |              |                       ^ |  ^  ^         |        v
-                 |              | stale   +---------+   | |  |  | +-------+|   +---------+
-                 |              +-------->|  login  |---+ |  |  +-| timer ||   |   AXI   |--> host
-                 |                        | reclaim |     |  |    | wheel ||   | manager |    memory
-                 |                        +---------+     v  |    +-------+|   +---------+
-                 |                      start, end, stop +----------+      |     ^    ^
-MAC tx <------------------------------------------------| transmit |<-----|-----+    |
-                 |                                       | sequencer| reads|          |
-                 |                                       +----------+      |          |
-                 +-------------------------------------------------------->+          |
-           APB --> registers, counters, irq     host queues: command, completion     |
-                                                and unsolicited rings <--------------+
+           +-----+------+   +---+---+   +--------+   +-+--+--+--+   +-----+-----+  |
+                 |              |                      ^  ^  |  ^         ^        v
+                 |              | stale  +---------+   |  |  |  | +-------+|   +---------+
+                 |              +------->|  login  |---+  |  |  +-| timer ||   |   AXI   |--> host
+                 |                       | reclaim |      |  |    | wheel ||   | manager |    memory
+                 |                       +---------+      |  v    +-------+|   +---------+
+                 |                     start, end, stop +----------+       |     ^     ^
+MAC tx <------------------------------------------------| transmit |<------------+     |
+                 |                                      | sequencer| reads |           |
+                 |                                      +----------+       |           |
+                 +--------------------------------------------------------->+           |
+           APB --> registers, counters, irq     host queues: command, completion      |
+                                                and unsolicited rings <---------------+
 ```
 
 ## Documents
@@ -130,17 +130,22 @@ otherwise. Targets are those of the interface specification, section 15.
 | Receive rate, same traffic, unaligned buffers | reported | 0.8774 | `make test-top_rate` |
 | Receive rate, 1,024 exchanges, 64 logins, 1,024-byte payloads | 1 transfer per cycle | 1.0000 aligned, 0.8525 unaligned | `make test-top_mid_rate` |
 | Receive rate, 256 exchanges, 16 logins, 256-byte payloads | 1 transfer per cycle | 1.0000 aligned, 0.8709 unaligned | `make test-top_min_rate` |
+| Transmit rate at full receive rate, AXI read latency 128 cycles, 2,112-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
+| Transmit rate, same, 256-byte frames | 1 transfer per cycle | 1.0000 aligned, 0.9982 unaligned (known issue 6) | `make test-top_tx_rate` |
+| Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges | 1 transfer per cycle | 1.000 aligned and at offset 13 | `make test-tx_rate_small` |
 | Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 32.1 | `make test-top_latency` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 89 (known miss past 30 beats) | `make test-top_latency` |
-| Context accesses per received data frame, six frame classes | at most 3, as the table of section 14 | equal to the table; one further class makes 4 (known issue 2) | `make test-top_ctx_access` |
+| Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
-| 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9997 while they drained | `make test-top_timeout_full_slot` |
-| Tests | | 160 pass, 17 known failures | `make test` |
-| Deliberate faults (mutants) | 30 drawn, later draws add rows | 36 rows (the 7 earlier tracker rows left when their lines were gone); 29 run in CI: 27 killed, 2 survivors waived with their reasons (M012, M040); the 7 tracker rows run outside CI: 4 killed, 3 survive (known issue 17) | `make mutants` |
-| CI run (`.ci/run`: lint, test, elab, mutants) on a clean clone, 8 cores | about 10 minutes | 11 min 24 s | `.ci/run` |
-| Murphi sequence rules model | no error | 7,986,936 states, no error | `make model` |
-| Murphi context pipeline model | no error | 4,521,214 states, no error | `make model` |
-| Clock on ASAP7 | 320 MHz | not met before placement, see the synthesis table and known issue 3 | `make synth` |
+| 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9969 while they drained | `make test-top_timeout_full_slot` |
+| Tests | | @TESTS@ | `make test` |
+| Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | @MUTANTS_ROW@ | `make mutants` |
+| Formal proofs | proved, no bounded-only result | 18 SymbiYosys jobs pass (complete proofs and covers), 63 s | `make formal` |
+| Line and branch coverage | 90% | 99.64% of lines, 99.08% of branches, every cover point reached, on the RTL before the parked opening and the transmit side (known issue 21) | `make coverage` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | @CITIME@ | `.ci/run` |
+| Murphi sequence rules model | no error | 7,939,248 states, no error | `make model` |
+| Murphi context pipeline model | no error | 5,682,349 states, no error | `make model` |
+| Clock on ASAP7 | 320 MHz | every endpoint meets 3.125 ns before placement; 39 tracker endpoints over the 2.6 ns aim (known issue 2) | `make synth` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -149,28 +154,32 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
+The run was made before the last three RTL changes of this release (the age
+matrix of the transmit command queue, the lead bit of the parked record and
+the operand choice of an abort's first pass), which were not synthesized
+again.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
-| RX ingress | 9,465 | 6,866 | 1,916 | 2 | 1,138 | 2,448 | 0 | 0 |
-| Login table | 88,488 | 15,752 | 10,404 | 14 | 1,575 | 10,986 | 0 | 0 |
-| Exchange lookup | 41,261 | 28,818 | 5,032 | 7 | 1,316 | 5,315 | 0 | 0 |
-| Sequence tracker | 107,837 | 101,468 | 9,990 | 48 | 2,844 | 12,070 | 0 | 24 |
-| Placement engine | 55,143 | 38,187 | 8,869 | 16 | 1,394 | 9,835 | 0 | 0 |
-| AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
-| Host queues | 13,156 | 1,776 | 2,215 | 0 | 1,483 | 2,243 | 0 | 0 |
-| Registers | 6,957 | 962 | 1,102 | 0 | 1,244 | 1,101 | 0 | 0 |
+| RX ingress | 9,434 | 6,849 | 1,916 | 2 | 1,142 | 2,448 | 0 | 0 |
+| Login table | 88,489 | 15,751 | 10,404 | 14 | 1,706 | 10,986 | 0 | 0 |
+| Exchange lookup | 40,640 | 28,787 | 5,032 | 7 | 1,336 | 5,315 | 0 | 0 |
+| Sequence tracker | 128,545 | 110,927 | 10,290 | 56 | 2,919 | 19,058 | 0 | 39 |
+| Placement engine | 55,038 | 38,186 | 8,869 | 16 | 1,359 | 9,835 | 0 | 0 |
+| AXI manager | 8,914 | 1,200 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
+| Host queues | 19,886 | 2,792 | 3,711 | 0 | 1,665 | 3,739 | 0 | 0 |
+| Registers | 7,203 | 996 | 1,135 | 0 | 1,377 | 1,134 | 0 | 0 |
 | Timer wheel and tick | 14,049 | 7,752 | 1,239 | 4 | 1,265 | 2,320 | 0 | 0 |
-| Login reclaim | 3,004 | 2,126 | 441 | 5 | 1,238 | 651 | 0 | 0 |
-| Top and clock gates | 963 | 101 | 53 | 0 | 1,386 | 10 | 0 | 0 |
-| Whole block | 349,528 | 205,009 | 42,721 | 96 | 2,844 | 48,921 | 0 | 24 |
+| Login reclaim | 3,054 | 2,129 | 441 | 5 | 1,278 | 651 | 0 | 0 |
+| Transmit sequencer | 194,485 | 33,285 | 24,895 | 4 | 1,679 | 26,454 | 0 | 0 |
+| Top and clock gates | 4,069 | 516 | 555 | 0 | 1,560 | 959 | 0 | 0 |
+| Whole block | 573,806 | 249,171 | 69,947 | 108 | 2,919 | 84,359 | 0 | 39 |
 
-Area includes the macros: 39 fakeram7_2048x39, 40 fakeram7_256x32, 6
-fakeram7_128x64, 5 fakeram7_64x256, 4 fakeram7_256x34 and 2 fakeram7_256x256.
-Synthesis of the whole block takes about 25 minutes on this machine, most of
-it in ABC on the per-login sequence counters. The placement engine, which
-mapped to 136,160 cells before its storage moved into RAMs, now maps to about
-55,000.
+Area includes the macros: 15 fakeram7_2048x39, 36 fakeram7_256x256, 40
+fakeram7_256x32, 7 fakeram7_64x256, 6 fakeram7_128x64 and 4
+fakeram7_256x34. Synthesis of the whole block takes about 50 minutes on this
+machine, most of it in ABC on the per-login sequence counters and the
+transmit sequence contexts.
 
 ## Known issues
 
@@ -178,94 +187,104 @@ Each line is a missed target, a failing test, a part not built or a weakness
 found by a test, a probe or reading. Failing tests are also listed in
 `dv/top/expected_failures.txt` with their reasons.
 
-1. `top_tx_round_robin`: when a sequencer slot frees, a `SEND_FRAME` queued
-   behind the 17th `SEND_SEQUENCE` takes it first, because the transmit
-   command queue picks waiting entries round-robin by entry index, not in ring
-   order as section 13 of the specification gives.
-2. `top_reclaim_window`: a frame of a removed login that is between its passes
+1. `top_reclaim_window`: a frame of a removed login that is between its passes
    when the reclaim pass terminates its exchange is counted `ABORTING` by the
    block and `NO_LOGIN` by the model. Sections 12.2 and 13 of the
    specification disagree on this meeting, so it is not settled.
-3. @TIMING@
-4. `make pnr` has not been run, so there is no routed layout, hold figure or
+2. Timing before placement (`make synth`): every endpoint meets the 3.125 ns
+   period at the slow corner, but 39 endpoints of the sequence tracker arrive
+   after the 2.6 ns aim, the worst at 2.919 ns (2.844 ns before the parked
+   opening and the transmit fields): the decide stage, fed by the operand
+   refresh and the forwarding from the write stage, computes the whole end
+   pass in one cycle and is not split into pipelined steps. The last three RTL
+   changes were not synthesized again. No layout has been made, so wire delay
+   and the buffering of high-fanout nets are not in these figures.
+3. `make pnr` has not been run, so there is no routed layout, hold figure or
    gate-level test of the synthesized netlist.
-5. The transmit fields take the ESB row to 473 bits, which the RAM wrapper
+4. The transmit fields take the ESB row to 473 bits, which the RAM wrapper
    builds from 32 fakeram7_256x256 macros (the smallest footprint) instead of
    the 24 fakeram7_2048x39 of the 446-bit row. The bank select of that RAM is
    a new long path of the sequence tracker.
-6. The transmit sequencer maps to about 198,000 cells on its own (`make
-   synth` flow on `cfx_tx` alone), most of them the 48 sequence contexts in
-   flops that keep the rate of short sequences. 32 contexts reached the same
-   rate in trial builds with less margin for slow start and end operations.
-7. Single-frame 128-byte sequences reach one transfer per cycle at 128-cycle
+5. The transmit sequencer maps to 194,485 cells, 24,895 of them flops
+   (`make synth`), most of them the 48 sequence contexts in flops that keep
+   the rate of short sequences. 32 contexts reached the same rate in trial
+   builds with less margin for slow start and end operations.
+6. Single-frame 128-byte sequences reach one transfer per cycle at 128-cycle
    read latency only when they are spread over about 30 exchanges or more
    (0.51 on 16 exchanges, `make test-tx_rate_small` uses 64), because an
    exchange's next sequence starts only after its end was accepted. 256-byte
    frames from unaligned buffers reach 0.9982 at full receive rate
    (`make test-top_tx_rate`).
-8. `TX_STATUS` counts the active sequences only, not those retired from a
+7. `TX_STATUS` counts the active sequences only, not those retired from a
    slot and waiting for their last frame to leave. An abort followed by a
    termination while a sequence is sending reports only `TERMINATED`. After a
    stop, up to two frames already queued for the MAC are still sent, as the
    specification states.
-9. Frames held until their CRC result and longer than about 30 beats miss the
+8. Frames held until their CRC result and longer than about 30 beats miss the
    40-cycle latency target (89 cycles measured), as the specification states.
-10. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
-    the default build, 0.8525 at the middle build and 0.8709 at the smallest.
-11. The upper timeout bound of section 9.3 holds only as stated there: checks
+9. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
+   the default build, 0.8525 at the middle build and 0.8709 at the smallest.
+10. The upper timeout bound of section 9.3 holds only as stated there: checks
     sent ahead of a sequence from slots that came due before its own count in
     n, and below 64 cycles per tick an arm can miss its slot by one
     revolution. With a full slot and `TICK_PERIOD` below 4, slot takes lag by
     up to 64 ticks.
-12. Under Discard Sequence, a discarding sequence that ends by its timeout
+11. Under Discard Sequence, a discarding sequence that ends by its timeout
     reports nothing further, and section 12.2 then does not report the gap
     before the next flagged frame again, so SEQ_CNTs of sequences lost whole
     after it can go unreported. The rule is ambiguous in the specification and
     not settled.
-13. Login reclaim: `TERMINATED` entries of the old login can follow `DONE`, as
+12. Login reclaim: `TERMINATED` entries of the old login can follow `DONE`, as
     section 9.5 states. A walk waits at a row while updates of that row keep
     being offered, so a continuous stream of updates to one row delays the
     pass with no fixed bound. The pass relies on the sequence tracker offering
     the map update of an exchange that opens as its login goes stale within 8
     cycles (review row C6); no top-level test covers that window.
-14. Section 9.5 of the specification releases the open sequences of a stale
+13. Section 9.5 of the specification releases the open sequences of a stale
     login from its `CONCURRENT_SEQ` count when the login command is accepted,
     as the reference model does, but the block releases each one as its
     termination runs. No test fails on it; a limit that meets a reclaim pass
     can refuse a frame that the specification accepts.
-15. The exchange lookup holds a key lookup behind a frame that may delete its
+14. The exchange lookup holds a key lookup behind a frame that may delete its
     tag for a fixed 8 cycles after the tracker takes that frame. A longer
     tracker stall can let a new first-sequence frame find the old tag, which
     was seen once in an intermediate wide run (an ABTS followed by a frame 26
     cycles later counted `ABORTING` instead of `NO_EXCHANGE`). The lookup also
     has no flow control on commits and deletes, so the tracker must keep to
     about one update per two cycles.
-16. Placement marks write errors per exchange, not per sequence: a write
+15. Placement marks write errors per exchange, not per sequence: a write
     error of a sequence that is still open when a later sequence of the same
     exchange completes can be reported on the later one. It was seen in an
     intermediate wide run and no test fails on it now.
-17. The highest SEQ_CNT of `ABORTED` can miss the SEQ_CNTs of an open sequence
+16. The highest SEQ_CNT of `ABORTED` can miss the SEQ_CNTs of an open sequence
     that Discard Exchange closes without reading its record, and a kept value
     moved by another event is compared directly with an open sequence that
     wrapped more than half the counter range. No test fails on either.
-18. The per-login sequence counter query has no valid signal, so the login
+17. The per-login sequence counter query has no valid signal, so the login
     table is clocked whenever the tracker is. The 512 counters sit in flops
     (about 48,000 cells after mapping).
-19. @MUTANTS@
-20. The unit tests of the RAM macro view run with ungated clocks, because the
+18. Mutants: M033 of the sequence tracker survives its unit suite and is
+    waived (the write-stage register's value in the first cycle after reset
+    drives no port and no RAM), and M012 of the exchange lookup is waived (the
+    age of a merged write-buffer row only sets when it drains). Both waivers
+    rest on reading, not on a proof. M036, M040 and M048 survive and are proved
+    equivalent in each run of `make mutants`, by Yosys netlist matching or
+    eqy. `cfx_seq_tracker.v` is about 900 lines, most of them declarations and
+    port connections.
+19. The unit tests of the RAM macro view run with ungated clocks, because the
     ASAP7 clock-gate cell has no simulation model here.
-21. The context pipeline model keeps one SSB per exchange, so the case where a
+20. The context pipeline model keeps one SSB per exchange, so the case where a
     timeout makes the older sequence the youngest is covered only by the
     tracker unit test. No model checks the SEQ_CNT state of a parked sequence.
-22. `make coverage` is not in CI, because it runs every test a second time with
+21. `make coverage` is not in CI, because it runs every test a second time with
     instrumented models and CI aims at about ten minutes. Its figures in the
     verification document (99.64% of lines, 99.08% of branches, all cover
     points reached) were measured before the parked opening and the transmit
     side joined the RTL. Points reached only from the random initial state
     before reset count too.
-23. The formal proofs use the behavioural RAM model at small sizes. The wait
+22. The formal proofs use the behavioural RAM model at small sizes. The wait
     of the timer wheel from a slot coming due to the read of its row is not
     bounded by a proof, its drain bound is proved only with the check output
     always ready, and the ESB free list's staging is proved under a rate rule
     that the lookup does not enforce.
-24. @CI@
+23. @CI@
