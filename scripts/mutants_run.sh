@@ -116,7 +116,7 @@ while IFS=$'\t' read -r id unit file line old new target kind waiver; do
       if [[ $waiver == equivalent* ]]; then
         if grep -q '^PASS' "$root/$id/equiv.log" 2>/dev/null; then
           equivalent=$((equivalent + 1))
-          echo "PASS $id survived $target, proved equivalent by eqy: ${waiver#equivalent: }"
+          echo "PASS $id survived $target, proved equivalent: ${waiver#equivalent: }"
         else
           failed=$((failed + 1))
           echo "FAIL $id survived $target, equivalence not proved, see $root/$id/equiv.log"

@@ -138,11 +138,11 @@ otherwise. Targets are those of the interface specification, section 15.
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9969 while they drained | `make test-top_timeout_full_slot` |
-| Tests | | @TESTS@ | `make test` |
-| Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | @MUTANTS_ROW@ | `make mutants` |
+| Tests | | 235 pass, 1 known failure (`top_reclaim_window`) | `make test` |
+| Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 18 SymbiYosys jobs pass (complete proofs and covers), 63 s | `make formal` |
 | Line and branch coverage | 90% | 99.64% of lines, 99.08% of branches, every cover point reached, on the RTL before the parked opening and the transmit side (known issue 21) | `make coverage` |
-| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | @CITIME@ | `.ci/run` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 16 min 35 s, over the aim (known issue 23) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error | `make model` |
 | Murphi context pipeline model | no error | 5,682,349 states, no error | `make model` |
 | Clock on ASAP7 | 320 MHz | every endpoint meets 3.125 ns before placement; 39 tracker endpoints over the 2.6 ns aim (known issue 2) | `make synth` |
@@ -287,4 +287,7 @@ found by a test, a probe or reading. Failing tests are also listed in
     bounded by a proof, its drain bound is proved only with the check output
     always ready, and the ESB free list's staging is proved under a rate rule
     that the lookup does not enforce.
-23. @CI@
+23. `.ci/run` took 16 min 35 s on a clean clone with 8 cores, over the
+    ten-minute aim. Lint and the tests take about 12 minutes of it,
+    elaboration and the mutants about 3, and the proofs 1. On a 2-core
+    machine it would take over half an hour.
