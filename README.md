@@ -140,7 +140,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9969 while they drained | `make test-top_timeout_full_slot` |
 | Tests | | 235 pass, 1 known failure (`top_reclaim_window`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
-| Formal proofs | proved, no bounded-only result | 18 SymbiYosys jobs pass (complete proofs and covers), 63 s | `make formal` |
+| Formal proofs | proved, no bounded-only result | 18 SymbiYosys jobs pass (complete proofs and covers), 58 s in the CI run | `make formal` |
 | Line and branch coverage | 90% | 99.64% of lines, 99.08% of branches, every cover point reached, on the RTL before the parked opening and the transmit side (known issue 21) | `make coverage` |
 | CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 16 min 35 s, over the aim (known issue 23) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error | `make model` |
