@@ -1010,7 +1010,7 @@ A timed-out sequence ends as follows.
      - ``LOSS`` (reason 4), then ``SEQ_DELIVERED`` with the ``LOSS`` flag and the SEQ_CNT range from its first frame to the last one received
      - open
    * - Discard Sequence
-     - ``LOSS`` (reason 4), then ``SEQ_DISCARDED``; a sequence already discarding gets only the ``SEQ_DISCARDED``
+     - ``LOSS`` (reason 4), then ``SEQ_DISCARDED``, also for a sequence that is already discarding
      - open
    * - Discard Exchange
      - ``LOSS`` (reason 4), ``SEQ_DISCARDED``, then ``SEQ_DISCARDED`` for the other open sequence and for a held delivery
@@ -1039,6 +1039,11 @@ responses have returned. It gives the last delivered SEQ_ID (flag
 and the highest SEQ_CNT counted as received (section 8.2), for firmware's
 BA_ACC. An ABTS frame that names no exchange is only written to the
 unsolicited ring.
+
+An exchange that is terminated (section 9.5) while it is aborting and before
+its ``ABORTED`` entry is written is reported once, by ``TERMINATED`` in place
+of ``ABORTED``, written when ``ABORTED`` would have been. Firmware sends no
+BA_ACC for a login that is gone.
 
 9.5 Termination
 ---------------
@@ -1730,7 +1735,10 @@ rejected frame gets its own ``LOSS`` entry.
 
 Under Process every loss gets its own ``LOSS`` entry, a later timeout or close
 included. A discarding sequence, and an exchange under Discard Exchange,
-report nothing further. An unflagged frame that opens a sequence after a gap in
+report nothing further, except the ``LOSS`` entry that a timeout of a
+discarding sequence writes under Discard Sequence (section 9.3). That entry
+covers the SEQ_CNTs from the sequence's next expected one up to the next
+flagged frame, which are not reported again. An unflagged frame that opens a sequence after a gap in
 continuously increasing mode reports ``FIRST_MISSING`` before the limit check.
 With no other sequence of the exchange open, or under Discard Exchange, the
 range runs from the exchange's next SEQ_CNT to its own less one. With an open
@@ -1774,7 +1782,7 @@ arrival at the pipeline, and each outcome below follows from that order.
    * - two timer checks of one sequence
      - only the check from the wheel slot of the sequence's latest arm acts; the other does nothing
    * - reclaim visit and a frame or command on its exchange
-     - applied in pipeline order; a frame in its window when the exchange is terminated is dropped at its end pass (``ABORTING``)
+     - applied in pipeline order; a frame in its window when the exchange is terminated is dropped at its end pass, counted ``NO_LOGIN`` when its login is stale (section 8.5) and ``ABORTING`` otherwise
    * - ABTS or ``ABORT_EXCHANGE`` and frames in flight
      - a frame whose end pass precedes the abort is placed; a frame in its window when the abort arrives is dropped at its end pass (``ABORTING``), and so is every later one; ``ABORTED`` follows every accepted byte
    * - two opens in one tag set
