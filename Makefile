@@ -38,6 +38,11 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert --quiet -Wall -Wno-fatal \
                         --x-assign unique --x-initial unique \
                         -j $(VERILATOR_BUILD_JOBS) $(WAIVERS)
 TEST_TIMEOUT         ?= 600
+
+# Models whose tests run for about a second are compiled without optimization,
+# because their build takes far longer than their tests. The optimizer spends
+# minutes on the inlined test bodies of the timer wheel testbench.
+QUICK_MODELS := timer timer_asap7 timer_small timer_mid host_header host_regs host_regs_small
 MODEL_TIMEOUT        ?= 300
 
 .PHONY: all lint test elab model mutants synth pnr flow-check clean run-tests FORCE
@@ -80,6 +85,7 @@ $(call model_stamp,$(1)): FORCE
 	@mkdir -p $(MODEL_DIR)/$(1)
 	@rm -f $$@
 	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) $($(1)_FLAGS) \
+	  $(if $(filter $(1),$(QUICK_MODELS)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0) \
 	  $(addprefix -F ,$(or $($(1)_LISTS),$(TOP_LIST))) $($(1)_SOURCES) \
 	  --top-module $($(1)_TOP) -Mdir $(MODEL_DIR)/$(1) -o V$(1) \
 	  > $(MODEL_DIR)/$(1)/build.log 2>&1 \
@@ -116,10 +122,21 @@ test:
 test-%:
 	@$(MAKE) --no-print-directory run-tests SELECTED="$(filter $* $*_%,$(TESTS))"
 
+# Make starts goals in the order given, so the tests of the models that take
+# longest to build, and the longest tests, go first to keep the run short.
+SLOW_MODELS := top tracker_full tracker timer_asap7 timer top_min top_mid top_model
+SLOW_TESTS  := top_timeout_tick_max top_wide_reclaim top_wide top_rate tracker_full
+ordered_tests = $(filter $(SLOW_TESTS),$(1)) \
+                $(foreach model,$(SLOW_MODELS),$(foreach test,$(filter-out $(SLOW_TESTS),$(1)), \
+                  $(if $(filter $(model),$(call test_model,$(test))),$(test)))) \
+                $(foreach test,$(filter-out $(SLOW_TESTS),$(1)), \
+                  $(if $(filter $(SLOW_MODELS),$(call test_model,$(test))),,$(test)))
+
 run-tests:
 	@test -n "$(SELECTED)" || { echo "FAIL no test selected"; exit 1; }
 	@rm -f $(SELECTED:%=$(RESULT_DIR)/%.result)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(SELECTED:%=$(RESULT_DIR)/%.result)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(patsubst %,$(RESULT_DIR)/%.result,$(strip $(call ordered_tests,$(SELECTED))))
 	@passed=0; failed=0; known=0; fixed=0; \
 	for test in $(SELECTED); do \
 	  result=$(RESULT_DIR)/$$test.result; \

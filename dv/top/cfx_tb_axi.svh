@@ -216,10 +216,15 @@ class AxiMemory;
   endfunction
 
   // ---- Outputs after the clock edge -----------------------------------------
+  // A write to an interface member wakes every process that reads it, even
+  // with an unchanged value, so the ports are written only when they change.
   function void drive();
-    vif.awready <= ($urandom_range(99) < aw_ready_percent);
-    vif.wready  <= (aw_queue.size() != 0) && ($urandom_range(99) < w_ready_percent);
-    vif.arready <= ($urandom_range(99) < ar_ready_percent);
+    bit aw_ready = ($urandom_range(99) < aw_ready_percent);
+    bit w_ready = (aw_queue.size() != 0) && ($urandom_range(99) < w_ready_percent);
+    bit ar_ready = ($urandom_range(99) < ar_ready_percent);
+    if (vif.awready !== aw_ready) vif.awready <= aw_ready;
+    if (vif.wready !== w_ready) vif.wready <= w_ready;
+    if (vif.arready !== ar_ready) vif.arready <= ar_ready;
 
     if (b_current == null) begin
       int i = next_due(b_queue);
@@ -228,7 +233,7 @@ class AxiMemory;
         b_queue.delete(i);
       end
     end
-    vif.bvalid <= (b_current != null);
+    if (vif.bvalid !== (b_current != null)) vif.bvalid <= (b_current != null);
     if (b_current != null) begin
       vif.bid   <= 4'(b_current.id);
       vif.bresp <= b_current.error ? 2'b10 : 2'b00;
@@ -258,7 +263,7 @@ class AxiMemory;
       end
       vif.rlast <= (r_current.beats == r_current.len);
       r_presented = 1'b1;
-    end else begin
+    end else if (vif.rvalid !== 1'b0) begin
       vif.rvalid <= 1'b0;
     end
   endfunction
