@@ -209,6 +209,7 @@
 `define CFX_PLOP_WRITE_LIMIT    174:162
 `define CFX_PLOP_FILL           161:160
 `define CFX_PLOP_FRAME          159:144
+`define CFX_PLOP_SEQ_ID         143:136
 // Verdict, sent at the end pass
 `define CFX_PLOP_WRITE          288
 `define CFX_PLOP_LENGTH         287:276

@@ -402,6 +402,7 @@ module cfx_tracker_header #(
     record[`CFX_PLOP_WRITE_LIMIT] = plan[`CFX_PLAN_WRITE_LIMIT];
     record[`CFX_PLOP_FILL] = op_flags[`CFX_FLAG_FILL];
     record[`CFX_PLOP_FRAME] = op_frame;
+    record[`CFX_PLOP_SEQ_ID] = seq_id;
     record[`CFX_PLOP_HANDLE] = op_handle;
   end
 
