@@ -469,8 +469,11 @@ like every other entry, so they follow the earlier writes of their exchange.
 A frame command of mode cut-through starts writing as soon as rows of its
 payload are in the buffer. A held frame waits for its verdict. Frames are
 written in order. An event is released to the host queues only after every
-data and ring write issued before it has its response, and it carries the
-write error flag of its exchange when one of those responses was an error.
+data and ring write issued before it has its response. A sequence result
+carries the write error flag when a data write of its own sequence failed,
+so the other sequence of the same exchange, open at the same time, is not
+affected. A frame command names its ESB index and the frame's SEQ_ID, and
+every data burst keeps both until its response is applied.
 
 The engine is a chain of modules, one for each step, listed below in the
 order a frame passes through them.
@@ -512,6 +515,39 @@ at most one a cycle, so the distance never exceeds 509. Older work never waits
 for a newer verdict, so the hold always ends once the oldest write responses
 return.
 
+The write error marks keep, for each exchange, the SEQ_IDs of up to two
+sequences with a failed data write and an overflow bit. Their effect on the
+events is listed below.
+
+.. list-table:: Write error marks
+   :header-rows: 1
+
+   * - Operation
+     - Flag on the event
+     - Marks afterwards
+   * - failed data burst
+     - 
+     - its SEQ_ID added; a third SEQ_ID sets the overflow bit
+   * - ``SEQ_DELIVERED``, ``SEQ_DISCARDED``
+     - set when its SEQ_ID is marked or the overflow bit is set
+     - its SEQ_ID removed
+   * - ``ABORTED``, ``TERMINATED``
+     - set when any mark or the overflow bit is set
+     - emptied
+   * - ``COMMAND_DONE`` of ``CLOSE_EXCHANGE``
+     - unchanged
+     - emptied
+
+An exchange has at most two open sequences, and the results of both precede
+the frames of any later sequence in the record stream, so two SEQ_IDs cover
+every marked sequence. A third SEQ_ID appears only when a frame that was
+written cut-through is then dropped without opening its sequence (a bad CRC)
+and a write of it failed. Its mark then stays until the exchange is emptied,
+and the overflow bit reports a write error on every later result of the
+exchange until then, so no failed write goes unreported. A mark update reads
+and writes its row in two cycles, and a release reads the row of its event
+and writes it when the event leaves. Two exchanges share a row.
+
 The storage of the default build is listed below. Tables of 4,096 bits or
 more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
 
@@ -530,13 +566,13 @@ more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
      - ``cfx_place_event``
      - 128 x 266
      - RAM
-   * - data burst owners (ESB index, frame index)
+   * - data burst owners (ESB index, SEQ_ID, frame index)
      - ``cfx_place_event``
-     - 256 x 22
+     - 256 x 30
      - RAM
-   * - write error marks, one bit per exchange
+   * - write error marks, two exchanges per row
      - ``cfx_place_event``
-     - 64 x 64
+     - 2,048 x 38
      - RAM
    * - unsolicited slot descriptor beats
      - ``cfx_place_ring``
@@ -564,7 +600,7 @@ more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
      - flops
    * - frame context queue
      - ``cfx_place_addr``
-     - 2 x 185
+     - 2 x 193
      - flops
 
 The event queue, the burst owner table and the slot descriptors are read one

@@ -89,6 +89,8 @@ module cfx_place #(
   localparam SLOT_W = `CFX_UNS_SLOT_W;
   localparam INDEX_W = 10;
   localparam BYTE_W = `CFX_LEN_W + 1;
+  localparam SEQ_ID_W = 8;
+  localparam SEQUENCE_W = SEQ_ID_W + EXCH_LOG2;
 
   // ---- Record intake ---------------------------------------------------------
   wire                           run;
@@ -149,7 +151,7 @@ module cfx_place #(
   wire                           context_ready;
   wire [        `CFX_DEST_W-1:0] context_dest;
   wire                           context_mode;
-  wire [          EXCH_LOG2-1:0] context_esb;
+  wire [         SEQUENCE_W-1:0] context_sequence;
   wire [             BYTE_W-1:0] context_limit;
   wire [                    1:0] context_fill;
   wire [`CFX_FRAME_NUMBER_W-1:0] context_number;
@@ -170,12 +172,14 @@ module cfx_place #(
   wire                           address_busy;
 
   wire [           `CFX_ESB_W:0] record_esb;
+  wire [         SEQUENCE_W-1:0] record_sequence;
 
-  assign record_esb = {1'b0, record[`CFX_PLOP_ESB]};
+  assign record_esb      = {1'b0, record[`CFX_PLOP_ESB]};
+  assign record_sequence = {record[`CFX_PLOP_SEQ_ID], record_esb[EXCH_LOG2-1:0]};
 
   cfx_place_addr #(
       .MAX_PAYLOAD(MAX_PAYLOAD),
-      .EXCH_LOG2  (EXCH_LOG2)
+      .SEQUENCE_W (SEQUENCE_W)
   ) address (
       .clk                  (clk),
       .rst                  (rst),
@@ -183,7 +187,7 @@ module cfx_place #(
       .s_frame_ready        (frame_ready),
       .s_frame_dest         (record[`CFX_PLOP_DEST]),
       .s_frame_mode         (record[`CFX_PLOP_MODE]),
-      .s_frame_esb          (record_esb[EXCH_LOG2-1:0]),
+      .s_frame_sequence     (record_sequence),
       .s_frame_offset       (record[`CFX_PLOP_OFFSET]),
       .s_frame_descriptor   (record[`CFX_PLOP_BUFD]),
       .s_frame_limit        (record[`CFX_PLOP_WRITE_LIMIT]),
@@ -194,7 +198,7 @@ module cfx_place #(
       .m_context_ready      (context_ready),
       .m_context_dest       (context_dest),
       .m_context_mode       (context_mode),
-      .m_context_esb        (context_esb),
+      .m_context_sequence   (context_sequence),
       .m_context_limit      (context_limit),
       .m_context_fill       (context_fill),
       .m_context_number     (context_number),
@@ -261,7 +265,7 @@ module cfx_place #(
   wire                           burst_frame_start;
   wire                           burst_complete;
   wire [      `CFX_HANDLE_W-1:0] burst_release_row;
-  wire [          EXCH_LOG2-1:0] burst_esb;
+  wire [         SEQUENCE_W-1:0] burst_sequence;
   wire [            INDEX_W-1:0] burst_index;
   wire [      `CFX_HANDLE_W-1:0] burst_handle;
   wire                           plan_aw_valid;
@@ -289,7 +293,7 @@ module cfx_place #(
   wire                           beat_frame_start;
   wire                           owner_valid;
   wire                           owner_ready;
-  wire [          EXCH_LOG2-1:0] owner_esb;
+  wire [         SEQUENCE_W-1:0] owner_sequence;
   wire                           slot_valid;
   wire                           slot_ready;
   wire [             SLOT_W-1:0] slot_reference;
@@ -308,7 +312,7 @@ module cfx_place #(
 
   cfx_place_plan #(
       .MAX_PAYLOAD(MAX_PAYLOAD),
-      .EXCH_LOG2  (EXCH_LOG2),
+      .SEQUENCE_W (SEQUENCE_W),
       .INDEX_W    (INDEX_W)
   ) plan (
       .clk                  (clk),
@@ -317,7 +321,7 @@ module cfx_place #(
       .s_context_ready      (context_ready),
       .s_context_dest       (context_dest),
       .s_context_mode       (context_mode),
-      .s_context_esb        (context_esb),
+      .s_context_sequence   (context_sequence),
       .s_context_limit      (context_limit),
       .s_context_fill       (context_fill),
       .s_context_number     (context_number),
@@ -350,7 +354,7 @@ module cfx_place #(
       .m_burst_frame_start  (burst_frame_start),
       .m_burst_complete     (burst_complete),
       .m_burst_release_row  (burst_release_row),
-      .m_burst_esb          (burst_esb),
+      .m_burst_sequence     (burst_sequence),
       .m_burst_index        (burst_index),
       .m_burst_handle       (burst_handle),
       .m_ring_valid         (slot_valid),
@@ -372,8 +376,8 @@ module cfx_place #(
   wire command_busy;
 
   cfx_place_command #(
-      .EXCH_LOG2(EXCH_LOG2),
-      .INDEX_W  (INDEX_W)
+      .SEQUENCE_W(SEQUENCE_W),
+      .INDEX_W   (INDEX_W)
   ) command (
       .clk(clk),
       .rst(rst),
@@ -389,7 +393,7 @@ module cfx_place #(
       .s_burst_frame_start(burst_frame_start),
       .s_burst_complete(burst_complete),
       .s_burst_release_row(burst_release_row),
-      .s_burst_esb(burst_esb),
+      .s_burst_sequence(burst_sequence),
       .s_burst_index(burst_index),
       .s_burst_handle(burst_handle),
       .m_aw_valid(plan_aw_valid),
@@ -417,7 +421,7 @@ module cfx_place #(
       .m_beat_frame_start(beat_frame_start),
       .m_owner_valid(owner_valid),
       .m_owner_ready(owner_ready),
-      .m_owner_esb(owner_esb),
+      .m_owner_sequence(owner_sequence),
       .m_owner_frame(owner_frame),
       .frames_completed(frames_completed),
       .busy(command_busy)
@@ -575,6 +579,7 @@ module cfx_place #(
 
   cfx_place_event #(
       .EXCH_LOG2(EXCH_LOG2),
+      .SEQ_ID_W (SEQ_ID_W),
       .INDEX_W  (INDEX_W)
   ) events (
       .clk               (clk),
@@ -586,7 +591,8 @@ module cfx_place #(
       .s_event_tag       (event_tag),
       .s_owner_valid     (owner_valid),
       .s_owner_ready     (owner_ready),
-      .s_owner_esb       (owner_esb),
+      .s_owner_esb       (owner_sequence[EXCH_LOG2-1:0]),
+      .s_owner_seq_id    (owner_sequence[SEQUENCE_W-1:EXCH_LOG2]),
       .s_owner_frame     (owner_frame),
       .data_response     (data_response),
       .data_response_code(m_dw_b_resp),

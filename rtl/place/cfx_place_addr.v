@@ -5,7 +5,7 @@
 
 module cfx_place_addr #(
     parameter MAX_PAYLOAD = 2112,
-    parameter EXCH_LOG2   = 12
+    parameter SEQUENCE_W  = 20
 ) (
     input wire clk,
     input wire rst,
@@ -15,7 +15,7 @@ module cfx_place_addr #(
     output wire                           s_frame_ready,
     input  wire [        `CFX_DEST_W-1:0] s_frame_dest,
     input  wire                           s_frame_mode,
-    input  wire [          EXCH_LOG2-1:0] s_frame_esb,
+    input  wire [         SEQUENCE_W-1:0] s_frame_sequence,
     input  wire [      `CFX_OFFSET_W-1:0] s_frame_offset,
     input  wire [        `CFX_BUFD_W-1:0] s_frame_descriptor,
     input  wire [           `CFX_LEN_W:0] s_frame_limit,
@@ -28,7 +28,7 @@ module cfx_place_addr #(
     input  wire                           m_context_ready,
     output wire [        `CFX_DEST_W-1:0] m_context_dest,
     output wire                           m_context_mode,
-    output wire [          EXCH_LOG2-1:0] m_context_esb,
+    output wire [         SEQUENCE_W-1:0] m_context_sequence,
     output wire [           `CFX_LEN_W:0] m_context_limit,
     output wire [                    1:0] m_context_fill,
     output wire [`CFX_FRAME_NUMBER_W-1:0] m_context_number,
@@ -67,8 +67,8 @@ module cfx_place_addr #(
   // context FIFO fields
   localparam CONTEXT_DEST_LO = 0;
   localparam CONTEXT_MODE = CONTEXT_DEST_LO + `CFX_DEST_W;
-  localparam CONTEXT_ESB_LO = CONTEXT_MODE + 1;
-  localparam CONTEXT_LIMIT_LO = CONTEXT_ESB_LO + EXCH_LOG2;
+  localparam CONTEXT_SEQUENCE_LO = CONTEXT_MODE + 1;
+  localparam CONTEXT_LIMIT_LO = CONTEXT_SEQUENCE_LO + SEQUENCE_W;
   localparam CONTEXT_FILL_LO = CONTEXT_LIMIT_LO + BYTE_W;
   localparam CONTEXT_NUMBER_LO = CONTEXT_FILL_LO + 2;
   localparam CONTEXT_HANDLE_LO = CONTEXT_NUMBER_LO + `CFX_FRAME_NUMBER_W;
@@ -108,7 +108,7 @@ module cfx_place_addr #(
 
   reg  [        `CFX_DEST_W-1:0] s1_dest_reg;
   reg                            s1_mode_reg;
-  reg  [          EXCH_LOG2-1:0] s1_esb_reg;
+  reg  [         SEQUENCE_W-1:0] s1_sequence_reg;
   reg  [      `CFX_OFFSET_W-1:0] s1_offset_reg;
   reg  [                    4:0] s1_shift_reg;
   reg  [                   15:0] s1_first_offset_reg;
@@ -120,7 +120,7 @@ module cfx_place_addr #(
 
   reg  [        `CFX_DEST_W-1:0] s2_dest_reg;
   reg                            s2_mode_reg;
-  reg  [          EXCH_LOG2-1:0] s2_esb_reg;
+  reg  [         SEQUENCE_W-1:0] s2_sequence_reg;
   reg  [              POS_W-1:0] s2_position_reg;
   reg  [                    4:0] s2_shift_reg;
   reg  [     `CFX_SCATTER_W-1:0] s2_base_reg;
@@ -131,7 +131,7 @@ module cfx_place_addr #(
 
   reg  [        `CFX_DEST_W-1:0] s3_dest_reg;
   reg                            s3_mode_reg;
-  reg  [          EXCH_LOG2-1:0] s3_esb_reg;
+  reg  [         SEQUENCE_W-1:0] s3_sequence_reg;
   reg  [     `CFX_SCATTER_W-1:0] s3_entry_reg;
   reg  [          IN_PAGE_W-1:0] s3_in_page_reg;
   reg  [          IN_PAGE_W-1:0] s3_page_size_reg;
@@ -142,7 +142,7 @@ module cfx_place_addr #(
 
   reg  [        `CFX_DEST_W-1:0] s4_dest_reg;
   reg                            s4_mode_reg;
-  reg  [          EXCH_LOG2-1:0] s4_esb_reg;
+  reg  [         SEQUENCE_W-1:0] s4_sequence_reg;
   reg                            s4_odd_reg;
   reg  [          IN_PAGE_W-1:0] s4_in_page_reg;
   reg  [          IN_PAGE_W-1:0] s4_to_page_end_reg;
@@ -153,7 +153,7 @@ module cfx_place_addr #(
 
   reg  [        `CFX_DEST_W-1:0] s5_dest_reg;
   reg                            s5_mode_reg;
-  reg  [          EXCH_LOG2-1:0] s5_esb_reg;
+  reg  [         SEQUENCE_W-1:0] s5_sequence_reg;
   reg  [             PAGE_W-1:0] s5_page0_reg;
   reg  [             PAGE_W-1:0] s5_page1_reg;
   reg  [          IN_PAGE_W-1:0] s5_in_page_reg;
@@ -270,7 +270,7 @@ module cfx_place_addr #(
   always @(posedge clk) begin
     s1_dest_reg         <= s_frame_dest;
     s1_mode_reg         <= s_frame_mode;
-    s1_esb_reg          <= s_frame_esb;
+    s1_sequence_reg     <= s_frame_sequence;
     s1_offset_reg       <= s_frame_offset;
     s1_shift_reg        <= s_frame_descriptor[`CFX_BUFD_PAGE_SHIFT];
     s1_first_offset_reg <= s_frame_descriptor[`CFX_BUFD_FIRST_OFFSET];
@@ -282,7 +282,7 @@ module cfx_place_addr #(
 
     s2_dest_reg         <= s1_dest_reg;
     s2_mode_reg         <= s1_mode_reg;
-    s2_esb_reg          <= s1_esb_reg;
+    s2_sequence_reg     <= s1_sequence_reg;
     s2_position_reg     <= position;
     s2_shift_reg        <= shift_clamped;
     s2_base_reg         <= s1_base_reg;
@@ -293,7 +293,7 @@ module cfx_place_addr #(
 
     s3_dest_reg         <= s2_dest_reg;
     s3_mode_reg         <= s2_mode_reg;
-    s3_esb_reg          <= s2_esb_reg;
+    s3_sequence_reg     <= s2_sequence_reg;
     s3_entry_reg        <= entry;
     s3_in_page_reg      <= in_page;
     s3_page_size_reg    <= page_size;
@@ -304,7 +304,7 @@ module cfx_place_addr #(
 
     s4_dest_reg         <= s3_dest_reg;
     s4_mode_reg         <= s3_mode_reg;
-    s4_esb_reg          <= s3_esb_reg;
+    s4_sequence_reg     <= s3_sequence_reg;
     s4_odd_reg          <= s3_entry_reg[0];
     s4_in_page_reg      <= s3_in_page_reg;
     s4_to_page_end_reg  <= to_page_end;
@@ -315,7 +315,7 @@ module cfx_place_addr #(
 
     s5_dest_reg         <= s4_dest_reg;
     s5_mode_reg         <= s4_mode_reg;
-    s5_esb_reg          <= s4_esb_reg;
+    s5_sequence_reg     <= s4_sequence_reg;
     s5_page0_reg        <= s4_odd_reg ? odd_rdata : even_rdata;
     s5_page1_reg        <= s4_odd_reg ? even_rdata : odd_rdata;
     s5_in_page_reg      <= s4_in_page_reg;
@@ -335,7 +335,7 @@ module cfx_place_addr #(
 
   assign context_in[CONTEXT_DEST_LO+:`CFX_DEST_W]           = s5_dest_reg;
   assign context_in[CONTEXT_MODE]                           = s5_mode_reg;
-  assign context_in[CONTEXT_ESB_LO+:EXCH_LOG2]              = s5_esb_reg;
+  assign context_in[CONTEXT_SEQUENCE_LO+:SEQUENCE_W]        = s5_sequence_reg;
   assign context_in[CONTEXT_LIMIT_LO+:BYTE_W]               = s5_limit_reg;
   assign context_in[CONTEXT_FILL_LO+:2]                     = s5_fill_reg;
   assign context_in[CONTEXT_NUMBER_LO+:`CFX_FRAME_NUMBER_W] = s5_number_reg;
@@ -364,7 +364,7 @@ module cfx_place_addr #(
 
   assign m_context_dest        = context_out[CONTEXT_DEST_LO+:`CFX_DEST_W];
   assign m_context_mode        = context_out[CONTEXT_MODE];
-  assign m_context_esb         = context_out[CONTEXT_ESB_LO+:EXCH_LOG2];
+  assign m_context_sequence    = context_out[CONTEXT_SEQUENCE_LO+:SEQUENCE_W];
   assign m_context_limit       = context_out[CONTEXT_LIMIT_LO+:BYTE_W];
   assign m_context_fill        = context_out[CONTEXT_FILL_LO+:2];
   assign m_context_number      = context_out[CONTEXT_NUMBER_LO+:`CFX_FRAME_NUMBER_W];

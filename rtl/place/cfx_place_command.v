@@ -4,8 +4,8 @@
 `include "cfx_defs.vh"
 
 module cfx_place_command #(
-    parameter EXCH_LOG2 = 12,
-    parameter INDEX_W   = 10
+    parameter SEQUENCE_W = 20,
+    parameter INDEX_W = 10
 ) (
     input wire clk,
     input wire rst,
@@ -23,7 +23,7 @@ module cfx_place_command #(
     input  wire                           s_burst_frame_start,
     input  wire                           s_burst_complete,
     input  wire [      `CFX_HANDLE_W-1:0] s_burst_release_row,
-    input  wire [          EXCH_LOG2-1:0] s_burst_esb,
+    input  wire [         SEQUENCE_W-1:0] s_burst_sequence,
     input  wire [            INDEX_W-1:0] s_burst_index,
     input  wire [      `CFX_HANDLE_W-1:0] s_burst_handle,
 
@@ -57,10 +57,10 @@ module cfx_place_command #(
     output wire                           m_beat_frame_start,
 
     // ---- Data burst owners -------------------------------------------------
-    output wire                 m_owner_valid,
-    input  wire                 m_owner_ready,
-    output wire [EXCH_LOG2-1:0] m_owner_esb,
-    output wire [  INDEX_W-1:0] m_owner_frame,
+    output wire                  m_owner_valid,
+    input  wire                  m_owner_ready,
+    output wire [SEQUENCE_W-1:0] m_owner_sequence,
+    output wire [   INDEX_W-1:0] m_owner_frame,
 
     // ---- Progress for events -----------------------------------------------
     output wire [INDEX_W-1:0] frames_completed,
@@ -89,7 +89,7 @@ module cfx_place_command #(
   reg                            stage_frame_start_reg;
   reg                            stage_complete_reg;
   reg  [      `CFX_HANDLE_W-1:0] stage_release_row_reg;
-  reg  [          EXCH_LOG2-1:0] stage_esb_reg;
+  reg  [         SEQUENCE_W-1:0] stage_sequence_reg;
   reg  [            INDEX_W-1:0] stage_index_reg;
   reg  [      `CFX_HANDLE_W-1:0] stage_handle_reg;
   reg  [            COUNT_W-1:0] rows_fetched_reg;
@@ -180,7 +180,7 @@ module cfx_place_command #(
   assign stage_push = stage_valid_reg && stage_room;
 
   assign m_owner_valid = stage_push && stage_data_write;
-  assign m_owner_esb = stage_esb_reg;
+  assign m_owner_sequence = stage_sequence_reg;
   assign m_owner_frame = stage_index_reg;
 
   wire [   AW_W-1:0] aw_out;
@@ -302,7 +302,7 @@ module cfx_place_command #(
       stage_frame_start_reg <= s_burst_frame_start;
       stage_complete_reg    <= s_burst_complete;
       stage_release_row_reg <= s_burst_release_row;
-      stage_esb_reg         <= s_burst_esb;
+      stage_sequence_reg    <= s_burst_sequence;
       stage_index_reg       <= s_burst_index;
       stage_handle_reg      <= s_burst_handle;
     end

@@ -5,6 +5,7 @@
 
 module cfx_place_event #(
     parameter EXCH_LOG2 = 12,
+    parameter SEQ_ID_W  = 8,
     parameter INDEX_W   = 10
 ) (
     input wire clk,
@@ -21,6 +22,7 @@ module cfx_place_event #(
     input  wire                 s_owner_valid,
     output wire                 s_owner_ready,
     input  wire [EXCH_LOG2-1:0] s_owner_esb,
+    input  wire [ SEQ_ID_W-1:0] s_owner_seq_id,
     input  wire [  INDEX_W-1:0] s_owner_frame,
 
     // ---- Data write responses ----------------------------------------------
@@ -52,15 +54,28 @@ module cfx_place_event #(
   localparam EVENTS = 128;
   localparam BURST_PTR_W = $clog2(BURSTS) + 1;
   localparam EVENT_PTR_W = $clog2(EVENTS) + 1;
-  localparam MARK_WORD_W = 64;
-  localparam MARK_BIT_W = $clog2(MARK_WORD_W);
-  localparam MARK_ROW_W = EXCH_LOG2 - MARK_BIT_W;
+
+  // A mark entry holds the SEQ_IDs of up to two sequences of one exchange
+  // with a failed data write, and an overflow bit. Two exchanges share a row
+  // so that the default build fits one 2,048-deep macro.
+  localparam MARK_ENTRY_W = 2 * (SEQ_ID_W + 1) + 1;
+  localparam MARK_POSITION_W = 1;
+  localparam MARK_WORD_W = MARK_ENTRY_W << MARK_POSITION_W;
+  localparam MARK_ROW_W = EXCH_LOG2 - MARK_POSITION_W;
   localparam MARK_ROWS = 1 << MARK_ROW_W;
+
+  // mark entry fields
+  localparam MARK_ID0_LO = 0;
+  localparam MARK_VALID0 = SEQ_ID_W;
+  localparam MARK_ID1_LO = SEQ_ID_W + 1;
+  localparam MARK_VALID1 = 2 * SEQ_ID_W + 1;
+  localparam MARK_OVERFLOW = 2 * SEQ_ID_W + 2;
 
   // event classes for the write error mark
   localparam [1:0] MARK_NONE = 2'd0;
-  localparam [1:0] MARK_REPORT = 2'd1;
-  localparam [1:0] MARK_CLEAR = 2'd2;
+  localparam [1:0] MARK_SEQUENCE = 2'd1;
+  localparam [1:0] MARK_EXCHANGE = 2'd2;
+  localparam [1:0] MARK_CLEAR = 2'd3;
 
   localparam [1:0] ST_INIT = 2'd0;
   localparam [1:0] ST_IDLE = 2'd1;
@@ -85,7 +100,7 @@ module cfx_place_event #(
   // applied its response. Responses of a frame are applied only after every
   // event that came before the frame's verdict. The owner RAM output holds
   // the entry at the apply pointer, read ahead as the pointer moves.
-  localparam OWNER_W = EXCH_LOG2 + INDEX_W;
+  localparam OWNER_W = EXCH_LOG2 + SEQ_ID_W + INDEX_W;
 
   reg  [     BURSTS-1:0] owner_error_reg;
   reg                    apply_loaded_reg;
@@ -112,6 +127,7 @@ module cfx_place_event #(
   wire [BURST_PTR_W-2:0] owner_read_index;
   wire [    OWNER_W-1:0] owner_rdata;
   wire [  EXCH_LOG2-1:0] apply_esb;
+  wire [   SEQ_ID_W-1:0] apply_seq_id;
   wire [    INDEX_W-1:0] apply_frame;
 
   // Planning writes take the port first, and the read ahead waits a cycle.
@@ -128,11 +144,11 @@ module cfx_place_event #(
       .en   (owner_push || owner_read),
       .we   (owner_push),
       .addr (owner_push ? plan_index : owner_read_index),
-      .wdata({s_owner_esb, s_owner_frame}),
+      .wdata({s_owner_seq_id, s_owner_esb, s_owner_frame}),
       .rdata(owner_rdata)
   );
 
-  assign {apply_esb, apply_frame} = owner_rdata;
+  assign {apply_seq_id, apply_esb, apply_frame} = owner_rdata;
 
   // ---- Events ----------------------------------------------------------------
   // An event carries the number of verdicts before it. It leaves once every
@@ -172,45 +188,146 @@ module cfx_place_event #(
 
   // ---- Event classes ---------------------------------------------------------
   wire [`CFX_CPL_TYPE_W-1:0] head_type;
-  wire                       head_report;
+  wire                       head_sequence;
+  wire                       head_exchange;
   wire                       head_close;
   wire [                1:0] head_mark;
   wire [               15:0] head_rx_id;
   wire [      EXCH_LOG2-1:0] head_esb;
   wire [               16:0] head_rx_id_wide;
+  wire [       SEQ_ID_W-1:0] head_seq_id;
 
   assign head_type = head_data[`CFX_CPL_TYPE];
-  assign head_report = (head_type == `CFX_CPL_SEQ_DELIVERED) ||
-                       (head_type == `CFX_CPL_SEQ_DISCARDED) ||
-                       (head_type == `CFX_CPL_ABORTED) ||
-                       (head_type == `CFX_CPL_TERMINATED);
+  assign head_sequence = (head_type == `CFX_CPL_SEQ_DELIVERED) ||
+                         (head_type == `CFX_CPL_SEQ_DISCARDED);
+  assign head_exchange = (head_type == `CFX_CPL_ABORTED) || (head_type == `CFX_CPL_TERMINATED);
   assign head_close = (head_type == `CFX_CPL_COMMAND_DONE) &&
                       (head_data[`CFX_CPL_CMD_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE);
-  assign head_mark = head_report ? MARK_REPORT : head_close ? MARK_CLEAR : MARK_NONE;
+  assign head_mark = head_sequence ? MARK_SEQUENCE : head_exchange ? MARK_EXCHANGE :
+                     head_close ? MARK_CLEAR : MARK_NONE;
   assign head_rx_id = head_data[`CFX_CPL_RX_ID];
   assign head_rx_id_wide = {1'b0, head_rx_id};
   assign head_esb = head_rx_id_wide[EXCH_LOG2-1:0];
+  assign head_seq_id = head_data[`CFX_CPL_SEQ_ID];
 
   // ---- Write error marks -----------------------------------------------------
-  reg  [            1:0] state_reg;
-  reg  [            1:0] state_next;
-  reg  [ MARK_ROW_W-1:0] init_row_reg;
+  // A failed burst adds its SEQ_ID to the entry of its exchange. A sequence
+  // result reports and removes its own SEQ_ID, while an abort, a termination
+  // or a close empties the entry. A third SEQ_ID sets the overflow bit, which
+  // reports every later result of the exchange until the entry is emptied.
+  function [MARK_ENTRY_W-1:0] entry_of;
+    input [MARK_WORD_W-1:0] word;
+    input [MARK_POSITION_W-1:0] position;
+    begin
+      entry_of = word[position*MARK_ENTRY_W+:MARK_ENTRY_W];
+    end
+  endfunction
 
-  wire [MARK_WORD_W-1:0] mark_rdata;
-  reg                    mark_enable;
-  reg                    mark_write;
-  reg  [ MARK_ROW_W-1:0] mark_row;
-  reg  [MARK_WORD_W-1:0] mark_wdata;
+  function [MARK_WORD_W-1:0] with_entry;
+    input [MARK_WORD_W-1:0] word;
+    input [MARK_POSITION_W-1:0] position;
+    input [MARK_ENTRY_W-1:0] entry;
+    begin
+      with_entry = word;
+      with_entry[position*MARK_ENTRY_W+:MARK_ENTRY_W] = entry;
+    end
+  endfunction
 
-  wire [ MARK_ROW_W-1:0] apply_row;
-  wire [ MARK_ROW_W-1:0] head_row;
-  wire [ MARK_BIT_W-1:0] apply_bit;
-  wire [ MARK_BIT_W-1:0] head_bit;
+  function holds;
+    input [MARK_ENTRY_W-1:0] entry;
+    input which;
+    input [SEQ_ID_W-1:0] seq_id;
+    begin
+      if (which) holds = entry[MARK_VALID1] && (entry[MARK_ID1_LO+:SEQ_ID_W] == seq_id);
+      else holds = entry[MARK_VALID0] && (entry[MARK_ID0_LO+:SEQ_ID_W] == seq_id);
+    end
+  endfunction
 
-  assign apply_row = apply_esb[EXCH_LOG2-1:MARK_BIT_W];
-  assign head_row  = head_esb[EXCH_LOG2-1:MARK_BIT_W];
-  assign apply_bit = apply_esb[MARK_BIT_W-1:0];
-  assign head_bit  = head_esb[MARK_BIT_W-1:0];
+  reg  [                1:0] state_reg;
+  reg  [                1:0] state_next;
+  reg  [     MARK_ROW_W-1:0] init_row_reg;
+
+  wire [    MARK_WORD_W-1:0] mark_rdata;
+  reg                        mark_enable;
+  reg                        mark_write;
+  reg  [     MARK_ROW_W-1:0] mark_row;
+  reg  [    MARK_WORD_W-1:0] mark_wdata;
+
+  wire [     MARK_ROW_W-1:0] apply_row;
+  wire [     MARK_ROW_W-1:0] head_row;
+  wire [MARK_POSITION_W-1:0] apply_position;
+  wire [MARK_POSITION_W-1:0] head_position;
+
+  assign apply_row      = apply_esb[EXCH_LOG2-1:MARK_POSITION_W];
+  assign head_row       = head_esb[EXCH_LOG2-1:MARK_POSITION_W];
+  assign apply_position = apply_esb[MARK_POSITION_W-1:0];
+  assign head_position  = head_esb[MARK_POSITION_W-1:0];
+
+  // entry with the failed burst's SEQ_ID added
+  wire [MARK_ENTRY_W-1:0] apply_entry;
+  wire                    apply_known;
+  reg  [MARK_ENTRY_W-1:0] apply_added;
+
+  assign apply_entry = entry_of(mark_rdata, apply_position);
+  assign apply_known = apply_entry[MARK_OVERFLOW] || holds(
+      apply_entry, 1'b0, apply_seq_id
+  ) || holds(
+      apply_entry, 1'b1, apply_seq_id
+  );
+
+  always @(*) begin
+    apply_added = apply_entry;
+    if (apply_known) begin
+      apply_added = apply_entry;
+    end else if (!apply_entry[MARK_VALID0]) begin
+      apply_added[MARK_VALID0] = 1'b1;
+      apply_added[MARK_ID0_LO+:SEQ_ID_W] = apply_seq_id;
+    end else if (!apply_entry[MARK_VALID1]) begin
+      apply_added[MARK_VALID1] = 1'b1;
+      apply_added[MARK_ID1_LO+:SEQ_ID_W] = apply_seq_id;
+    end else begin
+      apply_added[MARK_OVERFLOW] = 1'b1;
+    end
+  end
+
+  // head event's report and the entry it leaves
+  wire [MARK_ENTRY_W-1:0] head_entry;
+  wire                    head_hit0;
+  wire                    head_hit1;
+  wire                    head_any;
+  reg                     report;
+  reg                     head_change;
+  reg  [MARK_ENTRY_W-1:0] head_left;
+
+  assign head_entry = entry_of(mark_rdata, head_position);
+  assign head_hit0 = holds(head_entry, 1'b0, head_seq_id);
+  assign head_hit1 = holds(head_entry, 1'b1, head_seq_id);
+  assign head_any = head_entry[MARK_OVERFLOW] || head_entry[MARK_VALID0] || head_entry[MARK_VALID1];
+
+  always @(*) begin
+    report      = 1'b0;
+    head_change = 1'b0;
+    head_left   = {MARK_ENTRY_W{1'b0}};
+    case (head_mark)
+      MARK_SEQUENCE: begin
+        report                 = head_entry[MARK_OVERFLOW] || head_hit0 || head_hit1;
+        head_change            = head_hit0 || head_hit1;
+        head_left              = head_entry;
+        head_left[MARK_VALID0] = head_entry[MARK_VALID0] && !head_hit0;
+        head_left[MARK_VALID1] = head_entry[MARK_VALID1] && !head_hit1;
+      end
+      MARK_EXCHANGE: begin
+        report      = head_any;
+        head_change = head_any;
+      end
+      MARK_CLEAR: begin
+        head_change = head_any;
+      end
+      default: begin
+        head_left = head_entry;
+      end
+    endcase
+  end
 
   cfx_ram_sp #(
       .DEPTH(MARK_ROWS),
@@ -248,25 +365,19 @@ module cfx_place_event #(
   // ---- Release ---------------------------------------------------------------
   wire apply_ready;
   wire release_ready;
-  wire marked;
-  wire report;
   wire out_accept;
-  wire clear_mark;
 
   assign apply_ready   = (apply_ptr_reg != response_ptr_reg) && apply_loaded_reg &&
                          (!head_valid || (head_loaded_reg && apply_early));
   assign release_ready = head_loaded_reg && frames_done && bursts_done && slots_done;
-  assign marked = mark_rdata[head_bit];
-  assign report = (head_mark == MARK_REPORT) && marked;
   assign out_accept = (state_reg == ST_OUT) && m_event_ready;
-  assign clear_mark = out_accept && (head_mark != MARK_NONE) && marked;
 
   always @(*) begin
     state_next  = state_reg;
     mark_enable = 1'b0;
     mark_write  = 1'b0;
     mark_row    = apply_row;
-    mark_wdata  = mark_rdata | ({{(MARK_WORD_W - 1) {1'b0}}, 1'b1} << apply_bit);
+    mark_wdata  = with_entry(mark_rdata, apply_position, apply_added);
     apply_step  = 1'b0;
 
     case (state_reg)
@@ -294,19 +405,19 @@ module cfx_place_event #(
         end
       end
       ST_MARK: begin
-        mark_enable = 1'b1;
-        mark_write  = 1'b1;
+        mark_enable = !apply_known;
+        mark_write  = !apply_known;
         apply_step  = 1'b1;
         state_next  = ST_IDLE;
       end
       default: begin
         if (out_accept) begin
           state_next = ST_IDLE;
-          if (clear_mark) begin
+          if (head_change) begin
             mark_enable = 1'b1;
             mark_write  = 1'b1;
             mark_row    = head_row;
-            mark_wdata  = mark_rdata & ~({{(MARK_WORD_W - 1) {1'b0}}, 1'b1} << head_bit);
+            mark_wdata  = with_entry(mark_rdata, head_position, head_left);
           end
         end
       end

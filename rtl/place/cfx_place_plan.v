@@ -5,7 +5,7 @@
 
 module cfx_place_plan #(
     parameter MAX_PAYLOAD = 2112,
-    parameter EXCH_LOG2   = 12,
+    parameter SEQUENCE_W  = 20,
     parameter INDEX_W     = 10
 ) (
     input wire clk,
@@ -16,7 +16,7 @@ module cfx_place_plan #(
     output wire                           s_context_ready,
     input  wire [        `CFX_DEST_W-1:0] s_context_dest,
     input  wire                           s_context_mode,
-    input  wire [          EXCH_LOG2-1:0] s_context_esb,
+    input  wire [         SEQUENCE_W-1:0] s_context_sequence,
     input  wire [           `CFX_LEN_W:0] s_context_limit,
     input  wire [                    1:0] s_context_fill,
     input  wire [`CFX_FRAME_NUMBER_W-1:0] s_context_number,
@@ -55,7 +55,7 @@ module cfx_place_plan #(
     output wire                           m_burst_frame_start,
     output wire                           m_burst_complete,
     output wire [      `CFX_HANDLE_W-1:0] m_burst_release_row,
-    output wire [          EXCH_LOG2-1:0] m_burst_esb,
+    output wire [         SEQUENCE_W-1:0] m_burst_sequence,
     output wire [            INDEX_W-1:0] m_burst_index,
     output wire [      `CFX_HANDLE_W-1:0] m_burst_handle,
 
@@ -106,7 +106,7 @@ module cfx_place_plan #(
   reg                            frame_valid_reg;
   reg  [        `CFX_DEST_W-1:0] dest_reg;
   reg                            mode_reg;
-  reg  [          EXCH_LOG2-1:0] esb_reg;
+  reg  [         SEQUENCE_W-1:0] sequence_reg;
   reg  [             BYTE_W-1:0] limit_reg;
   reg  [                    1:0] fill_reg;
   reg  [`CFX_FRAME_NUMBER_W-1:0] number_reg;
@@ -135,7 +135,7 @@ module cfx_place_plan #(
   reg                            frame_valid_next;
   reg  [        `CFX_DEST_W-1:0] dest_next;
   reg                            mode_next;
-  reg  [          EXCH_LOG2-1:0] esb_next;
+  reg  [         SEQUENCE_W-1:0] sequence_next;
   reg  [             BYTE_W-1:0] limit_next;
   reg  [                    1:0] fill_next;
   reg  [`CFX_FRAME_NUMBER_W-1:0] number_next;
@@ -313,7 +313,7 @@ module cfx_place_plan #(
     frame_valid_next    = frame_valid_reg;
     dest_next           = dest_reg;
     mode_next           = mode_reg;
-    esb_next            = esb_reg;
+    sequence_next       = sequence_reg;
     limit_next          = limit_reg;
     fill_next           = fill_reg;
     number_next         = number_reg;
@@ -391,7 +391,7 @@ module cfx_place_plan #(
       frame_valid_next    = 1'b1;
       dest_next           = s_context_dest;
       mode_next           = s_context_mode;
-      esb_next            = s_context_esb;
+      sequence_next       = s_context_sequence;
       limit_next          = s_context_limit;
       fill_next           = s_context_fill;
       number_next         = s_context_number;
@@ -434,7 +434,7 @@ module cfx_place_plan #(
   assign m_burst_frame_start = frame_start_reg;
   assign m_burst_complete    = complete;
   assign m_burst_release_row = release_row_reg;
-  assign m_burst_esb         = esb_reg;
+  assign m_burst_sequence    = sequence_reg;
   assign m_burst_index       = index_reg;
   assign m_burst_handle      = handle_reg;
 
@@ -479,7 +479,7 @@ module cfx_place_plan #(
 
     dest_reg           <= dest_next;
     mode_reg           <= mode_next;
-    esb_reg            <= esb_next;
+    sequence_reg       <= sequence_next;
     limit_reg          <= limit_next;
     fill_reg           <= fill_next;
     number_reg         <= number_next;

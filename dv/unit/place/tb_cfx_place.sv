@@ -224,6 +224,7 @@ module tb_cfx_place;
     bit inject;
     bit retired;
     longint next_offset;
+    int seq_ids[2];
   } buffer_t;
 
   buffer_t buffers[$];
@@ -240,6 +241,8 @@ module tb_cfx_place;
     int dest;
     bit hold;
     int esb;
+    int seq_id;
+    bit inject_error;
     int buffer;
     longint offset;
     int limit;
@@ -293,11 +296,19 @@ module tb_cfx_place;
     logic [255:0] data;
     int tag;
     int esb;
+    int want;
   } event_t;
+
+  // Write error marks of the model: the SEQ_IDs of each exchange with a
+  // failed data write, at most two, then an overflow flag.
+  typedef struct {
+    int seq_ids[$];
+    bit overflow;
+  } mark_t;
 
   event_t expected_events[$];
   int ring_order[$];
-  bit marks[int];
+  mark_t marks[int];
   int applied_frames;
   int uns_producer;
   bit uns_phase;
@@ -319,6 +330,8 @@ module tb_cfx_place;
   int cover_page_cross;
   int cover_partial_discard;
   int cover_flagged;
+  int cover_other_sequence;
+  int cover_overflow;
   int cover_load_errors;
   int cover_write_errors;
   int cover_descriptor_errors;
@@ -339,6 +352,10 @@ module tb_cfx_place;
   // ---- Frame and buffer generation -------------------------------------------
   function automatic int new_esb();
     int esb;
+    if (force_esb >= 0) begin
+      esb_used[force_esb] = 1'b1;
+      return force_esb;
+    end
     do begin
       esb = rnd(EXCHANGES);
     end while (esb_used.exists(
@@ -383,6 +400,8 @@ module tb_cfx_place;
     b.inject      = inject;
     b.retired     = 1'b0;
     b.next_offset = longint'(rnd(64));
+    b.seq_ids[0]  = rnd(256);
+    b.seq_ids[1]  = rnd(256);
     if (trace) begin
       $display(
           "TRACE buffer %0d esb %0d shift %0d count %0d base %0d first %0d length %0d inject %0b page0 %h page1 %h",
@@ -463,11 +482,16 @@ module tb_cfx_place;
     return data;
   endfunction
 
-  function automatic bit event_reports(logic [255:0] data);
+  function automatic bit event_of_sequence(logic [255:0] data);
     logic [7:0] kind;
     kind = data[`CFX_CPL_TYPE];
-    return (kind == `CFX_CPL_SEQ_DELIVERED) || (kind == `CFX_CPL_SEQ_DISCARDED) || (kind == `CFX_CPL_ABORTED) ||
-           (kind == `CFX_CPL_TERMINATED);
+    return (kind == `CFX_CPL_SEQ_DELIVERED) || (kind == `CFX_CPL_SEQ_DISCARDED);
+  endfunction
+
+  function automatic bit event_of_exchange(logic [255:0] data);
+    logic [7:0] kind;
+    kind = data[`CFX_CPL_TYPE];
+    return (kind == `CFX_CPL_ABORTED) || (kind == `CFX_CPL_TERMINATED);
   endfunction
 
   function automatic bit event_closes(logic [255:0] data);
@@ -481,8 +505,10 @@ module tb_cfx_place;
     int esb;
     esb    = chance(60) ? frames[frame].esb : rnd(EXCHANGES);
     e.data = random_event(esb);
+    if (esb == frames[frame].esb && chance(70)) e.data[`CFX_CPL_SEQ_ID] = 8'(frames[frame].seq_id);
     e.tag  = verdicts_pushed;
     e.esb  = esb;
+    e.want = -1;
     expected_events.push_back(e);
     push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, cycle + VERDICT_DELAY);
   endfunction
@@ -537,13 +563,17 @@ module tb_cfx_place;
     weight          = weight_cut + weight_hold + weight_ring + weight_drop;
     pick            = rnd(weight);
     f.dest          = `CFX_DEST_DROP;
-    if (pick < weight_cut + weight_hold) begin
-      b = pick_buffer();
+    f.seq_id        = rnd(256);
+    f.inject_error  = force_error;
+    if (force_buffer >= 0 || pick < weight_cut + weight_hold) begin
+      b = (force_buffer >= 0) ? force_buffer : pick_buffer();
       if (b >= 0) begin
         f.dest   = `CFX_DEST_DATA;
         f.hold   = (pick >= weight_cut);
         f.buffer = b;
         f.esb    = buffers[b].esb;
+        if (chance(10)) buffers[b].seq_ids[rnd(2)] = rnd(256);
+        f.seq_id = (force_seq_id >= 0) ? force_seq_id : buffers[b].seq_ids[rnd(2)];
         if (size_mode == 3 || align_on != 0) begin
           buffers[b].next_offset += longint'((align_rotate - int'((buffers[b].first + buffers[b].next_offset) % 32) + 32) % 32);
         end
@@ -642,6 +672,7 @@ module tb_cfx_place;
     rec[`CFX_PLOP_WRITE_LIMIT] = 13'(f.limit);
     rec[`CFX_PLOP_FILL] = 2'(f.fill);
     rec[`CFX_PLOP_FRAME] = 16'(f.number);
+    rec[`CFX_PLOP_SEQ_ID] = 8'(f.seq_id);
     bufd = {`CFX_BUFD_W{1'b0}};
     if (f.buffer >= 0) begin
       bufd[`CFX_BUFD_VALID] = 1'b1;
@@ -886,8 +917,9 @@ module tb_cfx_place;
     if (w_last[req]) begin
       void'(address_queue[req].pop_front());
       void'(grant_order.pop_front());
-      burst.error = (burst.bytes != 0) && chance(b_error_percent);
-      burst.due   = cycle + longint'(b_latency_min + rnd(b_latency_max - b_latency_min + 1));
+      burst.error = (burst.bytes != 0) &&
+          (chance(b_error_percent) || frames[burst.frame].inject_error);
+      burst.due = cycle + longint'(b_latency_min + rnd(b_latency_max - b_latency_min + 1));
       if (burst.frame >= 0 && burst.frame == held_frame) burst.due = cycle + longint'(held_cycles);
       if (burst.due < last_response_time[req]) burst.due = last_response_time[req];
       last_response_time[req] = burst.due;
@@ -933,10 +965,24 @@ module tb_cfx_place;
     return 1'b1;
   endfunction
 
+  function automatic void mark_sequence(int esb, int seq_id);
+    mark_t m;
+    int found[$];
+    if (marks.exists(esb)) m = marks[esb];
+    else m.overflow = 1'b0;
+    found = m.seq_ids.find_first_index(x) with (x == seq_id);
+    if (found.size() == 0 && !m.overflow) begin
+      if (m.seq_ids.size() < 2) m.seq_ids.push_back(seq_id);
+      else m.overflow = 1'b1;
+    end
+    marks[esb] = m;
+  endfunction
+
   task automatic check_event();
     event_t e;
     logic [255:0] expected;
     int i;
+    int esb;
     bit flag;
     if (expected_events.size() == 0) begin
       fail("event released with none expected");
@@ -952,16 +998,40 @@ module tb_cfx_place;
     end
     while (applied_frames < e.tag) begin
       if (frames[reset_base+applied_frames].dest == `CFX_DEST_DATA && frames[reset_base+applied_frames].data_error) begin
-        marks[frames[reset_base+applied_frames].esb] = 1'b1;
+        mark_sequence(frames[reset_base+applied_frames].esb,
+                      frames[reset_base+applied_frames].seq_id);
       end
       applied_frames++;
     end
     flag = 1'b0;
-    if (event_reports(e.data)) begin
-      flag = marks.exists(e.esb % EXCHANGES) && marks[e.esb%EXCHANGES];
-      marks.delete(e.esb % EXCHANGES);
-    end else if (event_closes(e.data)) begin
-      marks.delete(e.esb % EXCHANGES);
+    esb  = e.esb % EXCHANGES;
+    if (marks.exists(esb)) begin
+      mark_t m;
+      int found[$];
+      m = marks[esb];
+      if (event_of_sequence(e.data)) begin
+        found = m.seq_ids.find_first_index(x) with (x == int'(e.data[`CFX_CPL_SEQ_ID]));
+        flag  = m.overflow || found.size() != 0;
+        if (found.size() != 0) m.seq_ids.delete(found[0]);
+        if (found.size() == 0 && m.seq_ids.size() != 0) cover_other_sequence++;
+        if (m.overflow) cover_overflow++;
+        marks[esb] = m;
+      end else if (event_of_exchange(e.data)) begin
+        flag = m.overflow || m.seq_ids.size() != 0;
+        marks.delete(esb);
+      end else if (event_closes(e.data)) begin
+        marks.delete(esb);
+      end
+    end
+    if (e.want >= 0 && m_event_data[`CFX_CPL_FLAG_WRITE_ERROR] !== 1'(e.want)) begin
+      fail($sformatf(
+           "event type %h of exchange %0d SEQ_ID %h: write error %0b, the scenario expects %0d",
+           e.data[`CFX_CPL_TYPE],
+           esb,
+           e.data[`CFX_CPL_SEQ_ID],
+           m_event_data[`CFX_CPL_FLAG_WRITE_ERROR],
+           e.want
+           ));
     end
     expected = e.data;
     expected[`CFX_CPL_FLAG_WRITE_ERROR] = flag;
@@ -1277,6 +1347,12 @@ module tb_cfx_place;
     end
   end
 
+  // ---- Directed frames -------------------------------------------------------
+  int force_buffer = -1;
+  int force_seq_id = -1;
+  bit force_error;
+  int force_esb = -1;
+
   // ---- Held data response -----------------------------------------------------
   int held_frame = -1;
   int held_cycles;
@@ -1485,6 +1561,7 @@ module tb_cfx_place;
     e.data = random_event(e.esb);
     e.data[`CFX_CPL_TYPE] = `CFX_CPL_SEQ_DELIVERED;
     e.tag = verdicts_pushed;
+    e.want = -1;
     expected_events.push_back(e);
     push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, cycle + VERDICT_DELAY);
 
@@ -1510,6 +1587,171 @@ module tb_cfx_place;
         held_frames_passed, held_response_cycle, cycle);
     held_frame = -1;
     drain("index span");
+  endtask
+
+
+  // ---- Write errors of two open sequences ------------------------------------
+  // Each scenario runs on a fresh exchange. A frame step places data of one
+  // SEQ_ID, optionally with failed write responses. An event step follows
+  // the verdicts of every earlier frame, as the tracker sends it, and names
+  // the write error flag that the interface specification gives its entry.
+  localparam logic [7:0] DELIVERED = `CFX_CPL_SEQ_DELIVERED;
+  localparam logic [7:0] DISCARDED = `CFX_CPL_SEQ_DISCARDED;
+  localparam logic [7:0] ABORTED = `CFX_CPL_ABORTED;
+  localparam logic [7:0] CLOSED = `CFX_CPL_COMMAND_DONE;
+
+  int scenario_buffer;
+
+  task automatic scenario_start(string name, int esb = -1);
+    if (trace) $display("TRACE scenario %s", name);
+    force_esb = esb;
+    new_buffer(1'b0);
+    force_esb = -1;
+    scenario_buffer = buffers.size() - 1;
+    wait_loads();
+    if (!buffers[scenario_buffer].loaded) fail($sformatf("scenario %s: buffer not loaded", name));
+  endtask
+
+  task automatic scenario_frame(int seq_id, bit error);
+    force_buffer = scenario_buffer;
+    force_seq_id = seq_id;
+    force_error  = error;
+    @(negedge clk);
+    generate_frame();
+    force_buffer = -1;
+    force_seq_id = -1;
+    force_error  = 1'b0;
+    if (frames[frames.size()-1].expected == 0) fail("scenario frame places no data");
+  endtask
+
+  task automatic scenario_event(logic [7:0] kind, int seq_id, int want, int esb = -1);
+    event_t e;
+    int guard;
+    guard = 0;
+    while (verdicts_pushed < frames.size() - reset_base && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    e.esb = (esb >= 0) ? esb : buffers[scenario_buffer].esb;
+    e.data = random_event(e.esb);
+    e.data[`CFX_CPL_TYPE] = kind;
+    if (kind == CLOSED) e.data[`CFX_CPL_CMD_OPCODE] = `CFX_CMD_CLOSE_EXCHANGE;
+    e.data[`CFX_CPL_SEQ_ID] = 8'(seq_id);
+    e.tag = verdicts_pushed;
+    e.want = want;
+    expected_events.push_back(e);
+    push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, cycle + VERDICT_DELAY);
+  endtask
+
+  task automatic sequence_errors(string timing);
+    int a;
+    int b;
+    int c;
+    int d;
+    int esb;
+    a = 8'h11;
+    b = 8'h22;
+    c = 8'h33;
+    d = 8'h44;
+
+    // a failed write of A, B completes first (Process)
+    scenario_start("first sequence fails, second completes first");
+    scenario_frame(a, 1'b1);
+    scenario_frame(b, 1'b0);
+    scenario_frame(b, 1'b0);
+    scenario_event(DELIVERED, b, 0);
+    scenario_frame(a, 1'b0);
+    scenario_event(DELIVERED, a, 1);
+
+    // the failed write of A after B's completion
+    scenario_start("first sequence fails between the completions");
+    scenario_frame(a, 1'b0);
+    scenario_frame(b, 1'b0);
+    scenario_event(DELIVERED, b, 0);
+    scenario_frame(a, 1'b1);
+    scenario_event(DELIVERED, a, 1);
+
+    // the sequence that completes first fails
+    scenario_start("second sequence fails and completes first");
+    scenario_frame(a, 1'b0);
+    scenario_frame(b, 1'b1);
+    scenario_frame(a, 1'b0);
+    scenario_event(DISCARDED, b, 1);
+    scenario_frame(a, 1'b0);
+    scenario_event(DELIVERED, a, 0);
+
+    // a SEQ_ID used again after its completion (Discard Sequence)
+    scenario_start("SEQ_ID used again");
+    scenario_frame(a, 1'b1);
+    scenario_frame(b, 1'b0);
+    scenario_event(DISCARDED, a, 1);
+    scenario_frame(a, 1'b0);
+    scenario_event(DELIVERED, b, 0);
+    scenario_event(DELIVERED, a, 0);
+    scenario_frame(b, 1'b1);
+    scenario_event(DELIVERED, b, 1);
+
+    // Discard Exchange: B held until A completes, A failed
+    scenario_start("held delivery, earlier sequence fails");
+    scenario_frame(a, 1'b1);
+    scenario_frame(b, 1'b0);
+    scenario_frame(b, 1'b0);
+    scenario_frame(a, 1'b0);
+    scenario_event(DELIVERED, a, 1);
+    scenario_event(DELIVERED, b, 0);
+
+    // Discard Exchange: the held sequence failed
+    scenario_start("held delivery, held sequence fails");
+    scenario_frame(a, 1'b0);
+    scenario_frame(b, 1'b1);
+    scenario_frame(a, 1'b0);
+    scenario_event(DELIVERED, a, 0);
+    scenario_event(DELIVERED, b, 1);
+
+    // Discard Exchange: a loss of A discards A and the held B
+    scenario_start("held delivery discarded");
+    scenario_frame(b, 1'b1);
+    scenario_frame(a, 1'b0);
+    scenario_event(DISCARDED, a, 0);
+    scenario_event(DISCARDED, b, 1);
+    scenario_event(CLOSED, 0, -1);
+
+    // an abort ends the open sequences, then the exchange is closed and its
+    // index is used again
+    scenario_start("abort with an open sequence");
+    scenario_frame(a, 1'b1);
+    scenario_frame(b, 1'b0);
+    scenario_event(DELIVERED, b, 0);
+    scenario_event(ABORTED, 0, 1);
+    scenario_event(CLOSED, 0, -1);
+    scenario_frame(a, 1'b0);
+    scenario_event(DELIVERED, a, 0);
+
+    // the neighbour in the same mark row keeps its own entry
+    scenario_start("neighbouring exchange");
+    esb = buffers[scenario_buffer].esb ^ 1;
+    scenario_frame(a, 1'b1);
+    scenario_event(DELIVERED, a, 0, esb);
+    scenario_event(DELIVERED, b, 0);
+    scenario_event(DELIVERED, a, 1);
+    scenario_frame(b, 1'b0);
+    scenario_event(DELIVERED, b, 0);
+
+    // a third failed SEQ_ID, which needs a frame dropped after it was cut
+    // through, flags every later result until the exchange is emptied
+    scenario_start("third failed SEQ_ID");
+    scenario_frame(c, 1'b1);
+    scenario_frame(a, 1'b1);
+    scenario_frame(b, 1'b1);
+    scenario_event(DELIVERED, a, 1);
+    scenario_event(DELIVERED, b, 1);
+    scenario_frame(d, 1'b0);
+    scenario_event(DELIVERED, d, 1);
+    scenario_event(CLOSED, 0, -1);
+    scenario_frame(d, 1'b0);
+    scenario_event(DELIVERED, d, 0);
+
+    drain($sformatf("sequence errors, %s responses", timing));
   endtask
 
   int phase_first;
@@ -1543,6 +1785,34 @@ module tb_cfx_place;
       index_span();
       if (errors == 0) begin
         $display("PASS tb_cfx_place: index span, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("sequence_errors")) begin
+      settings_default();
+      size_mode         = 2;
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      b_latency_min     = 4;
+      b_latency_max     = 8;
+      sequence_errors("early");
+      b_latency_min = 300;
+      b_latency_max = 400;
+      sequence_errors("late");
+      b_latency_min = 4;
+      b_latency_max = 400;
+      aw_rate       = 40;
+      w_rate        = 50;
+      plop_rate     = 50;
+      sequence_errors("mixed");
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: sequence errors, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end
@@ -1718,6 +1988,8 @@ module tb_cfx_place;
     if (cover_partial_discard == 0 && MAX_PAYLOAD >= 1024)
       fail("no discarded cut-through frame with bytes written");
     if (cover_flagged == 0) fail("no event flagged with a write error");
+    if (cover_other_sequence == 0)
+      fail("no result of an exchange with another sequence's write error");
     if (cover_load_errors == 0) fail("no scatter load with a read error");
     if (cover_write_errors == 0) fail("no write error response");
     if (cover_phase0 == 0) fail("no slot written on the second ring pass");
@@ -1734,6 +2006,9 @@ module tb_cfx_place;
     $display(
         "INFO tb_cfx_place: %0d descriptor errors, %0d load errors, %0d resets, %0d bursts in flight at most",
         cover_descriptor_errors, cover_load_errors, cover_resets, outstanding_max);
+    $display(
+        "INFO tb_cfx_place: %0d results beside another sequence's write error, %0d after a mark overflow",
+        cover_other_sequence, cover_overflow);
     if (errors == 0) begin
       $display("PASS tb_cfx_place: %0d cycles, seed %0d", cycle, seed);
     end else begin

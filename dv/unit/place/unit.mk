@@ -19,7 +19,8 @@ place_asap7_SOURCES := $(place_default_SOURCES)
 place_asap7_LISTS   := $(TOP_LIST) $(MACRO_LIST)
 place_asap7_FLAGS   := +define+CFX_ASAP7
 
-TESTS += place_default place_default_seed2 place_small place_asap7 place_span
+TESTS += place_default place_default_seed2 place_small place_asap7 place_span place_seq_errors \
+         place_small_seq_errors
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
@@ -27,3 +28,11 @@ place_default_seed2_ARGS  := +seed=2
 # One data response held while more frames than half the index range pass
 place_span_MODEL := place_default
 place_span_ARGS  := +index_span
+
+# Write errors of two open sequences of one exchange, reported on their own
+# sequence's result
+place_seq_errors_MODEL := place_default
+place_seq_errors_ARGS  := +sequence_errors
+
+place_small_seq_errors_MODEL := place_small
+place_small_seq_errors_ARGS  := +sequence_errors
