@@ -542,11 +542,13 @@ An exchange has at most two open sequences, and the results of both precede
 the frames of any later sequence in the record stream, so two SEQ_IDs cover
 every marked sequence. A third SEQ_ID appears only when a frame that was
 written cut-through is then dropped without opening its sequence (a bad CRC)
-and a write of it failed. Its mark then stays until the exchange is emptied,
-and the overflow bit reports a write error on every later result of the
-exchange until then, so no failed write goes unreported. A mark update reads
-and writes its row in two cycles, and a release reads the row of its event
-and writes it when the event leaves. Two exchanges share a row.
+and a write of it failed. Such a mark stays until a result of the same SEQ_ID
+or until the exchange is emptied. A further SEQ_ID then sets the overflow bit,
+which reports a write error on every later result of the exchange, so no
+failed write goes unreported. A mark update reads and writes its row in two
+cycles, and a release reads the row of its event and writes it when the event
+leaves. Two exchanges share a row. After reset the rows are cleared one a
+cycle, and no event leaves before the clear ends.
 
 The storage of the default build is listed below. Tables of 4,096 bits or
 more are RAM macros through ``cfx_ram_sp``, and the rest are flops.

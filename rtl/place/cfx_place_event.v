@@ -265,28 +265,28 @@ module cfx_place_event #(
 
   // entry with the failed burst's SEQ_ID added
   wire [MARK_ENTRY_W-1:0] apply_entry;
+  wire                    apply_hit0;
+  wire                    apply_hit1;
   wire                    apply_known;
   reg  [MARK_ENTRY_W-1:0] apply_added;
 
   assign apply_entry = entry_of(mark_rdata, apply_position);
-  assign apply_known = apply_entry[MARK_OVERFLOW] || holds(
-      apply_entry, 1'b0, apply_seq_id
-  ) || holds(
-      apply_entry, 1'b1, apply_seq_id
-  );
+  assign apply_hit0  = holds(apply_entry, 1'b0, apply_seq_id);
+  assign apply_hit1  = holds(apply_entry, 1'b1, apply_seq_id);
+  assign apply_known = apply_entry[MARK_OVERFLOW] || apply_hit0 || apply_hit1;
 
   always @(*) begin
     apply_added = apply_entry;
-    if (apply_known) begin
-      apply_added = apply_entry;
-    end else if (!apply_entry[MARK_VALID0]) begin
-      apply_added[MARK_VALID0] = 1'b1;
-      apply_added[MARK_ID0_LO+:SEQ_ID_W] = apply_seq_id;
-    end else if (!apply_entry[MARK_VALID1]) begin
-      apply_added[MARK_VALID1] = 1'b1;
-      apply_added[MARK_ID1_LO+:SEQ_ID_W] = apply_seq_id;
-    end else begin
-      apply_added[MARK_OVERFLOW] = 1'b1;
+    if (!apply_known) begin
+      if (!apply_entry[MARK_VALID0]) begin
+        apply_added[MARK_VALID0] = 1'b1;
+        apply_added[MARK_ID0_LO+:SEQ_ID_W] = apply_seq_id;
+      end else if (!apply_entry[MARK_VALID1]) begin
+        apply_added[MARK_VALID1] = 1'b1;
+        apply_added[MARK_ID1_LO+:SEQ_ID_W] = apply_seq_id;
+      end else begin
+        apply_added[MARK_OVERFLOW] = 1'b1;
+      end
     end
   end
 
