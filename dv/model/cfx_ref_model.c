@@ -673,6 +673,7 @@ int ref_login_command(int op, unsigned slot, uint32_t s_id, uint64_t param) {
     l->s_id = s_id & 0xFFFFFF;
     l->active = param;
     l->staged_valid = 0;
+    l->open = 0;
     return REF_LOGIN_OK;
   }
   if (slot >= login_count || !logins[slot].valid)
@@ -688,6 +689,7 @@ int ref_login_command(int op, unsigned slot, uint32_t s_id, uint64_t param) {
     l->staged_valid = 0;
     l->gen = (l->gen + 1) & 0xF;
     login_stale(slot);
+    l->open = 0;
     return REF_LOGIN_OK;
   }
   if (l->index_way < LOGIN_WAYS)
@@ -697,6 +699,7 @@ int ref_login_command(int op, unsigned slot, uint32_t s_id, uint64_t param) {
   l->valid = 0;
   l->gen = (l->gen + 1) & 0xF;
   login_stale(slot);
+  l->open = 0;
   return REF_LOGIN_OK;
 }
 
@@ -1102,12 +1105,17 @@ static void complete(int id, seq_t *s) {
   if (ends) end_exchange(e);
 }
 
+/* Quiesced as for an abort, so the entry follows every accepted byte. An
+ * aborting exchange keeps its ABORTED entry here; the scoreboard takes this
+ * TERMINATED in its place when the ABORTED is not yet written. */
 static void terminate_exchange(int id) {
   exch_t *e = &exchs[id];
+  ref_completion_t *entry;
   e->state = EX_TERMINATED;
   tag_delete(e);
   close_all_silently(e);
-  exch_entry(REF_CPL_TERMINATED, id);
+  entry = exch_entry(REF_CPL_TERMINATED, id);
+  entry->whole_exch = 1;
   if (!quiet) ref_tx_quiesce(id);
 }
 
@@ -1430,6 +1438,9 @@ static void time_out(int id, seq_t *s) {
   timing_not_after = bound_high(e, s);
   e->timeout_valid = 1;
   e->timeout_seq_id = s->seq_id;
+  /* Discard Sequence: a discarding sequence still reports its timeout, which
+   * covers the SEQ_CNTs up to the next flagged frame */
+  if (e->policy == REF_POLICY_DISCARD_SEQ && s->discarding) loss_entry(id, &l);
   end_with_loss(id, s, &l, ENDED_TIMEOUT);
   timing_pending = 0;
 }

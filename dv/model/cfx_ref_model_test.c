@@ -847,6 +847,50 @@ static void test_flagged_frames(void) {
   CHECK(fx(2, 3, ES, 1, 0, 256) == REF_ACCEPT);
   EXPECT(W_DELIV(2));
 
+  begin("discarding sequence times out, Discard Sequence");
+  setup_login(16, 2, 0, 0, 1);
+  ref_advance_time(10);
+  open_exchange(0x100, 4, DISCARD_SEQ);
+  skip_entries(2);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(fx(1, 2, 0, 0, 512, 256) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 1, 1));
+  ref_advance_time(10 + 2000);
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, 3, 3), W_DISC(1));
+  CHECK(fx(1, 3, ES, 0, 768, 256) == REF_DROP_STALE);
+  EXPECT_NONE();
+
+  begin("CI discarding sequence times out, a sequence lost whole after it");
+  setup_login(16, 2, 0, 1, 1);
+  ref_advance_time(10);
+  open_exchange(0x100, 4, DISCARD_SEQ);
+  skip_entries(2);
+  CHECK(fx(1, 1, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(fx(1, 3, 0, 0, 512, 256) == REF_DROP_DISCARD);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 2, 2));
+  ref_advance_time(10 + 2000);
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 1, 4, 4), W_DISC(1));
+  CHECK(fx(3, 8, ES, 1, 0, 256) == REF_ACCEPT);
+  EXPECT(W_DELIV(3));
+  CHECK(fx(4, 10, ES, 1, 0, 256) == REF_ACCEPT);
+  {
+    static const want_t list[] = {
+        {REF_CPL_LOSS, REF_LOSS_GAP, NONE, 9, 9, 0, 0}, W_DELIV(4)};
+    CHECK(expect(list, 2));
+  }
+
+  begin("re-login terminates an aborting exchange");
+  reclaim_on = 1;
+  setup_login(16, 2, 0, 0, 0);
+  open_exchange(0x100, 4, PROCESS);
+  skip_entries(2);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(ref_abort(4, 1) == REF_CMDERR_NONE);
+  CHECK(ref_login_command(REF_LOGIN_RELOGIN, 3, 0, 0) == REF_LOGIN_OK);
+  EXPECT(W_ABORTED, W_DONE, W_TERM);
+  CHECK(ref_open_sequences() == 0);
+  reclaim_on = 0;
+
   begin("unflagged frame opens with its first frames missing");
   setup_login(16, 2, 0, 0, 0);
   open_exchange(0x100, 4, PROCESS);
@@ -1440,7 +1484,7 @@ static void test_park_timeout(void) {
   EXPECT(W_LOSS(REF_LOSS_GAP, 1, 3, 3), W_DISC(1),
          W_LOSS(REF_LOSS_FIRST_MISSING, 2, 4, 4));
   ref_advance_time(10 + 2000);
-  EXPECT(W_DISC(2));
+  EXPECT(W_LOSS(REF_LOSS_TIMEOUT, 2, 6, 6), W_DISC(2));
   CHECK(ref_open_sequences() == 0);
 }
 

@@ -640,6 +640,22 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
         if (first >= 0) chosen = first;
       }
     }
+    /* TERMINATED in place of an ABORTED that is not yet written */
+    if (chosen >= 0 && type == REF_CPL_TERMINATED &&
+        pending[chosen].entry.bytes[0] == REF_CPL_ABORTED) {
+      for (i = chosen + 1; i < pending_count; i++) {
+        pending_t *p = &pending[i];
+        if (p->matched || p->entry.stream != REF_STREAM_EXCH ||
+            p->entry.exch != pending[chosen].entry.exch)
+          continue;
+        if (p->entry.bytes[0] == REF_CPL_TERMINATED) {
+          pending[chosen].matched = 1;
+          pending_unmatched--;
+          chosen = i;
+        }
+        break;
+      }
+    }
     /* a timeout the model leaves open until its last bound */
     for (e = 0; e < exch_ids && chosen < 0 && timeout; e++) {
       if (ref_exchange_rx_id(e) == rx_id && ref_exchange_live(e)) {
