@@ -196,3 +196,13 @@ top_wide_long_SEED  := $(WIDE_LONG_SEED)
 .PHONY: wide-long
 wide-long:
 	@$(MAKE) --no-print-directory test-top_wide_long WIDE_LONG=1 TEST_TIMEOUT=7200
+
+# ---- Discarding timeouts, aborts and reclaim at login commands ------------------
+# top_reclaim_open_window sweeps a login command across a first-sequence frame
+# and top_reclaim_updates times a reclaim pass against map updates in traffic.
+RX2_TESTS := timeout_discarding abort_terminate reclaim_concurrent reclaim_open_window \
+             reclaim_updates
+
+TESTS += $(addprefix top_,$(RX2_TESTS))
+
+$(foreach t,$(RX2_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
