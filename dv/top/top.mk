@@ -206,3 +206,10 @@ RX2_TESTS := timeout_discarding abort_terminate reclaim_concurrent reclaim_open_
 TESTS += $(addprefix top_,$(RX2_TESTS))
 
 $(foreach t,$(RX2_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+
+# A further CI seed of the wide test, sized as top_wide_seed2
+TESTS += top_wide_seed4
+
+top_wide_seed4_MODEL := top
+top_wide_seed4_ARGS  := +test=wide +wide_logins=128 +wide_exchanges=1200
+top_wide_seed4_SEED  := 4
