@@ -40,16 +40,16 @@ class Rx2Tests;
             reason == want[4*i] && first == want[4*i+1] && last == want[4*i+2] &&
                 (want[4*i+3] < 0 || int'(got[i][`CFX_CPL_SEQ_ID]) == want[4*i+3]),
             $sformatf(
-                "%s: LOSS %0d is reason %0d SEQ_ID %02h SEQ_CNT %04h-%04h, expected reason %0d SEQ_CNT %04h-%04h",
-                label,
-                i,
-                reason,
-                got[i][`CFX_CPL_SEQ_ID],
-                first,
-                last,
-                want[4*i],
-                want[4*i+1],
-                want[4*i+2]
+            "%s: LOSS %0d is reason %0d SEQ_ID %02h SEQ_CNT %04h-%04h, expected reason %0d SEQ_CNT %04h-%04h",
+            label,
+            i,
+            reason,
+            got[i][`CFX_CPL_SEQ_ID],
+            first,
+            last,
+            want[4*i],
+            want[4*i+1],
+            want[4*i+2]
             ));
       if (count > 32768) count = 0;
       for (int k = 0; k < count; k++) begin
@@ -175,8 +175,8 @@ class Rx2Tests;
     env.send_sequence(x, 2 * 512, 512, frames);
     TestLib::wait_all(env, frames);
     env.wait_quiet();
-    expect_losses(env, "CI start after discarding", x.rx_id, mark, '{1, 2, 2, 1, 1, 4, 4, 1,
-                                                                       4, 7, 7, 2});
+    expect_losses(env, "CI start after discarding", x.rx_id, mark,
+                  '{1, 2, 2, 1, 1, 4, 4, 1, 4, 7, 7, 2});
     env.close_exchange(x);
 
     env.wait_quiet();
@@ -232,11 +232,12 @@ class Rx2Tests;
     env.mem.b_latency_max = 60;
     if (late) begin
       longint started = TbStats::cycle;
-      while (count_of(env, x.rx_id, mark, `CFX_CPL_ABORTED) == 0 &&
-             TbStats::cycle - started < 20000)
+      int written = 0;
+      while (written == 0 && TbStats::cycle - started < 20000) begin
         @(negedge env.ctrl.clk);
-      env.check(count_of(env, x.rx_id, mark, `CFX_CPL_ABORTED) == 1, {
-                label, ": ABORTED not written before the login command"});
+        written = count_of(env, x.rx_id, mark, `CFX_CPL_ABORTED);
+      end
+      env.check(written == 1, {label, ": ABORTED not written before the login command"});
     end else begin
       env.check(count_of(env, x.rx_id, mark, `CFX_CPL_ABORTED) == 0, {
                 label, ": ABORTED written before the data responses returned"});
@@ -332,11 +333,14 @@ class Rx2Tests;
     expect_sent(env, f, `CFX_DROP_REFUSED, "old login, one sequence over its limit");
     env.wait_quiet();
 
-    // frames of the new login from the cycle after the acceptance
+    // frames of the new login soon after the acceptance. The command can be
+    // accepted some cycles after its register write, so the frames leave a
+    // margin to be sure they follow it.
     fork
       ReclaimTests::login_op(env, `CFX_LOGIN_OP_RELOGIN, 5, 0, code, done_cycle);
       begin
         while (!ReclaimTests::go_written) @(negedge env.ctrl.clk);
+        repeat (16) @(negedge env.ctrl.clk);
         for (int i = 0; i <= Limit; i++) begin
           f = open_frame(env, l, 16'h0F20 + 16'(i));
           burst.push_back(f);
@@ -475,8 +479,14 @@ class Rx2Tests;
     join
     offset = int'(go_cycle - f.header_cycle);
     label = relogin ? "re-login" : "remove";
-    label = {label, $sformatf(" accepted %0d cycles from the header transfer (last transfer %0d)",
-                              offset, f.last_cycle - f.header_cycle)};
+    label = {
+      label,
+      $sformatf(
+          " accepted %0d cycles from the header transfer (last transfer %0d)",
+          offset,
+          f.last_cycle - f.header_cycle
+      )
+    };
     started = TbStats::cycle;
     do begin
       env.reg_read(`CFX_REG_LOGIN_STATUS, status);
@@ -529,7 +539,8 @@ class Rx2Tests;
     end
     if (probe != null) model_whole(probe, env.mac);
     code = int'(status[`CFX_LOGIN_STATUS_ERROR]);
-    env.check(code == expected, $sformatf("%s: login error %0d, expected %0d", label, code, expected));
+    env.check(code == expected, $sformatf("%s: login error %0d, expected %0d", label, code, expected
+              ));
 
     env.mem.aw_ready_percent = 100;
     env.host.polling = 1'b1;
@@ -540,11 +551,11 @@ class Rx2Tests;
       x.exch = f.exch;
       env.wait_bound(x);
       if (rank == 2)
-        env.check(count_of(env, x.rx_id, mark, `CFX_CPL_TERMINATED) == 1,
-                  {label, ": old exchange not terminated once"});
+        env.check(count_of(env, x.rx_id, mark, `CFX_CPL_TERMINATED) == 1, {
+                  label, ": old exchange not terminated once"});
       else
-        env.check(count_of(env, x.rx_id, mark, `CFX_CPL_TERMINATED) == 0,
-                  {label, ": exchange of the new login terminated"});
+        env.check(count_of(env, x.rx_id, mark, `CFX_CPL_TERMINATED) == 0, {
+                  label, ": exchange of the new login terminated"});
       env.close_exchange(x);
     end
     env.wait_quiet();
@@ -557,7 +568,7 @@ class Rx2Tests;
     int offsets[$];
     bit old_seen = 1'b0;
     for (int offset = -64; offset <= 256; offset++)
-      if (ranks.exists(offset)) offsets.push_back(offset);
+    if (ranks.exists(offset)) offsets.push_back(offset);
     foreach (offsets[i]) begin
       int offset = offsets[i];
       int rank = ranks[offset];
@@ -573,15 +584,16 @@ class Rx2Tests;
       if (rank == 2) old_seen = 1'b1;
     end
     env.check(offsets.size() != 0 && ranks[offsets[0]] == 0, $sformatf(
-              "%s: a command accepted 12 cycles before the header is not seen by the frame", label));
-    env.check(old_seen, $sformatf("%s: no offset opened the exchange with the old generation",
-                                  label));
+              "%s: a command accepted 12 cycles before the header is not seen by the frame", label
+              ));
+    env.check(old_seen, $sformatf("%s: no offset opened the exchange with the old generation", label
+              ));
   endfunction
 
   static task reclaim_open_window(Env env);
     Login l;
-    int relogin_ranks[int];
-    int remove_ranks[int];
+    int   relogin_ranks[int];
+    int   remove_ranks [int];
     env.reclaim_built = 1;
     env.start();
     env.install(6, 24'h600006, env.param(), l);
@@ -593,13 +605,16 @@ class Rx2Tests;
                          offset, rank);
         if (relogin != 0) begin
           if (relogin_ranks.exists(offset) && relogin_ranks[offset] != rank)
-            env.error($sformatf("re-login at offset %0d: outcomes %0d and %0d", offset,
-                                relogin_ranks[offset], rank));
+            env.error(
+                $sformatf(
+                "re-login at offset %0d: outcomes %0d and %0d", offset, relogin_ranks[offset], rank
+                ));
           relogin_ranks[offset] = rank;
         end else begin
           if (remove_ranks.exists(offset) && remove_ranks[offset] != rank)
-            env.error($sformatf("remove at offset %0d: outcomes %0d and %0d", offset,
-                                remove_ranks[offset], rank));
+            env.error(
+                $sformatf(
+                "remove at offset %0d: outcomes %0d and %0d", offset, remove_ranks[offset], rank));
           remove_ranks[offset] = rank;
           env.install(6, 24'h600006, env.param(), l);
         end
@@ -643,7 +658,8 @@ class Rx2Tests;
     done_cycle = TbStats::cycle;
     env.reg_write(`CFX_REG_IRQ_STATUS, 32'h1 << `CFX_IRQ_LOGIN_DONE);
     env.reg_write(`CFX_REG_IRQ_MASK, 32'h0);
-    if (expected != 0) env.error($sformatf("re-login of slot %0d: model error %0d", slot, expected));
+    if (expected != 0)
+      env.error($sformatf("re-login of slot %0d: model error %0d", slot, expected));
   endtask
 
   static task reclaim_updates(Env env);
@@ -700,8 +716,9 @@ class Rx2Tests;
     // a pass with no traffic
     timed_relogin(env, 7, go_cycle, done_cycle);
     bound = Fixed + env.exch_count / 16 + 16 + Requests;
-    $display("RESULT reclaim updates: quiet pass, %0d requests, DONE %0d cycles after GO, bound %0d",
-             Requests, done_cycle - go_cycle, bound);
+    $display(
+        "RESULT reclaim updates: quiet pass, %0d requests, DONE %0d cycles after GO, bound %0d",
+        Requests, done_cycle - go_cycle, bound);
     env.check(done_cycle - go_cycle <= bound, $sformatf(
               "quiet pass with %0d requests: DONE %0d cycles after GO, bound %0d",
               Requests,
@@ -747,13 +764,13 @@ class Rx2Tests;
     // updates offered during the pass, counted from the ports with a margin
     opened = 0;
     foreach (opens[i])
-    if (opens[i].opened != 0 && opens[i].header_cycle != 0 &&
+      if (opens[i].opened != 0 && opens[i].header_cycle != 0 &&
         opens[i].header_cycle + 64 >= go_cycle && opens[i].header_cycle <= done_cycle)
-      opened++;
+        opened++;
     closes = 0;
     foreach (close_tags[i]) if (!close_done_at_go[i] && close_cycles[i] <= done_cycle) closes++;
     updates = opened + closes;
-    bound = Fixed + env.exch_count / 16 + 16 + 2 * updates;
+    bound   = Fixed + env.exch_count / 16 + 16 + 2 * updates;
     $display(
         "RESULT reclaim updates: %0d opens and %0d closes offered, no request, %0d receive transfers; DONE %0d cycles after GO, bound %0d",
         opened, closes, rx_transfers, done_cycle - go_cycle, bound);
@@ -787,9 +804,9 @@ class Rx2Tests;
     env.wait_quiet(400000);
     opened = 0;
     foreach (opens[i])
-    if (opens[i].opened != 0 && opens[i].header_cycle != 0 &&
+      if (opens[i].opened != 0 && opens[i].header_cycle != 0 &&
         opens[i].header_cycle + 64 >= go_cycle && opens[i].header_cycle <= done_cycle)
-      opened++;
+        opened++;
     $display("RESULT reclaim updates: %0d opens offered, %0d requests; DONE %0d cycles after GO",
              opened, Requests, done_cycle - go_cycle);
     env.check_counters();
