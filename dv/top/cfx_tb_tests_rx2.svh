@@ -727,6 +727,58 @@ class Rx2Tests;
               ));
     env.wait_quiet(100000);
 
+    // a pass with neither requests nor updates
+    timed_relogin(env, 9, go_cycle, done_cycle);
+    bound = Fixed + env.exch_count / 16 + 16;
+    $display("RESULT reclaim updates: empty pass, DONE %0d cycles after GO, bound %0d",
+             done_cycle - go_cycle, bound);
+    env.check(done_cycle - go_cycle <= bound, $sformatf(
+              "empty pass: DONE %0d cycles after GO, bound %0d", done_cycle - go_cycle, bound));
+    env.wait_quiet(100000);
+
+    // closes timed to meet the walk of a pass that sends no request: one
+    // exchange in every third row, in row order, posted with the command
+    begin
+      Xchg kept[$];
+      int aligned = 0;
+      int row = -3;
+      int size = 1 << env.host.cmd_log2;
+      longint list;
+      foreach (pool[i]) begin
+        if (pool[i].rx_id / 16 >= row + 3 && aligned < 24) begin
+          longint entry = CMD_BASE + 64 * env.host.cmd_producer;
+          longint none[$];
+          row = pool[i].rx_id / 16;
+          for (int b = 0; b < 64; b++) tb_mem_host_write(entry + b, 0);
+          env.host.write_bytes(entry + 0, `CFX_CMD_CLOSE_EXCHANGE, 1);
+          env.host.write_bytes(entry + 2, pool[i].rx_id, 2);
+          env.host.write_bytes(entry + 4, env.tag_next, 4);
+          list = env.host.alloc_list(0);
+          env.host.write_bytes(entry + 20, list, 8);
+          env.host.model_command(`CFX_CMD_CLOSE_EXCHANGE, pool[i].rx_id, env.tag_next++, 0, 0, 0, 0,
+                                 none, list, 1'b0, 1'b0);
+          env.host.cmd_producer = (env.host.cmd_producer + 1) % size;
+          aligned++;
+        end else begin
+          kept.push_back(pool[i]);
+        end
+      end
+      pool = kept;
+      env.reg_write(`CFX_REG_CMD_PRODUCER, 32'(env.host.cmd_producer));
+      timed_relogin(env, 9, go_cycle, done_cycle);
+      bound = Fixed + env.exch_count / 16 + 16 + 2 * aligned;
+      $display(
+          "RESULT reclaim updates: %0d closes in every third row at the pass start, DONE %0d cycles after GO, bound %0d",
+          aligned, done_cycle - go_cycle, bound);
+      env.check(done_cycle - go_cycle <= bound, $sformatf(
+                "pass with %0d closes at its start and no request: DONE %0d cycles after GO, bound %0d",
+                aligned,
+                done_cycle - go_cycle,
+                bound
+                ));
+      env.wait_quiet(100000);
+    end
+
     // opens and closes of another slot during a pass that sends no request,
     // at the rate the ports allow
     stop = 1'b0;
