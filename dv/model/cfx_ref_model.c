@@ -1106,8 +1106,8 @@ static void complete(int id, seq_t *s) {
 }
 
 /* Quiesced as for an abort, so the entry follows every accepted byte. An
- * aborting exchange keeps its ABORTED entry here; the scoreboard takes this
- * TERMINATED in its place when the ABORTED is not yet written. */
+ * aborting exchange keeps its ABORTED entry here, and the scoreboard takes
+ * this TERMINATED in its place when the ABORTED is not yet written. */
 static void terminate_exchange(int id) {
   exch_t *e = &exchs[id];
   ref_completion_t *entry;
@@ -1438,8 +1438,8 @@ static void time_out(int id, seq_t *s) {
   timing_not_after = bound_high(e, s);
   e->timeout_valid = 1;
   e->timeout_seq_id = s->seq_id;
-  /* Discard Sequence: a discarding sequence still reports its timeout, which
-   * covers the SEQ_CNTs up to the next flagged frame */
+  /* under Discard Sequence a discarding sequence still reports its timeout,
+   * which covers the SEQ_CNTs up to the next flagged frame */
   if (e->policy == REF_POLICY_DISCARD_SEQ && s->discarding) loss_entry(id, &l);
   end_with_loss(id, s, &l, ENDED_TIMEOUT);
   timing_pending = 0;

@@ -22,8 +22,8 @@ class Rx2Tests;
     return list.size();
   endfunction
 
-  // LOSS entries against a list of reason, first and last SEQ_CNT (-1 for any
-  // SEQ_ID); a SEQ_CNT named by two entries is reported twice
+  // LOSS entries against a list of reason, first and last SEQ_CNT and SEQ_ID
+  // (-1 for any), and no SEQ_CNT named by two entries
   static function void expect_losses(Env env, string label, int rx_id, int from, int want[$]);
     bit [255:0] got[$];
     int seen[int];
@@ -61,7 +61,7 @@ class Rx2Tests;
   endfunction
 
   // ---- Timeout of a discarding sequence -------------------------------------------------
-  // One sequence of count frames; the frames listed in skip are never sent
+  // One sequence of count frames, of which those listed in skip are never sent
   static task partial_sequence(Env env, Xchg x, int count, int skip[$], ref Frame frames[$],
                                ref Frame kept[$]);
     env.send_sequence(x, count * 512, 512, frames, 1, 1, 0);
@@ -184,8 +184,8 @@ class Rx2Tests;
   endtask
 
   // ---- Termination of an aborting exchange ----------------------------------------------
-  // kind bit 0: ABTS instead of ABORT_EXCHANGE; bit 1: re-login instead of
-  // remove; bit 2: ABORTED is written before the login command
+  // Bits of kind: 0 selects ABTS over ABORT_EXCHANGE, 1 re-login over remove,
+  // 2 a login command after ABORTED is written
   static task abort_case(Env env, int kind);
     Login l;
     Xchg x;
