@@ -505,11 +505,18 @@ static tx_cmd_t *active_of(int exch) {
   return NULL;
 }
 
+/* A termination that meets an abort still held behind the sequence's
+ * TX_DONE takes the place of the ABORTED entry, so the exchange is reported
+ * once, by TERMINATED */
 int ref_tx_quiesce(int exch) {
   tx_cmd_t *c = active_of(exch);
+  ref_completion_t entry;
   if (c == NULL) return 0;
   c->stopped = 1;
-  if (!c->deferred_valid && ref_cpl_pop_last(&c->deferred)) c->deferred_valid = 1;
+  if (ref_cpl_pop_last(&entry)) {
+    c->deferred = entry;
+    c->deferred_valid = 1;
+  }
   return 1;
 }
 

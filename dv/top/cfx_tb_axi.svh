@@ -25,6 +25,7 @@ class AxiMemory;
   int                   b_latency_max;
   int                   r_latency_min;
   int                   r_latency_max;
+  int                   r_latency_of_id[int];
   longint               error_lo             [$];
   longint               error_hi             [$];
   bit                   error_on_write       [$];
@@ -189,7 +190,8 @@ class AxiMemory;
       b.addr = vif.araddr;
       b.len = vif.arlen;
       b.error = hits_error(b.addr, b.len, 1'b0);
-      b.due = TbStats::cycle + $urandom_range(r_latency_max, r_latency_min);
+      b.due = TbStats::cycle + (r_latency_of_id.exists(b.id) ? r_latency_of_id[b.id] :
+                                $urandom_range(r_latency_max, r_latency_min));
       check_address("AR", b.id, b.addr, b.len, vif.arsize, vif.arburst, vif.arcache, vif.arprot);
       if (b.id > 2) fail($sformatf("AR with ID %0d, only 0 to 2 are used", b.id));
       if (b.id == `CFX_AXI_ID_TRANSMIT) transmit_reads++;

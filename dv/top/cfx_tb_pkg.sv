@@ -229,5 +229,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_reclaim.svh"
   `include "cfx_tb_tests_park.svh"
   `include "cfx_tb_tests_tx.svh"
+  `include "cfx_tb_tests_tx2.svh"
 
 endpackage

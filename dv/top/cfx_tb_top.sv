@@ -266,6 +266,7 @@ module cfx_tb_top #(
     ExtraTests::run(env, test_name, extra);
     if (!extra) ParkTests::run(env, test_name, extra);
     if (!extra) TxTests::run(env, test_name, extra);
+    if (!extra) Tx2Tests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end

@@ -196,3 +196,14 @@ top_wide_long_SEED  := $(WIDE_LONG_SEED)
 .PHONY: wide-long
 wide-long:
 	@$(MAKE) --no-print-directory test-top_wide_long WIDE_LONG=1 TEST_TIMEOUT=7200
+
+# ---- Transmit rate, abort, timer bound and ordering ---------------------------
+# Short transmit sequences at full rate, an abort met by a login remove, the
+# timeout bound at every wheel phase, tag deletes behind a full completion
+# ring, write errors of two open sequences and the highest SEQ_CNT of ABORTED
+TX2_TESTS := tx_rate_short tx_abort_terminate timeout_bound lookup_stall_delete \
+             write_error_sequence aborted_highest
+
+TESTS += $(addprefix top_,$(TX2_TESTS))
+
+$(foreach t,$(TX2_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
