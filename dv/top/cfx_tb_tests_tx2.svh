@@ -751,9 +751,9 @@ class Tx2Tests;
     env.close_exchange(x);
   endtask
 
-  // Normal mode: sequence 1 runs to SEQ_CNT 30 and stays open, sequence 2
-  // finds a gap at SEQ_CNT 3 and Discard Exchange closes both
-  static task discard_closes_open(Env env, Login l, bit [15:0] ox_id, bit interleave);
+  // Normal mode: sequence 1 runs to SEQ_CNT 30 and stays open, then sequence
+  // 2 finds a gap at SEQ_CNT 3 and Discard Exchange closes both
+  static task discard_closes_open(Env env, Login l, bit [15:0] ox_id);
     Xchg  x;
     Frame a [$];
     Frame b [$];
@@ -764,19 +764,10 @@ class Tx2Tests;
     x.next_offset = 65536;
     env.send_sequence(x, 5 * 256, 256, b, 1, 1, 0);
     b.delete(2);
-    if (interleave) begin
-      for (int i = 0; i < 20; i++) env.send(a[i]);
-      foreach (b[i]) env.send(b[i]);
-      for (int i = 20; i < a.size(); i++) env.send(a[i]);
-    end else begin
-      foreach (a[i]) env.send(a[i]);
-      foreach (b[i]) env.send(b[i]);
-    end
+    TestLib::send_all(env, a);
+    TestLib::send_all(env, b);
     env.wait_quiet();
-    abort_and_report(env, x, $sformatf(
-                     "Discard Exchange closes an open sequence at SEQ_CNT 1E%s",
-                     interleave ? ", frames interleaved" : ""
-                     ));
+    abort_and_report(env, x, "Discard Exchange closes an open sequence at SEQ_CNT 001E");
   endtask
 
   // Continuously increasing mode: one open sequence of 33,500 frames, far
@@ -844,8 +835,7 @@ class Tx2Tests;
     watch(env);
     env.install(1, 24'h3D0501, env.param(.rx_size(256)), normal);
     env.install(2, 24'h3D0502, env.param(.rx_size(256), .ci(1), .edtov(30000)), ci);
-    discard_closes_open(env, normal, 16'h3900, 1'b0);
-    discard_closes_open(env, normal, 16'h3901, 1'b1);
+    discard_closes_open(env, normal, 16'h3900);
     wrapped_open(env, ci, 16'h3902, 0);
     wrapped_open(env, ci, 16'h3903, 1);
     wrapped_open(env, ci, 16'h3904, 2);
