@@ -118,7 +118,7 @@ class Tx2Tests;
         while (TxSink::frames < stop_at) begin
           int active;
           int waiting;
-          repeat (64) @(negedge env.ctrl.clk);
+          repeat (256) @(negedge env.ctrl.clk);
           TxTests::read_status(env, active, waiting);
           active_sum += active;
           waiting_sum += waiting;
@@ -191,30 +191,44 @@ class Tx2Tests;
     Login wide;
     Xchg x[$];
     Xchg y[$];
+    Xchg many[$];
     real aligned;
     real unaligned;
     real received;
     real rx_rate;
     TbStats::watchdog = 20_000_000;
-    TxTests::begin_test(env, 7, 14, 8);
+    TxTests::begin_test(env, 10, 14, 8);
     TxSink::ready_percent = 100;
     TxSink::keep_log = 1'b0;
     env.mac.keep_history = 1'b0;
     env.install(1, 24'h3D0001, env.param(.rx_size(2112)), l);
     env.install(2, 24'h3D0002, env.param(.rx_size(256)), wide);
+    for (int i = 16; i < 64; i++) begin
+      Xchg one;
+      TxTests::open_tx(env, l, 16'h3100 + 16'(i), one);
+      many.push_back(one);
+    end
     for (int i = 0; i < 16; i++) begin
       Xchg one;
       TxTests::open_tx(env, l, 16'h3100 + 16'(i), one, POLICY_PROCESS, 4 * 16 * 2048);
       x.push_back(one);
+      many.push_back(one);
       TxTests::open_tx(env, wide, 16'h3200 + 16'(i), one);
       y.push_back(one);
     end
 
-    // transmit payload read at 128 cycles, command entries at the default latency
+    // Transmit payload read at 128 cycles, command entries at the default
+    // latency. The host polls less often, so that the APB port keeps up with
+    // one command written per frame sent.
+    env.host.poll_interval = 32;
     env.mem.r_latency_of_id[`CFX_AXI_ID_TRANSMIT] = 128;
     short_phase(env, x, 128, 16 * 40, 0, "128-byte sequences, 16 exchanges, aligned", 1'b1,
                 aligned);
     short_phase(env, x, 128, 16 * 40, 13, "128-byte sequences, 16 exchanges, unaligned", 1'b0,
+                unaligned);
+
+    // 64 exchanges leave the command intake as the limit, printed only
+    short_phase(env, many, 128, 16 * 40, 0, "128-byte sequences, 64 exchanges, aligned", 1'b0,
                 unaligned);
 
     // Every read at 128 cycles, command entries included. The command ring is
