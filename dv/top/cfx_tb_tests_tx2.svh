@@ -247,7 +247,7 @@ class Tx2Tests;
 
   // ---- Abort, then termination, while a sequence sends ----------------------------------
   static task abort_terminate_case(Env env, int slot, bit [23:0] s_id, bit [15:0] ox_id,
-                                   bit by_abts);
+                                   bit by_abts, bit relogin = 0);
     Login l;
     Xchg x;
     int tag;
@@ -255,7 +255,9 @@ class Tx2Tests;
     int done_at;
     int terminated_at;
     int result;
-    string what = by_abts ? "ABTS then remove" : "ABORT_EXCHANGE then remove";
+    string what = {
+      by_abts ? "ABTS" : "ABORT_EXCHANGE", relogin ? " then re-login" : " then remove"
+    };
     TxSink::ready_percent = 100;
     env.install(slot, s_id, env.param(.rx_size(512)), l);
     TxTests::open_tx(env, l, ox_id, x);
@@ -279,7 +281,8 @@ class Tx2Tests;
     repeat (100) @(negedge env.ctrl.clk);
     env.check(ref_dpi_tx_sent(tag) >= 0, $sformatf(
               "%s: the model ended the sequence before the MAC took its frames", what));
-    env.login_command(`CFX_LOGIN_OP_REMOVE, slot, 24'h0, 64'h0, code);
+    if (relogin) env.login_command(`CFX_LOGIN_OP_RELOGIN, slot, 24'h0, 64'h0, code);
+    else env.login_command(`CFX_LOGIN_OP_REMOVE, slot, 24'h0, 64'h0, code);
     repeat (100) @(negedge env.ctrl.clk);
     TxSink::ready_percent = 100;
 
@@ -329,6 +332,7 @@ class Tx2Tests;
     watch(env);
     abort_terminate_case(env, 1, 24'h3D0101, 16'h3300, 1'b0);
     abort_terminate_case(env, 2, 24'h3D0102, 16'h3301, 1'b1);
+    abort_terminate_case(env, 3, 24'h3D0103, 16'h3302, 1'b0, 1'b1);
     TxTests::check_registers(env);
   endtask
 
