@@ -213,3 +213,14 @@ TESTS += top_wide_seed4
 top_wide_seed4_MODEL := top
 top_wide_seed4_ARGS  := +test=wide +wide_logins=128 +wide_exchanges=1200
 top_wide_seed4_SEED  := 4
+
+# ---- Transmit rate, abort, timer bound and ordering ---------------------------
+# Short transmit sequences at full rate, an abort met by a login remove, the
+# timeout bound at every wheel phase, tag deletes behind a full completion
+# ring, write errors of two open sequences and the highest SEQ_CNT of ABORTED
+TX2_TESTS := tx_rate_short tx_abort_terminate timeout_bound lookup_stall_delete \
+             write_error_sequence aborted_highest
+
+TESTS += $(addprefix top_,$(TX2_TESTS))
+
+$(foreach t,$(TX2_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
