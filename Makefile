@@ -43,6 +43,10 @@ TEST_TIMEOUT         ?= 600
 # because their build takes far longer than their tests. The optimizer spends
 # minutes on the inlined test bodies of the timer wheel testbench.
 QUICK_MODELS := timer timer_asap7 timer_small timer_mid host_header host_regs host_regs_small
+
+# The sequence tracker testbench builds and runs faster at -O1 than at the
+# default -Os.
+O1_MODELS := tracker tracker_full
 MODEL_TIMEOUT        ?= 300
 
 .PHONY: all lint test elab model mutants synth pnr flow-check clean run-tests FORCE
@@ -86,6 +90,7 @@ $(call model_stamp,$(1)): FORCE
 	@rm -f $$@
 	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) $($(1)_FLAGS) \
 	  $(if $(filter $(1),$(QUICK_MODELS)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0) \
+	  $(if $(filter $(1),$(O1_MODELS)),-MAKEFLAGS OPT_FAST=-O1) \
 	  $(addprefix -F ,$(or $($(1)_LISTS),$(TOP_LIST))) $($(1)_SOURCES) \
 	  --top-module $($(1)_TOP) -Mdir $(MODEL_DIR)/$(1) -o V$(1) \
 	  > $(MODEL_DIR)/$(1)/build.log 2>&1 \
