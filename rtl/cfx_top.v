@@ -229,6 +229,9 @@ module cfx_top #(
   wire                           delete_in_cam;
   wire                           free_valid;
   wire [         `CFX_ESB_W-1:0] free_esb;
+  wire                           update_end_valid;
+  wire [                   15:0] update_end_frame;
+  wire                           update_ready;
 
   // ---- Sequence tracker -----------------------------------------------------------
   wire                           host_valid;
@@ -379,7 +382,7 @@ module cfx_top #(
       login_cmd_valid | param_rd_valid | seq_inc_valid | seq_dec_valid |
       unit_clock_enable[UNIT_TRACKER];
   assign unit_clock_enable[UNIT_LOOKUP] = rst | unit_busy[UNIT_LOOKUP] | login_op_valid |
-      commit_valid | delete_valid | free_valid;
+      commit_valid | delete_valid | free_valid | update_end_valid;
   assign unit_clock_enable[UNIT_TRACKER] = rst | unit_busy[UNIT_TRACKER] | lookup_op_valid |
       host_valid | timer_check_valid | term_valid | start_valid | end_valid;
   assign unit_clock_enable[UNIT_PLACE] = rst | unit_busy[UNIT_PLACE] | plop_valid | load_valid |
@@ -556,6 +559,9 @@ module cfx_top #(
       .s_delete_in_cam(delete_in_cam),
       .s_free_valid   (free_valid),
       .s_free_esb     (free_esb),
+      .s_end_valid    (update_end_valid),
+      .s_end_frame    (update_end_frame),
+      .s_update_ready (update_ready),
       .init_done      (lookup_init_done),
       .busy           (unit_busy[UNIT_LOOKUP])
   );
@@ -593,6 +599,9 @@ module cfx_top #(
       .m_delete_in_cam     (delete_in_cam),
       .m_free_valid        (free_valid),
       .m_free_esb          (free_esb),
+      .m_end_valid         (update_end_valid),
+      .m_end_frame         (update_end_frame),
+      .m_update_ready      (update_ready),
       .s_host_valid        (host_valid),
       .s_host_ready        (host_ready),
       .s_host_opcode       (host_opcode),

@@ -22,11 +22,15 @@ module cfx_xlookup_checker #(
     input logic [`CFX_RXOP_W-1:0] m_op_data,
     input logic [ `CFX_LKL_W-1:0] m_op_login,
     input logic [ `CFX_XLU_W-1:0] m_op_lookup,
+    input logic                   s_update_ready,
     input logic                   s_commit_valid,
     input logic                   s_commit_keep,
     input logic                   s_delete_valid,
+    input logic [ `CFX_ESB_W-1:0] s_delete_esb,
     input logic                   s_free_valid,
     input logic [ `CFX_ESB_W-1:0] s_free_esb,
+    input logic                   s_end_valid,
+    input logic [           15:0] s_end_frame,
     input logic                   init_done,
     input logic                   busy,
 
@@ -49,6 +53,10 @@ module cfx_xlookup_checker #(
     input logic [`CFX_TAG_CAM_ENTRIES-1:0] cam_hit,
     input logic [          WB_ENTRIES-1:0] wb_valid,
     input logic                            drain_grant,
+    input logic                            drain_valid,
+    input logic                            drain_priority,
+    input logic                            wb_update,
+    input logic                            wb_room,
     input logic                            drain_write,
     input logic [  $clog2(WB_ENTRIES)-1:0] drain_chosen
 );
@@ -57,15 +65,21 @@ module cfx_xlookup_checker #(
 
   logic                         s_op_fire;
   logic                         m_op_fire;
+  logic                         update_valid;
+  logic                         commit_fire;
+  logic                         free_fire;
   logic [`CFX_XLU_RESULT_W-1:0] m_result;
   logic [       `CFX_ESB_W-1:0] m_esb;
   logic                         m_allocates;
 
-  assign s_op_fire   = s_op_valid && s_op_ready;
-  assign m_op_fire   = m_op_valid && m_op_ready;
-  assign m_result    = m_op_lookup[`CFX_XLU_RESULT];
-  assign m_esb       = m_op_lookup[`CFX_XLU_ESB];
-  assign m_allocates = m_result == `CFX_XLU_OPEN || m_result == `CFX_XLU_REPLACE;
+  assign s_op_fire    = s_op_valid && s_op_ready;
+  assign m_op_fire    = m_op_valid && m_op_ready;
+  assign update_valid = s_commit_valid || s_delete_valid || s_free_valid || s_end_valid;
+  assign commit_fire  = s_commit_valid && s_update_ready;
+  assign free_fire    = s_free_valid && s_update_ready;
+  assign m_result     = m_op_lookup[`CFX_XLU_RESULT];
+  assign m_esb        = m_op_lookup[`CFX_XLU_ESB];
+  assign m_allocates  = m_result == `CFX_XLU_OPEN || m_result == `CFX_XLU_REPLACE;
 
   // ---- Build parameters ------------------------------------------------------
   initial begin
@@ -83,8 +97,7 @@ module cfx_xlookup_checker #(
   assert property (@(posedge clk) rst |=> !m_op_valid && !init_done);
 
   a_no_update_in_init :
-  assert property (@(posedge clk) disable iff (rst)
-      !init_done |-> !s_commit_valid && !s_delete_valid && !s_free_valid);
+  assert property (@(posedge clk) !init_done |-> !s_update_ready);
 
   // ---- Handshakes ------------------------------------------------------------
   a_input_hold :
@@ -104,6 +117,14 @@ module cfx_xlookup_checker #(
       m_op_login
   ) && $stable(
       m_op_lookup
+  ));
+
+  // Updates offered while the lookup is not ready are held unchanged.
+  a_update_hold :
+  assert property (@(posedge clk) disable iff (rst) update_valid && !s_update_ready |=> $stable(
+      {s_commit_valid, s_commit_keep, s_delete_valid, s_delete_esb}
+  ) && $stable(
+      {s_free_valid, s_free_esb, s_end_valid, s_end_frame}
   ));
 
   a_output_room :
@@ -219,7 +240,7 @@ module cfx_xlookup_checker #(
       end
 
       // resolved in order
-      if (s_commit_valid) begin
+      if (commit_fire) begin
         a_commit_pending :
         assert (unresolved.size() != 0)
         else $error("cfx_xlookup: commit with no open or replace handed out");
@@ -237,7 +258,7 @@ module cfx_xlookup_checker #(
       end
 
       // returned
-      if (s_free_valid) begin
+      if (free_fire) begin
         a_free_in_use :
         assert (int'(s_free_esb) < EXCHANGES && in_use[int'(s_free_esb)])
         else $error("cfx_xlookup: ESB index %0d freed while not in use", s_free_esb);
@@ -342,8 +363,25 @@ module cfx_xlookup_checker #(
   a_wb_alloc :
   assert property (@(posedge clk) disable iff (rst) !wb_alloc_overflow);
 
+  // The rules under which the write buffer bounds are proved
+  a_wb_room :
+  assert property (@(posedge clk) disable iff (rst) wb_update |-> wb_room);
+
+  a_wb_drain_first :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && drain_priority && drain_valid |-> drain_grant);
+
+  a_wb_grant_request :
+  assert property (@(posedge clk) disable iff (rst) drain_grant |-> drain_valid);
+
   a_wb_cond :
   assert property (@(posedge clk) disable iff (rst) !wb_cond_overflow);
+
+  // ---- Flow control ------------------------------------------------------------
+  // The ready falls only while the write buffer or the free list staging is
+  // nearly full, and the tracker then waits with its updates.
+  c_update_wait :
+  cover property (@(posedge clk) disable iff (rst) init_done && update_valid && !s_update_ready);
 
   // ---- Coverage --------------------------------------------------------------
   // Bit 0 of the spare field tells a refusal for want of an ESB index from one

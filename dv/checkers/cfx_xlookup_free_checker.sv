@@ -16,6 +16,7 @@ module cfx_xlookup_free_checker #(
     input logic [`CFX_ESB_W-1:0] ready_esb,
     input logic                  take,
     input logic [   EXCH_LOG2:0] free_count,
+    input logic                  room,
     input logic                  stage_overflow
 );
 
@@ -76,9 +77,11 @@ module cfx_xlookup_free_checker #(
   a_refill_bound :
   assert property (@(posedge clk) disable iff (rst) refill_wait_reg <= REFILL_BOUND);
 
-  // The staging queue is proved not to overflow when two returns in one cycle
-  // follow a cycle with none. Traffic outside that rule is covered, not
-  // flagged, because the queue can still absorb it.
+  // Returns come only while room is set, and the staging queue is proved not
+  // to overflow under that rule.
+  a_return_room :
+  assert property (@(posedge clk) disable iff (rst) free_valid || return_valid |-> room);
+
   a_no_overflow :
   assert property (@(posedge clk) disable iff (rst) !stage_overflow);
 

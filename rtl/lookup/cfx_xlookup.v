@@ -27,19 +27,22 @@ module cfx_xlookup #(
     input wire [           (1<<LOGIN_LOG2)-1:0] live_valid,
     input wire [(1<<LOGIN_LOG2)*`CFX_GEN_W-1:0] live_gen,
 
-    // ---- Resolution, deletes and frees from the sequence tracker -----------
-    input wire                      s_commit_valid,
-    input wire                      s_commit_keep,
-    input wire                      s_delete_valid,
-    input wire [    `CFX_ESB_W-1:0] s_delete_esb,
+    // ---- Resolution, deletes, frees and end passes from the tracker ---------
+    output wire                      s_update_ready,
+    input  wire                      s_commit_valid,
+    input  wire                      s_commit_keep,
+    input  wire                      s_delete_valid,
+    input  wire [    `CFX_ESB_W-1:0] s_delete_esb,
     // Set bits above EXCH_LOG2-1 are unused in smaller builds.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`CFX_TAG_SET_W-1:0] s_delete_set,
+    input  wire [`CFX_TAG_SET_W-1:0] s_delete_set,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [               3:0] s_delete_way,
-    input wire                      s_delete_in_cam,
-    input wire                      s_free_valid,
-    input wire [    `CFX_ESB_W-1:0] s_free_esb,
+    input  wire [               3:0] s_delete_way,
+    input  wire                      s_delete_in_cam,
+    input  wire                      s_free_valid,
+    input  wire [    `CFX_ESB_W-1:0] s_free_esb,
+    input  wire                      s_end_valid,
+    input  wire [              15:0] s_end_frame,
 
     output wire init_done,
     output wire busy
@@ -177,8 +180,7 @@ module cfx_xlookup #(
   wire               pending_full;
   wire               pending_set_match;
 
-  // Updates from the tracker are ignored until initialisation has finished.
-  assign commit = s_commit_valid && pending_head_valid && init_done_reg;
+  assign commit = s_commit_valid && s_update_ready && pending_head_valid;
 
   cfx_xlookup_pending #(
       .SET_W       (SET_W),
@@ -205,6 +207,7 @@ module cfx_xlookup #(
   );
 
   // ---- Free list and CAM wiring ----------------------------------------------
+  wire                  esb_room;
   wire                  esb_ready_valid;
   wire [`CFX_ESB_W-1:0] esb_ready;
   wire                  esb_take;
@@ -214,16 +217,12 @@ module cfx_xlookup #(
 
   // ---- Delete watch ----------------------------------------------------------
   // Key header passes of a set wait while a frame that deletes one of its
-  // tags is on its way to the tracker's write stage.
+  // tags has not had its end pass reported by the tracker.
   wire                  input_deleter;
   wire                  watch_full;
   wire                  watch_push;
   wire                  watch_set_match;
   wire                  watch_busy;
-  wire                  out_taken;
-  wire                  out_refused;
-  wire [          15:0] out_frame;
-  wire                  out_end;
 
   // Context frames ending the last sequence, and ABTS frames
   assign input_deleter = !input_pass &&
@@ -235,18 +234,16 @@ module cfx_xlookup #(
   cfx_xlookup_watch #(
       .SET_W(SET_W)
   ) watch (
-      .clk        (clk),
-      .rst        (rst),
-      .push_valid (watch_push),
-      .pass_set   (input_set),
-      .pass_frame (input_op_reg[`CFX_RXOP_FRAME]),
-      .set_match  (watch_set_match),
-      .full       (watch_full),
-      .out_taken  (out_taken),
-      .out_refused(out_refused),
-      .out_frame  (out_frame),
-      .out_end    (out_end),
-      .busy       (watch_busy)
+      .clk       (clk),
+      .rst       (rst),
+      .push_valid(watch_push),
+      .pass_set  (input_set),
+      .pass_frame(input_op_reg[`CFX_RXOP_FRAME]),
+      .set_match (watch_set_match),
+      .full      (watch_full),
+      .end_valid (s_end_valid && s_update_ready),
+      .end_frame (s_end_frame),
+      .busy      (watch_busy)
   );
 
   // ---- Issue -----------------------------------------------------------------
@@ -329,7 +326,7 @@ module cfx_xlookup #(
   );
 
   // ---- Write buffer ----------------------------------------------------------
-  wire                            update_enable;
+  wire                            write_buffer_room;
   wire                            write_buffer_insert;
   wire                            write_buffer_delete;
   wire [WRITE_BUFFER_ENTRIES-1:0] query_match;
@@ -337,9 +334,8 @@ module cfx_xlookup #(
   wire                            write_buffer_busy;
   reg  [WRITE_BUFFER_ENTRIES-1:0] compare_select_reg;
 
-  assign update_enable       = init_done_reg;
   assign write_buffer_insert = commit && s_commit_keep && !head_in_cam;
-  assign write_buffer_delete = update_enable && s_delete_valid && !s_delete_in_cam;
+  assign write_buffer_delete = s_update_ready && s_delete_valid && !s_delete_in_cam;
 
   cfx_xlookup_wbuf #(
       .SET_W     (SET_W),
@@ -368,6 +364,7 @@ module cfx_xlookup #(
       .drain_row     (drain_row),
       .drain_grant   (drain_grant),
       .drain_priority(drain_priority),
+      .room          (write_buffer_room),
       .alloc_overflow(write_buffer_alloc_overflow),
       .cond_overflow (write_buffer_delete_overflow),
       .busy          (write_buffer_busy)
@@ -555,10 +552,6 @@ module cfx_xlookup #(
   );
 
   assign m_op_data   = out_data[OUT_W-1-:`CFX_RXOP_W];
-  assign out_taken   = m_op_valid && m_op_ready;
-  assign out_refused = m_op_valid && !m_op_ready;
-  assign out_frame   = m_op_data[`CFX_RXOP_FRAME];
-  assign out_end     = m_op_data[`CFX_RXOP_KIND] == `CFX_OP_END;
   assign m_op_login  = out_data[`CFX_XLU_W+:`CFX_LKL_W];
   assign m_op_lookup = out_data[`CFX_XLU_W-1:0];
 
@@ -584,7 +577,7 @@ module cfx_xlookup #(
       .commit_gen   (head_tag[WAY_GEN_LSB+:`CFX_GEN_W]),
       .commit_ox_id (head_tag[WAY_OX_ID_LSB+:16]),
       .commit_esb   (head_tag[`CFX_ESB_W-1:0]),
-      .delete_valid (update_enable && s_delete_valid && s_delete_in_cam),
+      .delete_valid (s_update_ready && s_delete_valid && s_delete_in_cam),
       .delete_entry (s_delete_way),
       .delete_esb   (s_delete_esb)
   );
@@ -595,10 +588,11 @@ module cfx_xlookup #(
   ) free_list (
       .clk           (clk),
       .rst           (rst),
-      .free_valid    (update_enable && s_free_valid),
+      .free_valid    (s_update_ready && s_free_valid),
       .free_esb      (s_free_esb),
       .return_valid  (commit && !s_commit_keep),
       .return_esb    (head_tag[`CFX_ESB_W-1:0]),
+      .room          (esb_room),
       .ready_valid   (esb_ready_valid),
       .ready_esb     (esb_ready),
       .take          (esb_take),
@@ -606,6 +600,13 @@ module cfx_xlookup #(
       .stage_overflow(esb_stage_overflow),
       .busy          (free_busy)
   );
+
+  // ---- Update flow control --------------------------------------------------
+  // Commits, deletes, frees and end passes are taken together, only after
+  // initialisation and while the write buffer and the free list staging can
+  // hold the most that one cycle brings. The ready stalls the tracker's write
+  // stage, so it is kept to an AND of three registers.
+  assign s_update_ready = init_done_reg && write_buffer_room && esb_room;
 
   assign busy = !init_done_reg || input_valid_reg || compare_valid_reg || decide_valid_reg ||
       out_count != 0 || write_buffer_busy || free_busy || watch_busy;

@@ -21,6 +21,7 @@ module cfx_xlookup_free #(
     input  wire                  take,
 
     output wire [EXCH_LOG2:0] free_count,
+    output wire               room,
     output wire               stage_overflow,
     output wire               busy
 );
@@ -33,7 +34,8 @@ module cfx_xlookup_free #(
   // ---- State -----------------------------------------------------------------
   // Indices never handed out since reset come from a counter, so the RAM
   // needs no initialisation. Returned indices queue in the RAM behind a
-  // small staging queue that takes two returns a cycle.
+  // small staging queue that takes two returns a cycle. Returns are taken
+  // only while room is set, which holds when the queue can take two more.
   reg     [           COUNT_W-1:0] fresh_reg;
   reg     [           COUNT_W-1:0] fresh_next;
   reg     [         EXCH_LOG2-1:0] write_pointer_reg;
@@ -55,6 +57,7 @@ module cfx_xlookup_free #(
   reg     [           COUNT_W-1:0] free_count_reg;
   reg     [           COUNT_W-1:0] free_count_next;
   reg                              stage_overflow_next;
+  reg                              room_reg;
 
   reg                              ram_en;
   reg                              ram_we;
@@ -172,6 +175,7 @@ module cfx_xlookup_free #(
       ready_valid_reg   <= 1'b0;
       reading_reg       <= 1'b0;
       free_count_reg    <= {1'b1, {EXCH_LOG2{1'b0}}};
+      room_reg          <= 1'b0;
     end else begin
       fresh_reg         <= fresh_next;
       write_pointer_reg <= write_pointer_next;
@@ -181,6 +185,7 @@ module cfx_xlookup_free #(
       ready_valid_reg   <= ready_valid_next;
       reading_reg       <= reading_next;
       free_count_reg    <= free_count_next;
+      room_reg          <= stage_count_next <= STAGES - 2;
     end
   end
 
@@ -206,6 +211,7 @@ module cfx_xlookup_free #(
   assign ready_esb = ready_esb_reg;
   assign free_count = free_count_reg;
   assign stage_overflow = stage_overflow_next;
+  assign room = room_reg;
   assign busy = reading_reg || stage_count_reg != 0 || (!ready_valid_reg && free_count_reg != 0);
 
 endmodule

@@ -15,33 +15,26 @@ module cfx_xlookup_watch #(
     output reg              set_match,
     output wire             full,
 
-    // ---- Output queue to the sequence tracker -------------------------------
-    input wire        out_taken,
-    input wire        out_refused,
-    input wire [15:0] out_frame,
-    input wire        out_end,
+    // ---- End pass reported by the sequence tracker --------------------------
+    input wire        end_valid,
+    input wire [15:0] end_frame,
 
     output wire busy
 );
 
-  // A frame that can end or abort its exchange deletes the tag only when the
-  // tracker has its end pass, and a later key header pass of the set could
-  // still find the old tag. Such header passes wait until the end pass has
-  // been taken by the tracker and has had time to reach its write stage.
-  // Cycles in which the tracker refuses a record are not counted, because its
-  // pipeline may be stalled.
+  // A frame that can end or abort its exchange deletes the tag only at its
+  // end pass in the tracker, and a later key header pass of the set could
+  // still find the old tag. Such header passes wait until the tracker reports
+  // that end pass, which comes with its delete if there is one.
   localparam WATCH = 4;
   localparam WATCH_W = 2;
-  localparam SETTLE_W = 3;
 
-  reg     [         WATCH-1:0] valid_reg;
-  reg     [         WATCH-1:0] taken_reg;
-  reg     [   WATCH*SET_W-1:0] set_reg;
-  reg     [      WATCH*16-1:0] frame_reg;
-  reg     [WATCH*SETTLE_W-1:0] count_reg;
-  reg                          free_found;
-  reg     [       WATCH_W-1:0] free;
-  integer                      watch_slot;
+  reg     [      WATCH-1:0] valid_reg;
+  reg     [WATCH*SET_W-1:0] set_reg;
+  reg     [   WATCH*16-1:0] frame_reg;
+  reg                       free_found;
+  reg     [    WATCH_W-1:0] free;
+  integer                   watch_slot;
 
   assign full = &valid_reg;
   assign busy = |valid_reg;
@@ -61,30 +54,21 @@ module cfx_xlookup_watch #(
     end
   end
 
+  // ---- Entries -------------------------------------------------------------
+  // The end pass of a frame is reported after its header pass was pushed, so
+  // a report and a push never name the same entry.
   integer watch_index;
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {WATCH{1'b0}};
-      taken_reg <= {WATCH{1'b0}};
-      count_reg <= {(WATCH * SETTLE_W) {1'b0}};
     end else begin
       for (watch_index = 0; watch_index < WATCH; watch_index = watch_index + 1) begin
-        if (valid_reg[watch_index] && taken_reg[watch_index] && !out_refused) begin
-          count_reg[watch_index*SETTLE_W+:SETTLE_W] <=
-              count_reg[watch_index*SETTLE_W+:SETTLE_W] + 1'b1;
-          if (&count_reg[watch_index*SETTLE_W+:SETTLE_W]) begin
-            valid_reg[watch_index] <= 1'b0;
-          end
-        end
-        if (valid_reg[watch_index] && out_taken && out_end &&
-            frame_reg[watch_index*16+:16] == out_frame) begin
-          taken_reg[watch_index] <= 1'b1;
+        if (valid_reg[watch_index] && end_valid && frame_reg[watch_index*16+:16] == end_frame) begin
+          valid_reg[watch_index] <= 1'b0;
         end
         if (push_valid && free_found && free == watch_index[WATCH_W-1:0]) begin
-          valid_reg[watch_index]                    <= 1'b1;
-          taken_reg[watch_index]                    <= 1'b0;
-          count_reg[watch_index*SETTLE_W+:SETTLE_W] <= {SETTLE_W{1'b0}};
+          valid_reg[watch_index] <= 1'b1;
         end
       end
     end

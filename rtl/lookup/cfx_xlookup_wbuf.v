@@ -39,6 +39,7 @@ module cfx_xlookup_wbuf #(
     input  wire             drain_grant,
     output wire             drain_priority,
 
+    output wire room,
     output wire alloc_overflow,
     output wire cond_overflow,
     output wire busy
@@ -78,6 +79,7 @@ module cfx_xlookup_wbuf #(
   reg     [ENTRIES*AGE_W-1:0] age_next;
   reg     [      INDEX_W-1:0] pointer_reg;
   reg     [      INDEX_W-1:0] pointer_next;
+  reg                         room_reg;
 
   integer                     status_entry;
   integer                     choose_entry;
@@ -334,10 +336,12 @@ module cfx_xlookup_wbuf #(
       valid_reg   <= {ENTRIES{1'b0}};
       reading_reg <= {ENTRIES{1'b0}};
       pointer_reg <= {INDEX_W{1'b0}};
+      room_reg    <= 1'b0;
     end else begin
       valid_reg   <= valid_next;
       reading_reg <= reading_next;
       pointer_reg <= pointer_next;
+      room_reg    <= count <= ENTRIES - 4;
     end
   end
 
@@ -384,6 +388,10 @@ module cfx_xlookup_wbuf #(
     end
   end
 
+  // An update adds at most two rows. Room is set while half the rows or fewer
+  // were in use a cycle earlier, so an update taken with it always finds two
+  // rows free.
+  assign room           = room_reg;
   assign alloc_overflow = alloc_overflow_next;
   assign cond_overflow  = cond_overflow_next;
   assign busy           = |valid_reg;

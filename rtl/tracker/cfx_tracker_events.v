@@ -24,6 +24,7 @@ module cfx_tracker_events #(
     input  wire                                   commit_keep,
     input  wire                                   delete_valid,
     input  wire                                   free_valid,
+    input  wire                                   end_pass,
     input  wire                                   inc_valid,
     input  wire [                            1:0] dec_count,
     input  wire [                `CFX_SLOT_W-1:0] login_slot,
@@ -77,6 +78,9 @@ module cfx_tracker_events #(
     output wire                                   m_delete_in_cam,
     output wire                                   m_free_valid,
     output wire [                 `CFX_ESB_W-1:0] m_free_esb,
+    output wire                                   m_end_valid,
+    output wire [                           15:0] m_end_frame,
+    input  wire                                   m_update_ready,
     output wire                                   m_seq_inc_valid,
     output wire [                `CFX_SLOT_W-1:0] m_seq_inc_slot,
     output wire                                   m_seq_dec_valid,
@@ -101,6 +105,8 @@ module cfx_tracker_events #(
   reg                                       commit_valid_reg;
   reg                                       delete_valid_reg;
   reg                                       free_valid_reg;
+  reg                                       end_pass_reg;
+  reg                                       update_reg;
   reg     [                            1:0] dec_count_reg;
   reg     [                            1:0] push_count_reg;
   reg     [                 `CFX_SSB_W-1:0] push_index0_reg;
@@ -124,6 +130,7 @@ module cfx_tracker_events #(
   wire                                      push_done;
   wire                                      term_done;
   wire                                      write_stall;
+  wire                                      update_done;
   integer                                   index;
   integer                                   item;
 
@@ -181,20 +188,24 @@ module cfx_tracker_events #(
   assign wheel_done = (wheel_left == {`CFX_WREQ_COUNT{1'b0}});
   assign map_done = !map_valid_reg || m_map_ready;
   assign write_stall = (w_esb_we && esb_buffer_full) || (w_ssb_we && ssb_buffer_full);
+  assign update_done = !update_reg || m_update_ready;
   assign w_retire = w_valid && rec_done && dec_done && push_done && term_done && wheel_done &&
-                    map_done && !write_stall;
+                    map_done && update_done && !write_stall;
 
   // ---- Side effects ------------------------------------------------------------------
   // One-shot effects go out in the first cycle; decrements and returns take one
-  // cycle each.
-  assign m_commit_valid = w_valid && w_first && commit_valid_reg;
-  assign m_delete_valid = w_valid && w_first && delete_valid_reg;
+  // cycle each. The lookup updates and the end pass report go out together,
+  // held until the lookup is ready.
+  assign m_commit_valid = w_valid && update_reg && commit_valid_reg;
+  assign m_delete_valid = w_valid && update_reg && delete_valid_reg;
   assign m_delete_esb = w_esb_index;
   assign m_delete_set = w_esb_row[`CFX_ESB_TAG_SET];
   assign m_delete_way = w_esb_row[`CFX_ESB_TAG_WAY];
   assign m_delete_in_cam = w_esb_row[`CFX_ESB_TAG_IN_CAM];
-  assign m_free_valid = w_valid && w_first && free_valid_reg;
+  assign m_free_valid = w_valid && update_reg && free_valid_reg;
   assign m_free_esb = w_esb_index;
+  assign m_end_valid = w_valid && update_reg && end_pass_reg;
+  assign m_end_frame = w_frame;
   assign m_seq_inc_valid = w_valid && w_first && w_inc_valid;
   assign m_seq_inc_slot = w_login_slot;
   assign m_seq_dec_valid = w_valid && (dec_count_reg != 2'd0);
@@ -220,6 +231,7 @@ module cfx_tracker_events #(
       w_ssb_we        <= 1'b0;
       wheel_valid_reg <= {`CFX_WREQ_COUNT{1'b0}};
       map_valid_reg   <= 1'b0;
+      update_reg      <= 1'b0;
     end else begin
       if (w_valid) begin
         w_first       <= 1'b0;
@@ -229,6 +241,7 @@ module cfx_tracker_events #(
         if (terminate_reg && bg_ready) terminate_reg <= 1'b0;
         wheel_valid_reg <= m_arm_ready ? wheel_left : wheel_valid_reg;
         if (map_valid_reg && m_map_ready) map_valid_reg <= 1'b0;
+        if (m_update_ready) update_reg <= 1'b0;
       end
       if (w_retire) w_valid <= 1'b0;
       if (load) begin
@@ -247,6 +260,8 @@ module cfx_tracker_events #(
           m_commit_keep    <= commit_keep;
           delete_valid_reg <= delete_valid;
           free_valid_reg   <= free_valid;
+          end_pass_reg     <= end_pass;
+          update_reg       <= commit_valid || delete_valid || free_valid || end_pass;
           w_inc_valid      <= inc_valid;
           dec_count_reg    <= dec_count;
           w_login_slot     <= login_slot;
@@ -272,6 +287,7 @@ module cfx_tracker_events #(
           w_ssb_we        <= 1'b0;
           wheel_valid_reg <= {`CFX_WREQ_COUNT{1'b0}};
           map_valid_reg   <= 1'b0;
+          update_reg      <= 1'b0;
         end
       end
     end

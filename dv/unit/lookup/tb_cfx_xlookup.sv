@@ -48,6 +48,7 @@ module tb_cfx_xlookup #(
   logic [       `CFX_XLU_W-1:0] m_op_lookup;
   logic [           LOGINS-1:0] live_valid;
   logic [LOGINS*`CFX_GEN_W-1:0] live_gen;
+  logic                         s_update_ready;
   logic                         s_commit_valid;
   logic                         s_commit_keep;
   logic                         s_delete_valid;
@@ -57,6 +58,8 @@ module tb_cfx_xlookup #(
   logic                         s_delete_in_cam;
   logic                         s_free_valid;
   logic [       `CFX_ESB_W-1:0] s_free_esb;
+  logic                         s_end_valid;
+  logic [                 15:0] s_end_frame;
   logic                         init_done;
   logic                         busy;
 
@@ -77,6 +80,7 @@ module tb_cfx_xlookup #(
       .m_op_lookup    (m_op_lookup),
       .live_valid     (live_valid),
       .live_gen       (live_gen),
+      .s_update_ready (s_update_ready),
       .s_commit_valid (s_commit_valid),
       .s_commit_keep  (s_commit_keep),
       .s_delete_valid (s_delete_valid),
@@ -86,6 +90,8 @@ module tb_cfx_xlookup #(
       .s_delete_in_cam(s_delete_in_cam),
       .s_free_valid   (s_free_valid),
       .s_free_esb     (s_free_esb),
+      .s_end_valid    (s_end_valid),
+      .s_end_frame    (s_end_frame),
       .init_done      (init_done),
       .busy           (busy)
   );
@@ -97,6 +103,8 @@ module tb_cfx_xlookup #(
   int valid_percent = 80;
   int ready_percent = 70;
   int delete_percent = 4;
+  int end_delay_min = 0;
+  int end_delay_max = 12;
   int free_percent = 4;
   int login_percent = 0;
   bit tracker_auto = 1'b1;
@@ -237,6 +245,8 @@ module tb_cfx_xlookup #(
     bit [11:0] esb;
     bit        free;
     bit [11:0] free_esb;
+    bit        end_valid;
+    bit [15:0] end_frame;
   } script_t;
 
   typedef struct {
@@ -248,12 +258,9 @@ module tb_cfx_xlookup #(
     bit [3:0]  gen;
   } login_request_t;
 
-  int             update_spacing = 2;
-  int             update_burst = 2;
-  int             update_tokens;
-  script_t        script             [$];
-  bit             keep_plan          [$];
-  login_request_t login_requests     [$];
+  script_t        script           [$];
+  bit             keep_plan        [$];
+  login_request_t login_requests   [$];
   bit             live_change;
   int             live_change_slot;
 
@@ -272,17 +279,34 @@ module tb_cfx_xlookup #(
     live_change_slot    = slot;
   endfunction
 
+  // An offer the unit did not take is held unchanged, as the tracker holds
+  // its write stage.
+  bit update_held;
+  int update_waits;
+
+  // The end pass a test reports by script is left out here.
+  function automatic bit end_report_due();
+    while (end_reports.size() != 0 && int'(end_reports[0].frame) == end_hold_frame) begin
+      void'(end_reports.pop_front());
+    end
+    return end_reports.size() != 0 && end_reports[0].due <= cycle;
+  endfunction
+
   always @(negedge clk) begin
-    s_commit_valid  = 1'b0;
-    s_commit_keep   = 1'(($urandom()));
-    s_delete_valid  = 1'b0;
-    s_delete_set    = 11'($urandom());
-    s_delete_way    = 4'($urandom());
-    s_delete_in_cam = 1'($urandom());
-    s_delete_esb    = 12'($urandom());
-    s_free_valid    = 1'b0;
-    s_free_esb      = 12'($urandom());
-    live_change     = 1'b0;
+    live_change = 1'b0;
+    if (!update_held) begin
+      s_commit_valid  = 1'b0;
+      s_commit_keep   = 1'(($urandom()));
+      s_delete_valid  = 1'b0;
+      s_delete_set    = 11'($urandom());
+      s_delete_way    = 4'($urandom());
+      s_delete_in_cam = 1'($urandom());
+      s_delete_esb    = 12'($urandom());
+      s_free_valid    = 1'b0;
+      s_free_esb      = 12'($urandom());
+      s_end_valid     = 1'b0;
+      s_end_frame     = 16'($urandom());
+    end
 
     if (!rst && init_done) begin
       // login commands of the test, one a cycle
@@ -296,7 +320,9 @@ module tb_cfx_xlookup #(
                      request.set_gen ? request.gen : live_gen[request.slot*4+:4] + 1'b1);
       end
 
-      if (script.size() != 0) begin
+      if (update_held) begin
+        // the offer stays
+      end else if (script.size() != 0) begin
         script_t item;
         item           = script.pop_front();
         s_commit_valid = item.commit;
@@ -304,70 +330,73 @@ module tb_cfx_xlookup #(
         if (item.delete_valid) drive_delete(item.set, item.place, item.in_cam, item.esb);
         s_free_valid = item.free;
         s_free_esb   = item.free_esb;
-      end else if (tracker_auto) begin
-        // The update rate limit of the unit: commits and deletes take tokens
-        // that come at one every update_spacing cycles, at most update_burst
-        // saved.
-        if (update_tokens < update_spacing * update_burst) update_tokens++;
-
-        // resolve the oldest open once its end pass is out
-        if (tracker_pending.size() != 0 && tracker_pending[0].end_seen && update_tokens >= update_spacing) begin
-          if (tracker_pending[0].age >= tracker_pending[0].delay) begin
-            update_tokens -= update_spacing;
-            s_commit_valid = 1'b1;
-            s_commit_keep = keep_plan.size() != 0 ? keep_plan.pop_front() :
-                $urandom_range(99) < keep_percent;
-          end
-          tracker_pending[0].age++;
+        s_end_valid  = item.end_valid;
+        s_end_frame  = item.end_frame;
+      end else begin
+        // end passes are reported in order, each after its own delay
+        if (end_report_due()) begin
+          s_end_valid = 1'b1;
+          s_end_frame = end_reports.pop_front().frame;
         end
 
-        // deletes: current tags mostly, some stale places and some at random
-        if ($urandom_range(99) < delete_percent && update_tokens >= update_spacing) begin
-          int pick;
-          update_tokens -= update_spacing;
-          pick = $urandom_range(99);
-          if (pick < 80 && active_list.size() != 0) begin
-            int esb;
-            esb = active_list[$urandom_range(active_list.size()-1)];
-            drive_delete(esb_set[esb], esb_place[esb], esb_in_cam[esb], 12'(esb));
-          end else if (pick < 95 && gone_list.size() != 0) begin
-            int esb;
-            esb = gone_list[$urandom_range(gone_list.size()-1)];
-            drive_delete(esb_set[esb], esb_place[esb], esb_in_cam[esb], 12'(esb));
-          end else begin
-            bit cam;
-            cam = $urandom_range(3) == 0;
-            drive_delete($urandom_range(SETS - 1), cam ? $urandom_range(CAM_ENTRIES - 1
-                         ) : $urandom_range(WAYS - 1), cam, 12'($urandom_range(EXCHANGES - 1)));
-          end
-        end
-
-        // closes return released indices
-        if ($urandom_range(99) < free_percent && gone_list.size() != 0) begin
-          s_free_valid = 1'b1;
-          s_free_esb   = 12'(gone_list[$urandom_range(gone_list.size()-1)]);
-        end
-
-        // login changes: re-login, remove or install
-        if (!live_change && $urandom_range(999) < login_percent) begin
-          int i;
-          int slot;
-          i    = $urandom_range(SIDS - 1);
-          slot = pool_slot[i];
-          case ($urandom_range(
-              2
-          ))
-            0: if (live_valid[slot]) change_login(slot, 1'b1, live_gen[slot*4+:4] + 1'b1);
-            1: if (live_valid[slot]) change_login(slot, 1'b0, live_gen[slot*4+:4] + 1'b1);
-            default: begin
-              if (!live_valid[slot]) begin
-                // a new S_ID may take the slot
-                if ($urandom_range(1) == 0) pool_s_id[i] = 24'($urandom());
-                change_login(slot, 1'b1, live_gen[slot*4+:4] + 1'b1);
-              end
+        if (tracker_auto) begin
+          // resolve the oldest open once its end pass is out
+          if (tracker_pending.size() != 0 && tracker_pending[0].end_seen) begin
+            if (tracker_pending[0].age >= tracker_pending[0].delay) begin
+              s_commit_valid = 1'b1;
+              s_commit_keep = keep_plan.size() != 0 ? keep_plan.pop_front() :
+                  $urandom_range(99) < keep_percent;
             end
-          endcase
+            tracker_pending[0].age++;
+          end
+
+          // deletes: current tags mostly, some stale places and some at random
+          if ($urandom_range(99) < delete_percent) begin
+            int pick;
+            pick = $urandom_range(99);
+            if (pick < 80 && active_list.size() != 0) begin
+              int esb;
+              esb = active_list[$urandom_range(active_list.size()-1)];
+              drive_delete(esb_set[esb], esb_place[esb], esb_in_cam[esb], 12'(esb));
+            end else if (pick < 95 && gone_list.size() != 0) begin
+              int esb;
+              esb = gone_list[$urandom_range(gone_list.size()-1)];
+              drive_delete(esb_set[esb], esb_place[esb], esb_in_cam[esb], 12'(esb));
+            end else begin
+              bit cam;
+              cam = $urandom_range(3) == 0;
+              drive_delete($urandom_range(SETS - 1), cam ? $urandom_range(CAM_ENTRIES - 1
+                           ) : $urandom_range(WAYS - 1), cam, 12'($urandom_range(EXCHANGES - 1)));
+            end
+          end
+
+          // closes return released indices
+          if ($urandom_range(99) < free_percent && gone_list.size() != 0) begin
+            s_free_valid = 1'b1;
+            s_free_esb   = 12'(gone_list[$urandom_range(gone_list.size()-1)]);
+          end
         end
+      end
+
+      // login changes: re-login, remove or install
+      if (tracker_auto && !live_change && $urandom_range(999) < login_percent) begin
+        int i;
+        int slot;
+        i    = $urandom_range(SIDS - 1);
+        slot = pool_slot[i];
+        case ($urandom_range(
+            2
+        ))
+          0: if (live_valid[slot]) change_login(slot, 1'b1, live_gen[slot*4+:4] + 1'b1);
+          1: if (live_valid[slot]) change_login(slot, 1'b0, live_gen[slot*4+:4] + 1'b1);
+          default: begin
+            if (!live_valid[slot]) begin
+              // a new S_ID may take the slot
+              if ($urandom_range(1) == 0) pool_s_id[i] = 24'($urandom());
+              change_login(slot, 1'b1, live_gen[slot*4+:4] + 1'b1);
+            end
+          end
+        endcase
       end
     end
   end
@@ -381,6 +410,7 @@ module tb_cfx_xlookup #(
     s_op_fired <= s_op_valid && s_op_ready;
     if (rst) begin
       model_reset();
+      update_held        <= 1'b0;
       init_done_seen     <= 1'b0;
       first_accept_cycle <= -1;
       last_progress      <= cycle;
@@ -405,9 +435,14 @@ module tb_cfx_xlookup #(
         if (in_flight.size() == 1) last_progress <= cycle;
       end
 
-      // same order as the unit: commit, delete, then frees
-      if (s_commit_valid) apply_commit(s_commit_keep);
-      if (s_delete_valid) begin
+      // same order as the unit: commit, delete, then frees, each when taken
+      update_held <= (s_commit_valid || s_delete_valid || s_free_valid || s_end_valid) &&
+          !s_update_ready;
+      if ((s_commit_valid || s_delete_valid || s_free_valid || s_end_valid) && !s_update_ready) begin
+        update_waits++;
+      end
+      if (s_commit_valid && s_update_ready) apply_commit(s_commit_keep);
+      if (s_delete_valid && s_update_ready) begin
         apply_delete(s_delete_in_cam ? 0 : int'(s_delete_set) & (SETS - 1),
                      s_delete_in_cam ? int'(s_delete_way) : int'(s_delete_way) & (WAYS - 1),
                      s_delete_in_cam, s_delete_esb);
@@ -415,7 +450,7 @@ module tb_cfx_xlookup #(
       if (live_change) begin
         apply_live(live_change_slot, live_valid[live_change_slot], live_gen[live_change_slot*4+:4]);
       end
-      if (s_free_valid) apply_free(s_free_esb);
+      if (s_free_valid && s_update_ready) apply_free(s_free_esb);
       trim_undo_log();
     end
   end
@@ -452,11 +487,15 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .m_op_data         (m_op_data),
     .m_op_login        (m_op_login),
     .m_op_lookup       (m_op_lookup),
+    .s_update_ready    (s_update_ready),
     .s_commit_valid    (s_commit_valid),
     .s_commit_keep     (s_commit_keep),
     .s_delete_valid    (s_delete_valid),
+    .s_delete_esb      (s_delete_esb),
     .s_free_valid      (s_free_valid),
     .s_free_esb        (s_free_esb),
+    .s_end_valid       (s_end_valid),
+    .s_end_frame       (s_end_frame),
     .init_done         (init_done),
     .busy              (busy),
     .wait_resolution   (wait_resolution),
@@ -477,6 +516,10 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .cam_hit           (cam_hit),
     .wb_valid          (write_buffer.valid_reg),
     .drain_grant       (drain_grant),
+    .drain_valid       (drain_valid),
+    .drain_priority    (drain_priority),
+    .wb_update         (write_buffer_insert || write_buffer_delete),
+    .wb_room           (write_buffer_room),
     .drain_write       (drain_write),
     .drain_chosen      (write_buffer.chosen)
 );

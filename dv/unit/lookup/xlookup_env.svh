@@ -84,6 +84,12 @@ typedef struct {
   int        delay;
 } pending_t;
 
+// End pass out of the unit, to be reported back from the due cycle on
+typedef struct {
+  bit [15:0] frame;
+  int        due;
+} end_report_t;
+
 // ---- Model state -------------------------------------------------------------
 tag_t way_tag[SETS][WAYS];
 bit way_reserved[SETS][WAYS];
@@ -102,6 +108,8 @@ int gone_list[$];
 undo_t undo_log[$];
 sent_t in_flight[$];
 pending_t tracker_pending[$];
+end_report_t end_reports[$];
+int end_hold_frame = -1;
 bit [`CFX_XLU_W-1:0] header_result[int];
 int header_emit_cycle[int];
 int end_emit_cycle[int];
@@ -178,6 +186,7 @@ function automatic void model_reset();
   undo_log.delete();
   in_flight.delete();
   tracker_pending.delete();
+  end_reports.delete();
 endfunction
 
 function automatic void list_remove(ref int list[$], input int value);
@@ -401,6 +410,10 @@ function automatic void check_output(bit [`CFX_RXOP_W-1:0] op, bit [`CFX_LKL_W-1
 
   hdr = op[`CFX_RXOP_HDR];
   if (op[`CFX_RXOP_KIND] == `CFX_OP_END) begin
+    end_report_t report;
+    report.frame = op[`CFX_RXOP_FRAME];
+    report.due   = cycle + $urandom_range(end_delay_max, end_delay_min);
+    end_reports.push_back(report);
     end_emit_cycle[frame] = cycle;
     foreach (tracker_pending[i]) begin
       if (tracker_pending[i].frame == op[`CFX_RXOP_FRAME]) tracker_pending[i].end_seen = 1'b1;

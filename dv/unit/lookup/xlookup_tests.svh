@@ -26,7 +26,8 @@ task automatic wait_quiet(string phase);
   int start;
   start = cycle;
   while (send_queue.size() != 0 || in_flight.size() != 0 || script.size() != 0 ||
-         tracker_pending.size() != 0 || login_requests.size() != 0 || s_op_valid) begin
+         tracker_pending.size() != 0 || login_requests.size() != 0 || s_op_valid ||
+         end_reports.size() != 0 || update_held) begin
     @(posedge clk);
     if (cycle - start > 400_000) begin
       fail($sformatf("%s: no quiet state after %0d cycles", phase, cycle - start));
@@ -581,9 +582,17 @@ task automatic test_stale();
 endtask
 
 // ---- A new command right after the frame that ended its exchange ------------------
-// The tracker deletes the tag a few cycles after it takes the ending frame's
-// end pass. A first-sequence frame of the same key that follows at once must
-// open a new exchange, not find the old tag.
+// The tracker deletes the tag, and reports the end pass, a few cycles after
+// it takes the ending frame's end pass. A first-sequence frame of the same key
+// that follows at once must open a new exchange, not find the old tag.
+function automatic script_t ending_item(int esb, int frame);
+  script_t item;
+  item           = delete_item(esb_set[esb], esb_place[esb], esb_in_cam[esb], esb);
+  item.end_valid = 1'b1;
+  item.end_frame = 16'(frame);
+  return item;
+endfunction
+
 task automatic test_end_then_reopen();
   int delays[$];
   delays = '{0, 2, 5};
@@ -611,21 +620,142 @@ task automatic test_end_then_reopen();
       class_code = abts != 0 ? CLASS_ABTS : CLASS_CONTEXT;
       end_exchange = 1'b1;
       ending = push_frame(s_id, ox_id, RX_ID_NONE, 1'b0, class_code);
+      end_hold_frame = ending;
       end_exchange = 1'b0;
       reopen = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
       while (!end_emit_cycle.exists(ending)) @(posedge clk);
       for (int d = 0; d < delays[i]; d++) script.push_back(no_update());
-      script.push_back(delete_item(esb_set[esb], esb_place[esb], esb_in_cam[esb], esb));
+      script.push_back(ending_item(esb, ending));
       wait_quiet("end then reopen");
+      end_hold_frame = -1;
       expect_result("end then reopen", ending, XLU_HIT, DROP_NONE);
       expect_result("end then reopen", reopen, XLU_OPEN, DROP_NONE);
     end
   end
 endtask
 
+// ---- A tracker stall between the ending frame and a new command ------------------
+// The tracker takes the ending frame's end pass and then stalls for longer
+// than any fixed hold, in some variants refusing records all the while. The
+// first-sequence frame of the same key behind it must still open a new
+// exchange.
+task automatic test_stalled_end();
+  int stalls[$];
+  stalls = '{30, 45, 100};
+  valid_percent = 100;
+  foreach (stalls[i]) begin
+    for (int variant = 0; variant < 4; variant++) begin
+      int        set;
+      int        opened;
+      int        ending;
+      int        reopen;
+      int        esb;
+      bit [23:0] s_id;
+      bit [15:0] ox_id;
+      fresh_start();
+      ready_percent = 100;
+      set_tracker(100, 0, 0, 0);
+      set    = $urandom_range(SETS - 1);
+      s_id   = s_id_of(i % SIDS);
+      ox_id  = fresh_ox(s_id, set);
+      opened = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+      wait_quiet("stalled end");
+      esb = int'(esb_of(opened));
+
+      end_exchange = 1'b1;
+      ending = push_frame(s_id, ox_id, RX_ID_NONE, 1'b0, variant[0] ? CLASS_ABTS : CLASS_CONTEXT);
+      end_hold_frame = ending;
+      end_exchange = 1'b0;
+      reopen = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+      while (!end_emit_cycle.exists(ending)) @(posedge clk);
+      if (variant[1]) ready_percent = 0;
+      wait_cycles(stalls[i]);
+      ready_percent = 100;
+      script.push_back(ending_item(esb, ending));
+      wait_quiet("stalled end");
+      end_hold_frame = -1;
+      expect_result("stalled end", ending, XLU_HIT, DROP_NONE);
+      expect_result("stalled end", reopen, XLU_OPEN, DROP_NONE);
+    end
+  end
+endtask
+
+// ---- Updates offered back to back ---------------------------------------------------
+// Commits, deletes and frees come in every cycle, two returns of the free list
+// and two new write buffer rows in one cycle among them, while lookups of the
+// same keys go on.
+task automatic test_back_to_back();
+  int        keys;
+  int        during;
+  int        waits_before;
+  int        frames       [$];
+  int        late         [$];
+  int        news         [$];
+  int        esbs         [$];
+  bit [23:0] s_ids        [$];
+  bit [15:0] ox_ids       [$];
+
+  fresh_start();
+  valid_percent = 100;
+  ready_percent = 100;
+  set_tracker(100, 0, 0, 0);
+  keys = 96;
+  for (int i = 0; i < keys; i++) begin
+    bit [23:0] s_id;
+    s_id = s_id_of(i % SIDS);
+    s_ids.push_back(s_id);
+    ox_ids.push_back(fresh_ox(s_id, (i * 5) % SETS));
+    frames.push_back(push_frame(s_id, ox_ids[i], RX_ID_NONE, 1'b1, CLASS_CONTEXT));
+    while (send_queue.size() > 8) @(posedge clk);
+  end
+  wait_quiet("back to back");
+  foreach (frames[i]) esbs.push_back(int'(esb_of(frames[i])));
+
+  // four opens left unresolved
+  tracker_auto = 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    bit [23:0] s_id;
+    s_id = s_id_of(i % SIDS);
+    news.push_back(push_frame(
+                   s_id, fresh_ox(s_id, (i * 5 + 2) % SETS), RX_ID_NONE, 1'b1, CLASS_CONTEXT));
+  end
+  while (tracker_pending.size() < 4 || !tracker_pending[3].end_seen) @(posedge clk);
+
+  // every cycle a delete and a free, with the four commits first
+  waits_before = update_waits;
+  for (int i = 0; i < keys; i++) begin
+    script_t item;
+    item = delete_item(esb_set[esbs[i]], esb_place[esbs[i]], esb_in_cam[esbs[i]], esbs[i]);
+    item.free = 1'b1;
+    item.free_esb = 12'(esbs[i]);
+    if (i < 4) begin
+      item.commit = 1'b1;
+      item.keep   = i % 2 != 0;
+    end
+    script.push_back(item);
+  end
+  for (int i = 0; i < keys; i += 3) begin
+    late.push_back(push_frame(s_ids[i], ox_ids[i], RX_ID_NONE, 1'b0, CLASS_CONTEXT));
+  end
+  while (script.size() != 0) @(posedge clk);
+  tracker_auto = 1'b1;
+  wait_quiet("back to back");
+  if (update_waits == waits_before) fail("back to back: the unit never held an update back");
+
+  expect_result("back to back", news[0], XLU_OPEN, DROP_NONE);
+  during = late.size();
+  for (int i = 0; i < keys; i += 4) begin
+    late.push_back(push_frame(s_ids[i], ox_ids[i], RX_ID_NONE, 1'b0, CLASS_CONTEXT));
+  end
+  wait_quiet("back to back");
+  for (int i = during; i < late.size(); i++) begin
+    expect_result("back to back", late[i], XLU_NONE, DROP_NO_EXCHANGE);
+  end
+endtask
+
 // ---- Update storm --------------------------------------------------------------------
-// Deletes of current, released and random places as fast as the update rate
-// limit allows, with lookups offered every cycle. The write buffer must
+// Deletes of current, released and random places in most cycles, with
+// lookups offered every cycle. The write buffer must
 // neither overflow nor keep an update out of the RAM beyond its bound.
 int storm_percent = 50;
 
@@ -781,6 +911,7 @@ task automatic test_random(int frames, int resets_per_thousand);
     if (i % 1500 == 0) begin
       valid_percent = $urandom_range(100, 40);
       ready_percent = $urandom_range(100, 30);
+      end_delay_max = $urandom_range(1, 0) != 0 ? 12 : 60;
       case ((i / 1500) % 3)
         0: set_tracker(90, 1, 1, 2);
         1: set_tracker(80, 8, 6, 2);
@@ -812,8 +943,6 @@ initial begin
   if (!$value$plusargs("test=%s", test)) test = "all";
   if (!$value$plusargs("frames=%d", random_frames)) random_frames = 20000;
   void'($value$plusargs("storm=%d", storm_percent));
-  void'($value$plusargs("update_spacing=%d", update_spacing));
-  void'($value$plusargs("update_burst=%d", update_burst));
 
   cycle        = 0;
   errors       = 0;
@@ -852,11 +981,15 @@ initial begin
     test_stale();
     test_no_esb();
     test_end_then_reopen();
+    test_stalled_end();
+    test_back_to_back();
     test_storm(4000);
     storm_percent = 80;
     test_storm(4000);
   end
   if (test == "storm") test_storm(random_frames);
+  if (test == "stalled_end") test_stalled_end();
+  if (test == "back_to_back") test_back_to_back();
   if (test == "all" || test == "random") begin
     fresh_start();
     test_random(random_frames, 1);
@@ -875,6 +1008,7 @@ initial begin
   $display(
       "tb_cfx_xlookup: login changes %0d, random resets %0d, results with concurrent updates %0d",
       live_changes, resets_random, undo_matches);
+  $display("tb_cfx_xlookup: %0d cycles with an update held back", update_waits);
 
   if (test == "all" || test == "random") begin
     if (result_count[XLU_REPLACE] == 0 || refused_table == 0 || undo_matches == 0) begin
