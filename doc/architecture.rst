@@ -262,6 +262,14 @@ effect for every header pass that enters the index stage after it.
      - in
      - 1, 12
      - return an ESB index to the free list
+   * - ``s_end_valid``, ``s_end_frame``
+     - in
+     - 1, 16
+     - the tracker's write stage holds the end pass of this frame, with its commit and delete if it has them
+   * - ``s_update_ready``
+     - out
+     - 1
+     - commits, deletes, frees and end passes are taken in this cycle
    * - ``init_done``, ``busy``
      - out
      - 1, 1
@@ -275,6 +283,22 @@ plus the old ESB index, or ``NONE`` with a drop reason (``NO_EXCHANGE``,
 ``REFUSED``, ``NO_LOGIN``). A header pass whose set has an unresolved open or
 replace waits in the lookup until that one is resolved. Resolved inserts and
 deletes wait in a write buffer that later lookups read first.
+
+A context frame that ends the last sequence, and an ABTS frame, can delete the
+tag of its exchange, but only at its end pass in the tracker's write stage. A
+key header pass of the same set that follows such a frame waits until the
+tracker reports that frame's end pass, which comes with the delete if there
+is one, however long the tracker stalls before it. Up to four such frames are
+watched, and a fifth waits at issue.
+
+The tracker offers the commit, delete, free and end pass report of one
+operation together and holds its write stage until ``s_update_ready`` takes
+them. The ready is low until initialisation ends, while more than four of the
+eight write buffer rows were in use in the previous cycle, and while the free
+list's staging queue could not take two more returns. One offer adds at most
+two rows (an insert and a delete) and two staged returns (a free and an
+abandoned open), so neither queue can overflow at any update rate. The ready
+drives the tracker's stall, so it is an AND of three registers.
 
 3.4 Sequence tracker
 --------------------
@@ -615,10 +639,10 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - 
      - 
      - per-login open-sequence counters
-   * - ``m_commit_*``, ``m_delete_*``, ``m_free_*``
-     - out
+   * - ``m_commit_*``, ``m_delete_*``, ``m_free_*``, ``m_end_valid``, ``m_end_frame``, ``m_update_ready``
+     - out/in
      - 
-     - to the exchange lookup
+     - to the exchange lookup, held in the write stage until ready; the end pass of every frame is reported with its frame number
    * - ``s_host_valid``, ``s_host_ready``, ``s_host_opcode``, ``s_host_rx_id``, ``s_host_tag``, ``s_host_bufd``
      - in
      - 1, 1, 8, 12, 32, ``CFX_BUFD_W``

@@ -242,6 +242,9 @@ reclaim must be renamed there too.
    * - ``c_exchanges_exhausted``
      - exchange lookup
      - an open refused because no ESB index is free
+   * - ``c_update_wait``
+     - exchange lookup
+     - a commit, delete, free or end pass report held by the sequence tracker
    * - ``c_write_bursts_in_flight``
      - placement
      - 32 data write bursts in flight
@@ -521,8 +524,7 @@ wheel's for bit 1. These bounds are therefore exact.
 
 The proofs assume the rules below of the logic around each unit. Each rule is
 also an assertion of the unit's checker, so every simulation checks that the
-block keeps it. The staging rate of the ESB free list is the exception, and is
-a cover point.
+block keeps it.
 
 .. list-table::
    :header-rows: 1
@@ -533,7 +535,9 @@ a cover point.
    * - ``cfx_tracker_free_list``
      - An index is popped only while ``available`` is high and is returned only by its holder (``a_pop_available``, ``a_push_held``).
    * - ``cfx_xlookup_free``
-     - An index is taken only while ``ready_valid`` is high and is returned only by its holder, and two returns in one cycle carry different indices (``a_take_ready``, ``a_free_held``, ``a_return_held``, ``a_returns_distinct``). For the staging bound, two returns in one cycle follow a cycle with none.
+     - An index is taken only while ``ready_valid`` is high and is returned only by its holder, two returns in one cycle carry different indices, and returns come only while ``room`` is high (``a_take_ready``, ``a_free_held``, ``a_return_held``, ``a_returns_distinct``, ``a_return_room``). The exchange lookup keeps the last rule by holding back the tracker's updates.
+   * - ``cfx_xlookup_wbuf``
+     - Inserts and deletes come only while ``room`` is high, and the tag RAM port is granted only to a drain request and always to one while the buffer asks for priority (``a_wb_room``, ``a_wb_grant_request``, ``a_wb_drain_first``). Row data read from the RAM is free.
    * - ``cfx_uns_alloc``
      - The host moves ``UNS_CONSUMER`` only over reserved slots (``a_consume_reserved``). It may pass a slot whose descriptor is written before the fill has advanced ``UNS_PRODUCER``.
    * - ``cfx_timer_wheel``
@@ -585,10 +589,16 @@ no property failed on the design.
      - 10 s
    * - ``cfx_xlookup_free``
      - 16 ESBs, any index values
-     - no staging overflow under the staging rule
+     - no staging overflow with returns only while ``room`` is high
      - abc pdr
      - proved
      - 1 s
+   * - ``cfx_xlookup_wbuf``
+     - 16 sets, 8 rows
+     - no new row without a free one, no third conditional delete of a way before its row is read
+     - smtbmc yices, k-induction
+     - proved
+     - 6 s
    * - ``cfx_uns_alloc``
      - ring of 2, 4 or 8 slots, size fixed, consumer zero at reset
      - slots are reserved in ring order with the phase flipping at the wrap, a slot is never reserved again before the host consumes it, used slots never exceed the ring size less one, ready exactly while a slot is free, ``UNS_PRODUCER`` advances by one per fill, fill events follow their inputs

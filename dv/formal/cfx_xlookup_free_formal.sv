@@ -23,6 +23,7 @@ module cfx_xlookup_free_formal #(
   wire                  ready_valid;
   wire [`CFX_ESB_W-1:0] ready_esb;
   wire [   COUNT_W-1:0] free_count;
+  wire                  room;
   wire                  stage_overflow;
   wire                  busy;
 
@@ -39,6 +40,7 @@ module cfx_xlookup_free_formal #(
       .ready_esb     (ready_esb),
       .take          (take),
       .free_count    (free_count),
+      .room          (room),
       .stage_overflow(stage_overflow),
       .busy          (busy)
   );
@@ -56,25 +58,24 @@ module cfx_xlookup_free_formal #(
 
   // ---- Owners ----------------------------------------------------------------
   // An index is held from its take to its return. The user takes only a
-  // ready index, returns only indices it holds, and returns two in one
-  // cycle only after a cycle with none. The staging queue drains whatever the index
-  // values, so its bound is also checked with ownership left free, and then
-  // at a larger size.
+  // ready index, returns only indices it holds, and returns only while room
+  // is set. The staging queue drains whatever the index values, so its bound
+  // is also checked with ownership left free, and then at a larger size.
   reg [EXCHANGES-1:0] held_reg;
   reg [  COUNT_W-1:0] held_count_reg;
-  reg                 returned_any_reg;
+  reg                 returned_two_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       held_reg         <= {EXCHANGES{1'b0}};
       held_count_reg   <= {COUNT_W{1'b0}};
-      returned_any_reg <= 1'b0;
+      returned_two_reg <= 1'b0;
     end else begin
       if (free_valid) held_reg[free_esb[EXCH_LOG2-1:0]] <= 1'b0;
       if (return_valid) held_reg[return_esb[EXCH_LOG2-1:0]] <= 1'b0;
       if (take) held_reg[ready_esb[EXCH_LOG2-1:0]] <= 1'b1;
       held_count_reg   <= held_count_reg + take - free_valid - return_valid;
-      returned_any_reg <= free_valid || return_valid;
+      returned_two_reg <= free_valid && return_valid;
     end
   end
 
@@ -86,7 +87,7 @@ module cfx_xlookup_free_formal #(
       if (OWNERSHIP && return_valid)
         assume (return_esb < EXCHANGES && held_reg[return_esb[EXCH_LOG2-1:0]]);
       if (OWNERSHIP && free_valid && return_valid) assume (free_esb != return_esb);
-      if (free_valid && return_valid) assume (!returned_any_reg);
+      if (free_valid || return_valid) assume (room);
     end
   end
 
@@ -119,6 +120,7 @@ module cfx_xlookup_free_formal #(
       c_ram_refill : cover (OWNERSHIP && dut.reading_reg);
       c_refill_wait : cover (OWNERSHIP && wait_reg == REFILL_BOUND);
       c_two_returns : cover (free_valid && return_valid);
+      c_two_returns_twice : cover (free_valid && return_valid && returned_two_reg);
     end
   end
 

@@ -12,6 +12,7 @@ FORMAL_TIMEOUT ?= 240
 FORMAL_JOBS := cfx_fifo:depth2 cfx_fifo:depth4 cfx_fifo:cover \
                cfx_tracker_free_list:prove cfx_tracker_free_list:cover \
                cfx_xlookup_free:ownership cfx_xlookup_free:rate cfx_xlookup_free:cover \
+               cfx_xlookup_wbuf:proof cfx_xlookup_wbuf:cover \
                cfx_uns_alloc:prove cfx_uns_alloc:cover \
                cfx_axi_arbiter:count2 cfx_axi_arbiter:count3 cfx_axi_arbiter:cover \
                cfx_timer_wheel:ownership cfx_timer_wheel:bound cfx_timer_wheel:cover \
