@@ -761,7 +761,10 @@ their sequence is discarding, and frames refused at a limit. The highest value
 is kept as frames are counted, and a SEQ_CNT ahead of it (section 8.3) replaces
 it, so a run of gaps can carry it around the counter range. A refused frame
 therefore moves it even while another sequence of the exchange is open, and a
-later frame of another SEQ_ID behind it is stale.
+later frame of another SEQ_ID behind it is stale. Frames dropped because their
+exchange is discarding, aborting or ended are not counted, so under Discard
+Exchange the value stays at the frames counted until the exchange was
+discarded.
 
 An exchange also keeps one refused SEQ_ID (section 8.1). A later frame of that
 SEQ_ID without the start flag belongs to the refused sequence. It is never
