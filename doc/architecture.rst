@@ -1266,11 +1266,11 @@ is built from the modules below, in the order a frame passes through them.
    * - Module
      - Holds
    * - ``cfx_tx_queue``
-     - 32 waiting commands (one ``cfx_ram_sp`` of 32 x 512 bits), exchange order in flops
+     - 32 waiting commands (one ``cfx_ram_sp`` of 32 x 512 bits), exchange order, read-ahead state and the age matrix in flops
    * - ``cfx_tx_sched``
      - 16 slots in flops, start operation, stop match, login limit, frame choice
    * - ``cfx_tx_context``
-     - 48 sequence contexts in flops, frame results, end operation
+     - 48 sequence contexts in flops, frame results, segment of each exchange, end operation
    * - ``cfx_tx_fetch``
      - buffer row reservation, AXI read bursts, frame record and realignment job queues
    * - ``cfx_tx_align``
@@ -1322,7 +1322,7 @@ sequencer and the sequence tracker.
    * - ``tx_active_count``, ``tx_waiting_count``
      - out
      - 5, 6
-     - active sequences (slots in use) and commands waiting for a slot
+     - slots in use and commands held that have not started
    * - ``busy``
      - out
      - 1
@@ -1343,17 +1343,47 @@ context (32 and 48 comparators). The one match becomes the new entry's
 predecessor and loses its tail. When an entry is handed over, its tail bit
 passes to its context, and an entry that waits behind it then waits for that
 context. A context releases the entry behind it when its end operation is
-accepted or its start is refused. An entry is eligible when it is valid, not
+accepted or its start is refused. An entry can start when it is valid, not
 yet chosen and waits for nothing. Sequences of one exchange therefore start in
 command order, each only after the end operation of the one before was
 accepted, and a waiting entry never blocks the entries of other exchanges.
 
-The oldest eligible entry is chosen, one at a time, and only when a slot and a
-context are free, so free slots go to the commands that can start in ring
-order. An age matrix of 32 by 32 flops keeps the order: on arrival an entry's
-row is set to the entries held, and its column is cleared in every row. The chosen entry is read from the RAM and handed
-to a slot two cycles later. Commands are not taken while an entry is being
-read or handed over, because the RAM has one port.
+An entry that waits for a context can be handed over early, to read its frame
+ahead, when that context has chosen every frame, is sending and is neither
+stopped, failed nor refused. The early hand-over takes a slot and a new
+context but sends no start. The slot chooses the single frame of the command,
+whose payload is then read while the sequence before it still sends, and the
+slot is released again (parked). The entry keeps its place in the queue and
+records its context. Once the context ahead has ended, the entry starts: it is
+handed to a slot with its own context and nothing left to choose, and its
+start operation follows the end before it as without the read ahead. Because
+the context of an early entry has chosen all its frames once parked, the next
+command of the exchange can go early behind it, so an exchange can have
+several frames read ahead. An early hand-over is made only for a command that
+fits one frame of the segment of its exchange. The segment is kept in the
+context as bits 11:6 of its value, from the start answer or from the context
+ahead, so a segment that is not a multiple of 64 bytes is rounded down for
+this test. A command that does not fit goes back to its entry and waits for
+its start. An early hand-over is made only in a cycle without a start answer,
+because both write the same-login flags (section 3.12.3).
+
+Entries are handed over on two paths. The RAM path reads the command for a
+start of an entry that read nothing ahead and for an early hand-over, one
+entry every three cycles. The start of a parked entry needs no RAM read,
+because its tag and RX_ID are in flops, and has a path of its own at one entry
+per cycle. Of the entries that either path can take in a cycle, the oldest is
+taken, so free slots go to the commands that can start in ring order. An age
+matrix of 32 by 32 flops keeps the order: on arrival an entry's row is set to
+the entries held, and its column is cleared in every row. A command is
+eligible only when the resources of its hand-over are free: a slot for the
+start of a parked entry, a slot, a context and the start register for any
+other start, and two free slots and a context for an early hand-over. While a
+frame read ahead waits for its start answer (section 3.12.5), every hand-over
+but the start of a parked entry also needs two free slots. The last slot is
+kept for those starts, because the frame builder cannot pass the waiting frame
+and every other slot may be waiting for room behind it. The chosen entry is
+read from the RAM and handed to a slot two cycles later. Commands are not taken
+while an entry is being read or handed over, because the RAM has one port.
 
 3.12.2 Slots and sequence contexts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1363,13 +1393,14 @@ what the frame choice needs and is given back once the last frame of the
 sequence has been chosen. The context holds what the frames and the end
 operation need and is kept until the end operation is accepted. A sequence is
 active while it holds a slot and retired from the release of its slot to its
-end operation. At most 16 sequences are active and at most 48 are active or
-retired, so up to 32 sequences can have all their frames chosen and still
-wait for their read data or for the MAC. ``tx_active_count`` and bits 4:0 of
-``TX_STATUS`` count active sequences only.
+end operation. At most 16 sequences are active and at most 48 are active,
+retired or parked, so up to 32 sequences can have all their frames chosen and
+still wait for their read data or for the MAC. ``tx_active_count`` and bits
+4:0 of ``TX_STATUS`` count slots in use, an early hand-over included.
 
 A ``SEND_SEQUENCE`` slot sends its start operation and waits for the answer.
-A refused start frees the slot and the context without an end operation. An
+A refused start frees the slot, and the context without an end operation once
+no frame read ahead for it is left in the pipeline. An
 accepted start brings the SEQ_ID, first SEQ_CNT, OX_ID, D_ID, login slot,
 concurrent-sequence limit and frame size. The SEQ_CNT of each later frame is
 one more than that of the frame before, modulo 65,536, so the normal and the
@@ -1389,7 +1420,7 @@ The fields of both tables are flops. They are listed below.
    * - slot (16)
      - state, context, RX_ID, SEQ_ID, remaining length (24 bits), next host address, next SEQ_CNT, next Parameter, segment, login slot and limit, stop flags, same-login row
    * - context (48)
-     - header fields, tag, flags, first and last SEQ_CNT sent, data bytes sent, login slot, frames in the pipeline, sending, stopped, failed, dropped and retired flags
+     - header fields, tag, flags, first and last SEQ_CNT sent, data bytes sent, login slot, segment bits 11:6, frames in the pipeline, sending, stopped, failed, dropped, retired, chosen, held and refused flags
 
 The remaining length is counted down by the length of each frame, so no
 divide is needed. Frame records carry the context, not the slot, so a frame
@@ -1399,7 +1430,8 @@ chosen before its slot was released is built from the right fields.
 ^^^^^^^^^^^^^^^^^^^
 
 A slot is eligible when its start was accepted, it has data left, it is not
-stopped or failed and its login allows it to send. The choice is round-robin
+stopped or failed and its login allows it to send. A slot handed over early
+is eligible for its single frame without these checks. The choice is round-robin
 from the slot after the last one chosen. The chosen slot's fields are
 registered in the next cycle, and in the third cycle the frame is formed, its
 record is queued for fetch and the slot is advanced. A choice is made at most
@@ -1418,6 +1450,13 @@ number of sending contexts in the row is registered, and a slot that is not
 yet sending is eligible only while that number is below the login's limit (a
 limit of 0 counts as 1). A slot answered in a cycle is not eligible in the
 next, because its row is written in that cycle. Single frames are not counted.
+A context handed over early is marked sending at once and takes the login of
+the context ahead, and its column is written in the rows of the other slots in
+that cycle. Its exchange therefore counts without a gap from the first choice
+of the sequence before it, which is still sending, to the end of the early
+one, and its frame reaches the MAC only after that sequence ended. Other slots
+of the login see both contexts until the first ends, so they may wait a little
+longer than the limit requires, never less.
 
 3.12.4 Fetch and buffer
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1446,7 +1485,11 @@ reads take the other cycles.
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The frame builder takes the frame record at the head of its queue when the
-frame is complete in the buffer. A frame with a read error, and every frame of
+frame is complete in the buffer and its context is not held. A context handed
+over early is held until its start answer or refusal, so a frame read ahead
+waits at the head of the queue for its start, which follows the end of every
+earlier frame of its exchange. The SEQ_CNT of the first frame of a sequence is
+taken from the context there, because the slot chose it before the answer. A frame with a read error, and every frame of
 a stopped or failed sequence, is dropped there together with its rows. Any
 other frame gets its header from the fields of its context. The header is
 queued in a two-entry queue, and the rows are read into a four-row queue. The header fields of sequence frames are set as
@@ -1487,8 +1530,10 @@ without an idle cycle.
 A retired sequence ends when none of its frames is left in the pipeline, that
 is once its last frame was accepted by the MAC or dropped. Ready contexts are
 taken round-robin into the end register, one per cycle while the tracker
-accepts them. The status is 1 (read error) when a frame was dropped for a read
-error, 2 (stopped) when the sequence was stopped while it still had frames to
+accepts them. A context whose start was refused after its frame was read
+ahead drops that frame like a stopped one, reports no read error, and is freed
+without an end operation once the frame has left the pipeline. The status is 1
+(read error) when a frame was dropped for a read error, 2 (stopped) when the sequence was stopped while it still had frames to
 choose or a frame was dropped after the stop, and 0 otherwise. The last
 SEQ_CNT is the one of the last frame sent, or the first minus one when none
 was sent, and the byte count is the data bytes sent. A single frame reports
@@ -1518,8 +1563,9 @@ is in any queue or a read is outstanding. The clock enable of the unit is
 
 ``make test-tx_rate`` and ``make test-tx_rate_small`` measure the MAC rate
 with a read latency of 128 cycles, an always-ready MAC and AXI port, and the
-MAC held while the buffer fills. Multi-frame sequences run on 16 exchanges and
-single-frame sequences on 64. The results are listed below.
+MAC held while the buffer fills. Multi-frame sequences run on 16 exchanges,
+single-frame sequences of 128 bytes on 16 exchanges with 40 queued on each,
+and all single-frame sizes on 64 exchanges. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1539,6 +1585,12 @@ single-frame sequences on 64. The results are listed below.
    * - sequences of 256-byte frames
      - offset 13
      - 1.000
+   * - single-frame sequences of 128 bytes, 16 exchanges
+     - 32-byte aligned
+     - 1.000
+   * - single-frame sequences of 128 bytes, 16 exchanges
+     - offset 13
+     - 1.000
    * - single-frame sequences of 2,112 bytes
      - 32-byte aligned
      - 1.000
@@ -1558,11 +1610,16 @@ single-frame sequences on 64. The results are listed below.
      - offset 13
      - 1.000
 
-An exchange has at most one sequence in flight, and its next sequence starts
-only after the end operation of the one before. Single-frame sequences of 128
-bytes therefore need about 30 exchanges with commands waiting to cover the
-read latency. On 16 exchanges they reach 0.51 transfers per cycle, and on 32
-exchanges 0.99.
+An exchange starts its next sequence only after the end operation of the one
+before, so without the read ahead single-frame sequences of 128 bytes needed
+about 30 exchanges with commands waiting to cover the read latency (0.51
+transfers per cycle on 16 exchanges). With the read ahead the payload of the
+next sequences of an exchange is read while the one before sends, and 16
+exchanges reach the full rate. A single exchange is still bounded by the round
+trip of its end and start operations, because its next frame waits for its
+start answer. The read ahead adds 558 flops to the unit (21,403 against 20,845
+in a Yosys count of the elaborated unit before mapping), most of them the
+segment bits of the contexts and the context index of each queue entry.
 
 The unit was also synthesized alone by the flow of ``make synth``, with
 ``TOP`` and ``DESIGN_NAME`` set to ``cfx_tx`` and the RAMs on fakeram7 macros,

@@ -59,6 +59,7 @@ module cfx_tx_checker (
 
     // ---- Sequence contexts ---------------------------------------------------
     input logic [  47:0] context_used,
+    input logic [  47:0] context_started,
     input logic [7151:0] context_static,
     input logic [ 575:0] context_rx_id,
     input logic          end_in_flight
@@ -76,7 +77,7 @@ module cfx_tx_checker (
     context_frame_only[k] = context_static[k*STATIC_W+STATIC_W-1];
   end
 
-  // two sequence contexts of one exchange
+  // two started sequence contexts of one exchange
   function automatic logic exchange_twice(logic [47:0] used, logic [47:0] frame_only,
                                           logic [575:0] rx_id);
     for (int k = 0; k < CONTEXTS; k++) begin
@@ -182,7 +183,7 @@ module cfx_tx_checker (
   // ---- Sequence contexts ---------------------------------------------------------
   a_one_sequence_per_exchange :
   assert property (@(posedge clk) disable iff (rst) !exchange_twice(
-      context_used, context_frame_only, context_rx_id
+      context_started, context_frame_only, context_rx_id
   ));
 
   a_end_after_last_frame :

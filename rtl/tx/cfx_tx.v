@@ -98,87 +98,105 @@ module cfx_tx #(
 );
 
   // ---- Queue to slots ------------------------------------------------------------
-  wire                                    slot_available;
-  wire                                    dispatch_valid;
-  wire                                    dispatch_ready;
-  wire [                  `CFX_CMD_W-1:0] dispatch_data;
-  wire [           `CFX_TX_CONTEXT_W-1:0] dispatch_context;
-  wire                                    retire_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] retire_context;
-  wire                                    refuse_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] refuse_context;
-  wire [               `CFX_TX_ENTRY_W:0] held_count;
-  wire                                    queue_busy;
+  wire                                          slot_one;
+  wire                                          slot_two;
+  wire                                          start_free;
+  wire                                          dispatch_early;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] dispatch_pred;
+  wire                                          final_valid;
+  wire                                          final_ready;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] final_context;
+  wire [                        `CFX_ESB_W-1:0] final_rx_id;
+  wire [                                  31:0] final_tag;
+  wire                                          park_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] park_context;
+  wire                                          dispatch_valid;
+  wire                                          dispatch_ready;
+  wire [                        `CFX_CMD_W-1:0] dispatch_data;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] dispatch_context;
+  wire                                          retire_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] retire_context;
+  wire                                          refuse_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] refuse_context;
+  wire                                          queue_busy;
 
   // ---- Slots to sequence contexts ---------------------------------------------------
-  wire                                    context_free;
-  wire [           `CFX_TX_CONTEXT_W-1:0] free_context;
-  wire                                    alloc_valid;
-  wire [                  `CFX_TXS_W-1:0] alloc_static;
-  wire [                            31:0] alloc_tag;
-  wire [                            15:0] alloc_seq_cnt;
-  wire                                    answer_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] answer_context;
-  wire                                    answer_stop;
-  wire                                    stop_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] stop_context;
-  wire                                    sending_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] sending_context;
-  wire                                    push_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] push_context;
-  wire                                    release_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] release_context;
-  wire                                    release_unfinished;
-  wire [            `CFX_TX_CONTEXTS-1:0] context_failed;
-  wire [            `CFX_TX_CONTEXTS-1:0] context_sending;
-  wire [            `CFX_TX_CONTEXTS-1:0] context_login_valid;
-  wire [`CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login;
-  wire [ `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id;
-  wire                                    context_busy;
+  wire                                          context_free;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] free_context;
+  wire                                          alloc_valid;
+  wire [                        `CFX_TXS_W-1:0] alloc_static;
+  wire [                                  31:0] alloc_tag;
+  wire [                                  15:0] alloc_seq_cnt;
+  wire                                          alloc_early;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] alloc_pred;
+  wire [                 `CFX_TX_SEGMENT_W-1:0] answer_segment;
+  wire                                          answer_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] answer_context;
+  wire                                          answer_stop;
+  wire                                          stop_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] stop_context;
+  wire                                          sending_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] sending_context;
+  wire                                          push_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] push_context;
+  wire                                          release_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] release_context;
+  wire                                          release_unfinished;
+  wire [                  `CFX_TX_CONTEXTS-1:0] context_failed;
+  wire [                  `CFX_TX_CONTEXTS-1:0] context_sending;
+  wire [                  `CFX_TX_CONTEXTS-1:0] context_login_valid;
+  wire [      `CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login;
+  wire [       `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id;
+  wire [                  `CFX_TX_CONTEXTS-1:0] context_early;
+  wire [`CFX_TX_CONTEXTS*`CFX_TX_SEGMENT_W-1:0] context_segment;
+  wire [                  `CFX_TX_CONTEXTS-1:0] context_hold;
+  wire                                          hold_any;
+  wire [                                  15:0] frame_first_seq_cnt;
+  wire                                          context_busy;
 
   // ---- Scheduler to fetch ----------------------------------------------------------
-  wire                                    frame_valid;
-  wire                                    frame_ready;
-  wire [                  `CFX_TXD_W-1:0] frame_data;
-  wire                                    start_valid;
-  wire                                    end_valid;
-  wire                                    sched_busy;
+  wire                                          frame_valid;
+  wire                                          frame_ready;
+  wire [                        `CFX_TXD_W-1:0] frame_data;
+  wire                                          start_valid;
+  wire                                          end_valid;
+  wire                                          sched_busy;
 
   // ---- Fetch, realignment and buffer --------------------------------------------------
-  wire                                    ar_valid;
-  wire                                    job_valid;
-  wire                                    job_ready;
-  wire [                  `CFX_TXJ_W-1:0] job_data;
-  wire                                    record_valid;
-  wire                                    record_ready;
-  wire [                  `CFX_TXF_W-1:0] record_data;
-  wire                                    done_valid;
-  wire                                    done_ready;
-  wire                                    done_error;
-  wire                                    row_write;
-  wire [               2*`CFX_BEAT_W-1:0] row_data;
-  wire                                    read_valid;
-  wire                                    read_ready;
-  wire [               `CFX_TX_ROW_W-1:0] read_row;
-  wire                                    read_data_valid;
-  wire [               2*`CFX_BEAT_W-1:0] read_data;
-  wire [        `CFX_TX_FRAME_ROWS_W-1:0] rows_released;
-  wire                                    fetch_busy;
-  wire                                    align_busy;
+  wire                                          ar_valid;
+  wire                                          job_valid;
+  wire                                          job_ready;
+  wire [                        `CFX_TXJ_W-1:0] job_data;
+  wire                                          record_valid;
+  wire                                          record_ready;
+  wire [                        `CFX_TXF_W-1:0] record_data;
+  wire                                          done_valid;
+  wire                                          done_ready;
+  wire                                          done_error;
+  wire                                          row_write;
+  wire [                     2*`CFX_BEAT_W-1:0] row_data;
+  wire                                          read_valid;
+  wire                                          read_ready;
+  wire [                     `CFX_TX_ROW_W-1:0] read_row;
+  wire                                          read_data_valid;
+  wire [                     2*`CFX_BEAT_W-1:0] read_data;
+  wire [              `CFX_TX_FRAME_ROWS_W-1:0] rows_released;
+  wire                                          fetch_busy;
+  wire                                          align_busy;
 
   // ---- Frame builder -------------------------------------------------------------------
-  wire [           `CFX_TX_CONTEXT_W-1:0] frame_context;
-  wire [                  `CFX_TXS_W-1:0] frame_static;
-  wire [            `CFX_TX_CONTEXTS-1:0] context_drop;
-  wire                                    sent_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] sent_context;
-  wire [                            11:0] sent_length;
-  wire [                            15:0] sent_seq_cnt;
-  wire                                    drop_valid;
-  wire [           `CFX_TX_CONTEXT_W-1:0] drop_context;
-  wire                                    drop_error;
-  wire                                    tx_valid;
-  wire                                    frame_busy;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] frame_context;
+  wire [                        `CFX_TXS_W-1:0] frame_static;
+  wire [                  `CFX_TX_CONTEXTS-1:0] context_drop;
+  wire                                          sent_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] sent_context;
+  wire [                                  11:0] sent_length;
+  wire [                                  15:0] sent_seq_cnt;
+  wire                                          drop_valid;
+  wire [                 `CFX_TX_CONTEXT_W-1:0] drop_context;
+  wire                                          drop_error;
+  wire                                          tx_valid;
+  wire                                          frame_busy;
 
   // ---- Command queue -------------------------------------------------------------------
   cfx_tx_queue queue (
@@ -187,17 +205,30 @@ module cfx_tx #(
       .s_cmd_valid     (s_cmd_valid),
       .s_cmd_ready     (s_cmd_ready),
       .s_cmd_data      (s_cmd_data),
-      .slot_available  (slot_available),
+      .slot_one        (slot_one),
+      .slot_two        (slot_two),
+      .start_free      (start_free),
+      .context_free    (context_free),
+      .hold_any        (hold_any),
       .m_dispatch_valid(dispatch_valid),
       .m_dispatch_ready(dispatch_ready),
       .m_dispatch_data (dispatch_data),
+      .m_dispatch_early(dispatch_early),
+      .m_dispatch_pred (dispatch_pred),
+      .m_final_valid   (final_valid),
+      .m_final_ready   (final_ready),
+      .m_final_context (final_context),
+      .m_final_rx_id   (final_rx_id),
       .dispatch_context(dispatch_context),
       .context_rx_id   (context_rx_id),
+      .context_early   (context_early),
+      .context_segment (context_segment),
+      .s_park_valid    (park_valid),
+      .s_park_context  (park_context),
       .s_retire_valid  (retire_valid),
       .s_retire_context(retire_context),
       .s_refuse_valid  (refuse_valid),
       .s_refuse_context(refuse_context),
-      .held_count      (held_count),
       .waiting_count   (tx_waiting_count),
       .busy            (queue_busy)
   );
@@ -208,10 +239,19 @@ module cfx_tx #(
   ) sched (
       .clk                 (clk),
       .rst                 (rst),
-      .slot_available      (slot_available),
+      .slot_one            (slot_one),
+      .slot_two            (slot_two),
+      .start_free          (start_free),
       .s_dispatch_valid    (dispatch_valid),
       .s_dispatch_ready    (dispatch_ready),
       .s_dispatch_data     (dispatch_data),
+      .s_dispatch_early    (dispatch_early),
+      .s_dispatch_pred     (dispatch_pred),
+      .s_final_valid       (final_valid),
+      .s_final_ready       (final_ready),
+      .s_final_context     (final_context),
+      .s_final_rx_id       (final_rx_id),
+      .final_tag           (final_tag),
       .dispatch_context    (dispatch_context),
       .m_refuse_valid      (refuse_valid),
       .m_refuse_context    (refuse_context),
@@ -232,14 +272,18 @@ module cfx_tx #(
       .s_stop_rx_id        (s_stop_rx_id),
       .s_stop_seq_id       (s_stop_seq_id),
       .context_free        (context_free),
+      .hold_any            (hold_any),
       .free_context        (free_context),
       .m_alloc_valid       (alloc_valid),
       .m_alloc_static      (alloc_static),
       .m_alloc_tag         (alloc_tag),
       .m_alloc_seq_cnt     (alloc_seq_cnt),
+      .m_alloc_early       (alloc_early),
+      .m_alloc_pred        (alloc_pred),
       .m_answer_valid      (answer_valid),
       .m_answer_context    (answer_context),
       .m_answer_stop       (answer_stop),
+      .m_answer_segment    (answer_segment),
       .m_stop_valid        (stop_valid),
       .m_stop_context      (stop_context),
       .m_sending_valid     (sending_valid),
@@ -249,6 +293,8 @@ module cfx_tx #(
       .m_release_valid     (release_valid),
       .m_release_context   (release_context),
       .m_release_unfinished(release_unfinished),
+      .m_park_valid        (park_valid),
+      .m_park_context      (park_context),
       .context_failed      (context_failed),
       .context_sending     (context_sending),
       .context_login_valid (context_login_valid),
@@ -270,6 +316,10 @@ module cfx_tx #(
       .s_alloc_static      (alloc_static),
       .s_alloc_tag         (alloc_tag),
       .s_alloc_seq_cnt     (alloc_seq_cnt),
+      .final_context       (final_context),
+      .final_tag           (final_tag),
+      .s_alloc_early       (alloc_early),
+      .s_alloc_pred        (alloc_pred),
       .s_answer_valid      (answer_valid),
       .s_answer_context    (answer_context),
       .s_answer_d_id       (s_started_d_id),
@@ -278,6 +328,7 @@ module cfx_tx #(
       .s_answer_seq_cnt    (s_started_seq_cnt),
       .s_answer_login      (s_started_login_slot),
       .s_answer_stop       (answer_stop),
+      .s_answer_segment    (answer_segment),
       .s_refuse_valid      (refuse_valid),
       .s_refuse_context    (refuse_context),
       .s_stop_valid        (stop_valid),
@@ -289,9 +340,13 @@ module cfx_tx #(
       .s_release_valid     (release_valid),
       .s_release_context   (release_context),
       .s_release_unfinished(release_unfinished),
+      .s_park_valid        (park_valid),
+      .s_park_context      (park_context),
       .frame_context       (frame_context),
       .frame_static        (frame_static),
+      .frame_first_seq_cnt (frame_first_seq_cnt),
       .context_drop        (context_drop),
+      .context_hold        (context_hold),
       .s_sent_valid        (sent_valid),
       .s_sent_context      (sent_context),
       .s_sent_length       (sent_length),
@@ -321,6 +376,9 @@ module cfx_tx #(
       .context_login_valid (context_login_valid),
       .context_login       (context_login),
       .context_rx_id       (context_rx_id),
+      .context_early       (context_early),
+      .context_segment     (context_segment),
+      .hold_any            (hold_any),
       .busy                (context_busy)
   );
 
@@ -382,52 +440,54 @@ module cfx_tx #(
 
   // ---- Frame builder -------------------------------------------------------------------
   cfx_tx_frame frame (
-      .clk              (clk),
-      .rst              (rst),
-      .cfg_port_id      (cfg_port_id),
-      .s_record_valid   (record_valid),
-      .s_record_ready   (record_ready),
-      .s_record_data    (record_data),
-      .s_done_valid     (done_valid),
-      .s_done_ready     (done_ready),
-      .s_done_error     (done_error),
-      .frame_context    (frame_context),
-      .frame_static     (frame_static),
-      .context_drop     (context_drop),
-      .m_read_valid     (read_valid),
-      .m_read_ready     (read_ready),
-      .m_read_row       (read_row),
-      .s_read_valid     (read_data_valid),
-      .s_read_data      (read_data),
-      .rows_released    (rows_released),
-      .m_sent_valid     (sent_valid),
-      .m_sent_context   (sent_context),
-      .m_sent_length    (sent_length),
-      .m_sent_seq_cnt   (sent_seq_cnt),
-      .m_drop_valid     (drop_valid),
-      .m_drop_context   (drop_context),
-      .m_drop_error     (drop_error),
-      .m_tx_valid       (tx_valid),
-      .m_tx_ready       (m_tx_ready),
-      .m_tx_header      (m_tx_header),
-      .m_tx_r_ctl       (m_tx_r_ctl),
-      .m_tx_d_id        (m_tx_d_id),
-      .m_tx_cs_ctl      (m_tx_cs_ctl),
-      .m_tx_s_id        (m_tx_s_id),
-      .m_tx_type        (m_tx_type),
-      .m_tx_f_ctl       (m_tx_f_ctl),
-      .m_tx_seq_id      (m_tx_seq_id),
-      .m_tx_df_ctl      (m_tx_df_ctl),
-      .m_tx_seq_cnt     (m_tx_seq_cnt),
-      .m_tx_ox_id       (m_tx_ox_id),
-      .m_tx_rx_id       (m_tx_rx_id),
-      .m_tx_parameter   (m_tx_parameter),
-      .m_tx_flags       (m_tx_flags),
-      .m_tx_sof_initiate(m_tx_sof_initiate),
-      .m_tx_data        (m_tx_data),
-      .m_tx_bytes       (m_tx_bytes),
-      .m_tx_last        (m_tx_last),
-      .busy             (frame_busy)
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_port_id        (cfg_port_id),
+      .s_record_valid     (record_valid),
+      .s_record_ready     (record_ready),
+      .s_record_data      (record_data),
+      .s_done_valid       (done_valid),
+      .s_done_ready       (done_ready),
+      .s_done_error       (done_error),
+      .frame_context      (frame_context),
+      .frame_static       (frame_static),
+      .frame_first_seq_cnt(frame_first_seq_cnt),
+      .context_drop       (context_drop),
+      .context_hold       (context_hold),
+      .m_read_valid       (read_valid),
+      .m_read_ready       (read_ready),
+      .m_read_row         (read_row),
+      .s_read_valid       (read_data_valid),
+      .s_read_data        (read_data),
+      .rows_released      (rows_released),
+      .m_sent_valid       (sent_valid),
+      .m_sent_context     (sent_context),
+      .m_sent_length      (sent_length),
+      .m_sent_seq_cnt     (sent_seq_cnt),
+      .m_drop_valid       (drop_valid),
+      .m_drop_context     (drop_context),
+      .m_drop_error       (drop_error),
+      .m_tx_valid         (tx_valid),
+      .m_tx_ready         (m_tx_ready),
+      .m_tx_header        (m_tx_header),
+      .m_tx_r_ctl         (m_tx_r_ctl),
+      .m_tx_d_id          (m_tx_d_id),
+      .m_tx_cs_ctl        (m_tx_cs_ctl),
+      .m_tx_s_id          (m_tx_s_id),
+      .m_tx_type          (m_tx_type),
+      .m_tx_f_ctl         (m_tx_f_ctl),
+      .m_tx_seq_id        (m_tx_seq_id),
+      .m_tx_df_ctl        (m_tx_df_ctl),
+      .m_tx_seq_cnt       (m_tx_seq_cnt),
+      .m_tx_ox_id         (m_tx_ox_id),
+      .m_tx_rx_id         (m_tx_rx_id),
+      .m_tx_parameter     (m_tx_parameter),
+      .m_tx_flags         (m_tx_flags),
+      .m_tx_sof_initiate  (m_tx_sof_initiate),
+      .m_tx_data          (m_tx_data),
+      .m_tx_bytes         (m_tx_bytes),
+      .m_tx_last          (m_tx_last),
+      .busy               (frame_busy)
   );
 
   // ---- Outputs -------------------------------------------------------------------------
@@ -438,9 +498,5 @@ module cfx_tx #(
   assign m_tx_valid = tx_valid && !rst;
   assign tx_frame = sent_valid && !rst;
   assign busy = queue_busy || sched_busy || context_busy || fetch_busy || align_busy || frame_busy;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_count = &{1'b0, held_count};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

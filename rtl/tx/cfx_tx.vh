@@ -15,6 +15,7 @@
 `define CFX_TX_ROW_COUNT_W      9
 `define CFX_TX_FRAME_ROWS_W     6
 `define CFX_TX_RAW_BEATS_W      7
+`define CFX_TX_SEGMENT_W        6
 
 // ---- End status ---------------------------------------------------------------
 `define CFX_TX_STATUS_W         8

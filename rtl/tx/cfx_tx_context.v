@@ -15,6 +15,10 @@ module cfx_tx_context (
     input  wire [       `CFX_TXS_W-1:0] s_alloc_static,
     input  wire [                 31:0] s_alloc_tag,
     input  wire [                 15:0] s_alloc_seq_cnt,
+    input  wire [`CFX_TX_CONTEXT_W-1:0] final_context,
+    output wire [                 31:0] final_tag,
+    input  wire                         s_alloc_early,
+    input  wire [`CFX_TX_CONTEXT_W-1:0] s_alloc_pred,
 
     // ---- Start answer and refusal ------------------------------------------------
     input wire                         s_answer_valid,
@@ -25,6 +29,7 @@ module cfx_tx_context (
     input wire [                 15:0] s_answer_seq_cnt,
     input wire [      `CFX_SLOT_W-1:0] s_answer_login,
     input wire                         s_answer_stop,
+    input wire [`CFX_TX_SEGMENT_W-1:0] s_answer_segment,
     input wire                         s_refuse_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_refuse_context,
 
@@ -38,11 +43,15 @@ module cfx_tx_context (
     input wire                         s_release_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_release_context,
     input wire                         s_release_unfinished,
+    input wire                         s_park_valid,
+    input wire [`CFX_TX_CONTEXT_W-1:0] s_park_context,
 
     // ---- Frame builder -----------------------------------------------------------
     input  wire [`CFX_TX_CONTEXT_W-1:0] frame_context,
     output wire [       `CFX_TXS_W-1:0] frame_static,
+    output wire [                 15:0] frame_first_seq_cnt,
     output wire [ `CFX_TX_CONTEXTS-1:0] context_drop,
+    output wire [ `CFX_TX_CONTEXTS-1:0] context_hold,
     input  wire                         s_sent_valid,
     input  wire [`CFX_TX_CONTEXT_W-1:0] s_sent_context,
     input  wire [                 11:0] s_sent_length,
@@ -71,12 +80,15 @@ module cfx_tx_context (
     output wire [`CFX_TX_CONTEXT_W-1:0] m_retire_context,
 
     // ---- Table state -------------------------------------------------------------
-    output wire [            `CFX_TX_CONTEXTS-1:0] context_failed,
-    output wire [            `CFX_TX_CONTEXTS-1:0] context_sending,
-    output wire [            `CFX_TX_CONTEXTS-1:0] context_login_valid,
-    output wire [`CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login,
-    output wire [ `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id,
-    output wire                                    busy
+    output wire [                  `CFX_TX_CONTEXTS-1:0] context_failed,
+    output wire [                  `CFX_TX_CONTEXTS-1:0] context_sending,
+    output wire [                  `CFX_TX_CONTEXTS-1:0] context_login_valid,
+    output wire [      `CFX_TX_CONTEXTS*`CFX_SLOT_W-1:0] context_login,
+    output wire [       `CFX_TX_CONTEXTS*`CFX_ESB_W-1:0] context_rx_id,
+    output wire [                  `CFX_TX_CONTEXTS-1:0] context_early,
+    output wire [`CFX_TX_CONTEXTS*`CFX_TX_SEGMENT_W-1:0] context_segment,
+    output wire                                          hold_any,
+    output wire                                          busy
 );
 
   localparam CONTEXTS = `CFX_TX_CONTEXTS;
@@ -86,6 +98,7 @@ module cfx_tx_context (
   localparam LOGIN_W = `CFX_SLOT_W;
   localparam RX_ID_W = `CFX_ESB_W;
   localparam LEN_W = `CFX_LEN_W;
+  localparam SEGMENT_W = `CFX_TX_SEGMENT_W;
 
   localparam RX_ID_LSB = 0;
   localparam OX_ID_LSB = 16;
@@ -111,6 +124,14 @@ module cfx_tx_context (
   reg     [           CONTEXTS-1:0] sending_next;
   reg     [           CONTEXTS-1:0] login_valid_reg;
   reg     [           CONTEXTS-1:0] login_valid_next;
+  reg     [           CONTEXTS-1:0] hold_reg;
+  reg     [           CONTEXTS-1:0] hold_next;
+  reg     [           CONTEXTS-1:0] refused_reg;
+  reg     [           CONTEXTS-1:0] refused_next;
+  reg     [           CONTEXTS-1:0] chosen_reg;
+  reg     [           CONTEXTS-1:0] chosen_next;
+  reg     [ CONTEXTS*SEGMENT_W-1:0] segment_reg;
+  reg     [ CONTEXTS*SEGMENT_W-1:0] segment_next;
   reg     [CONTEXTS*INFLIGHT_W-1:0] inflight_reg;
   reg     [CONTEXTS*INFLIGHT_W-1:0] inflight_next;
   reg     [     CONTEXTS*TXS_W-1:0] static_reg;
@@ -151,6 +172,7 @@ module cfx_tx_context (
   reg     [          CONTEXT_W-1:0] free_pick;
   reg     [           CONTEXTS-1:0] end_ready;
   reg     [           CONTEXTS-1:0] end_ready_high;
+  reg     [           CONTEXTS-1:0] quiet_ready;
   reg                               end_found;
   reg     [          CONTEXT_W-1:0] end_pick;
   reg     [                    7:0] end_status;
@@ -179,7 +201,9 @@ module cfx_tx_context (
     end_found = 1'b0;
     end_pick  = {CONTEXT_W{1'b0}};
     for (i = 0; i < CONTEXTS; i = i + 1) begin
-      end_ready[i] = retired_reg[i] &&
+      end_ready[i] = retired_reg[i] && !refused_reg[i] &&
+          (inflight_reg[i*INFLIGHT_W+:INFLIGHT_W] == {INFLIGHT_W{1'b0}});
+      quiet_ready[i] = used_reg[i] && refused_reg[i] &&
           (inflight_reg[i*INFLIGHT_W+:INFLIGHT_W] == {INFLIGHT_W{1'b0}});
       end_ready_high[i] = end_ready[i] && (i[CONTEXT_W-1:0] >= end_pointer_reg);
     end
@@ -219,6 +243,10 @@ module cfx_tx_context (
     unfinished_next    = unfinished_reg;
     sending_next       = sending_reg;
     login_valid_next   = login_valid_reg;
+    hold_next          = hold_reg;
+    refused_next       = refused_reg;
+    chosen_next        = chosen_reg;
+    segment_next       = segment_reg;
     static_next        = static_reg;
     tag_next           = tag_reg;
     first_seq_cnt_next = first_seq_cnt_reg;
@@ -237,14 +265,19 @@ module cfx_tx_context (
       failed_next[free_pick] = 1'b0;
       dropped_next[free_pick] = 1'b0;
       unfinished_next[free_pick] = 1'b0;
-      sending_next[free_pick] = 1'b0;
-      login_valid_next[free_pick] = 1'b0;
+      sending_next[free_pick] = s_alloc_early;
+      login_valid_next[free_pick] = s_alloc_early;
+      hold_next[free_pick] = s_alloc_early;
+      refused_next[free_pick] = 1'b0;
+      chosen_next[free_pick] = 1'b0;
       static_next[free_pick*TXS_W+:TXS_W] = s_alloc_static;
       tag_next[free_pick*32+:32] = s_alloc_tag;
       first_seq_cnt_next[free_pick*16+:16] = s_alloc_seq_cnt;
       last_seq_cnt_next[free_pick*16+:16] = s_alloc_seq_cnt;
       bytes_next[free_pick*32+:32] = 32'd0;
-      login_next[free_pick*LOGIN_W+:LOGIN_W] = {LOGIN_W{1'b0}};
+      login_next[free_pick*LOGIN_W+:LOGIN_W] =
+          s_alloc_early ? login_reg[s_alloc_pred*LOGIN_W+:LOGIN_W] : {LOGIN_W{1'b0}};
+      segment_next[free_pick*SEGMENT_W+:SEGMENT_W] = segment_reg[s_alloc_pred*SEGMENT_W+:SEGMENT_W];
     end
 
     // start answer
@@ -256,10 +289,24 @@ module cfx_tx_context (
       last_seq_cnt_next[s_answer_context*16+:16] = s_answer_seq_cnt - 1'b1;
       login_next[s_answer_context*LOGIN_W+:LOGIN_W] = s_answer_login;
       login_valid_next[s_answer_context] = 1'b1;
+      hold_next[s_answer_context] = 1'b0;
       stop_next[s_answer_context] = s_answer_stop;
+      segment_next[s_answer_context*SEGMENT_W+:SEGMENT_W] = s_answer_segment;
     end
+
+    // A refused context read ahead may still have its frame queued. It
+    // drops that frame and is freed without an end operation.
     if (s_refuse_valid) begin
-      used_next[s_refuse_context] = 1'b0;
+      hold_next[s_refuse_context] = 1'b0;
+      refused_next[s_refuse_context] = 1'b1;
+      login_valid_next[s_refuse_context] = 1'b0;
+      sending_next[s_refuse_context] = 1'b0;
+    end
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      if (quiet_ready[i]) begin
+        used_next[i] = 1'b0;
+        refused_next[i] = 1'b0;
+      end
     end
 
     // slot events
@@ -271,7 +318,11 @@ module cfx_tx_context (
     end
     if (s_release_valid) begin
       retired_next[s_release_context] = 1'b1;
+      chosen_next[s_release_context] = 1'b1;
       unfinished_next[s_release_context] = s_release_unfinished;
+    end
+    if (s_park_valid) begin
+      chosen_next[s_park_context] = 1'b1;
     end
 
     // frame results
@@ -323,6 +374,9 @@ module cfx_tx_context (
       unfinished_reg  <= {CONTEXTS{1'b0}};
       sending_reg     <= {CONTEXTS{1'b0}};
       login_valid_reg <= {CONTEXTS{1'b0}};
+      hold_reg        <= {CONTEXTS{1'b0}};
+      refused_reg     <= {CONTEXTS{1'b0}};
+      chosen_reg      <= {CONTEXTS{1'b0}};
       inflight_reg    <= {(CONTEXTS * INFLIGHT_W) {1'b0}};
       end_valid_reg   <= 1'b0;
       end_pointer_reg <= {CONTEXT_W{1'b0}};
@@ -335,6 +389,9 @@ module cfx_tx_context (
       unfinished_reg  <= unfinished_next;
       sending_reg     <= sending_next;
       login_valid_reg <= login_valid_next;
+      hold_reg        <= hold_next;
+      refused_reg     <= refused_next;
+      chosen_reg      <= chosen_next;
       inflight_reg    <= inflight_next;
       end_valid_reg   <= end_valid_next;
       end_pointer_reg <= end_pointer_next;
@@ -348,6 +405,7 @@ module cfx_tx_context (
     last_seq_cnt_reg  <= last_seq_cnt_next;
     bytes_reg         <= bytes_next;
     login_reg         <= login_next;
+    segment_reg       <= segment_next;
     end_context_reg   <= end_context_next;
   end
 
@@ -392,7 +450,13 @@ module cfx_tx_context (
   assign m_retire_context = end_context_reg;
 
   assign frame_static = static_reg[frame_context*TXS_W+:TXS_W];
-  assign context_drop = stop_reg | failed_reg;
+  assign final_tag = tag_reg[final_context*32+:32];
+  assign frame_first_seq_cnt = first_seq_cnt_reg[frame_context*16+:16];
+  assign context_drop = stop_reg | failed_reg | refused_reg;
+  assign context_hold = hold_reg;
+  assign context_early = used_reg & chosen_reg & sending_reg & ~stop_reg & ~failed_reg & ~refused_reg;
+  assign context_segment = segment_reg;
+  assign hold_any = |hold_reg;
   assign context_failed = failed_reg;
   assign context_sending = sending_reg;
   assign context_login_valid = login_valid_reg;

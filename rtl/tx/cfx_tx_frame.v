@@ -21,7 +21,9 @@ module cfx_tx_frame (
     // ---- Sequence fields --------------------------------------------------------
     output wire [`CFX_TX_CONTEXT_W-1:0] frame_context,
     input  wire [       `CFX_TXS_W-1:0] frame_static,
+    input  wire [                 15:0] frame_first_seq_cnt,
     input  wire [ `CFX_TX_CONTEXTS-1:0] context_drop,
+    input  wire [ `CFX_TX_CONTEXTS-1:0] context_hold,
 
     // ---- Buffer reads -----------------------------------------------------------
     output wire                            m_read_valid,
@@ -148,7 +150,9 @@ module cfx_tx_frame (
   // A frame leaves the record queue once its payload is complete in the buffer.
   // A frame whose read failed, and every frame of a stopped or failed
   // sequence, is dropped here with its rows. A read error is reported only
-  // for a sequence that was not stopped before.
+  // for a sequence that was not stopped before. A frame read ahead of its
+  // sequence's start waits here for the start answer, which follows the end
+  // of every earlier frame of its exchange.
   assign length = s_record_data[`CFX_TXF_LENGTH];
   assign record_context = s_record_data[`CFX_TXF_CONTEXT];
   assign last = s_record_data[`CFX_TXF_LAST];
@@ -164,7 +168,7 @@ module cfx_tx_frame (
   assign drop = (!empty && s_done_error) || context_drop[record_context];
 
   assign dispatch = s_record_valid && (empty || s_done_valid) && header_ready &&
-      (rows_left_reg == {ROWS_W{1'b0}});
+      (rows_left_reg == {ROWS_W{1'b0}}) && !context_hold[record_context];
   assign s_record_ready = dispatch;
   assign s_done_ready = dispatch && !empty;
 
@@ -183,18 +187,19 @@ module cfx_tx_frame (
       f_ctl[`CFX_FCTL_FILL]      = last ? fill : 2'd0;
     end
 
-    header                     = {HDR_W{1'b0}};
-    header[`CFX_HDR_R_CTL]     = frame_static[`CFX_TXS_R_CTL];
-    header[`CFX_HDR_D_ID]      = frame_static[`CFX_TXS_D_ID];
-    header[`CFX_HDR_CS_CTL]    = frame_only ? frame_static[`CFX_TXS_CS_CTL] : 8'd0;
-    header[`CFX_HDR_S_ID]      = frame_only ? frame_static[`CFX_TXS_S_ID] : cfg_port_id;
-    header[`CFX_HDR_TYPE]      = frame_static[`CFX_TXS_TYPE];
-    header[`CFX_HDR_F_CTL]     = f_ctl;
-    header[`CFX_HDR_SEQ_ID]    = frame_static[`CFX_TXS_SEQ_ID];
-    header[`CFX_HDR_DF_CTL]    = frame_static[`CFX_TXS_DF_CTL];
-    header[`CFX_HDR_SEQ_CNT]   = s_record_data[`CFX_TXF_SEQ_CNT];
-    header[`CFX_HDR_OX_ID]     = frame_static[`CFX_TXS_OX_ID];
-    header[`CFX_HDR_RX_ID]     = frame_static[`CFX_TXS_RX_ID];
+    header = {HDR_W{1'b0}};
+    header[`CFX_HDR_R_CTL] = frame_static[`CFX_TXS_R_CTL];
+    header[`CFX_HDR_D_ID] = frame_static[`CFX_TXS_D_ID];
+    header[`CFX_HDR_CS_CTL] = frame_only ? frame_static[`CFX_TXS_CS_CTL] : 8'd0;
+    header[`CFX_HDR_S_ID] = frame_only ? frame_static[`CFX_TXS_S_ID] : cfg_port_id;
+    header[`CFX_HDR_TYPE] = frame_static[`CFX_TXS_TYPE];
+    header[`CFX_HDR_F_CTL] = f_ctl;
+    header[`CFX_HDR_SEQ_ID] = frame_static[`CFX_TXS_SEQ_ID];
+    header[`CFX_HDR_DF_CTL] = frame_static[`CFX_TXS_DF_CTL];
+    header[`CFX_HDR_SEQ_CNT]   =
+        s_record_data[`CFX_TXF_FIRST] ? frame_first_seq_cnt : s_record_data[`CFX_TXF_SEQ_CNT];
+    header[`CFX_HDR_OX_ID] = frame_static[`CFX_TXS_OX_ID];
+    header[`CFX_HDR_RX_ID] = frame_static[`CFX_TXS_RX_ID];
     header[`CFX_HDR_PARAMETER] = s_record_data[`CFX_TXF_PARAMETER];
   end
 

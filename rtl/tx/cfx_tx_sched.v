@@ -11,10 +11,19 @@ module cfx_tx_sched #(
     input wire rst,
 
     // ---- Dispatch from the queue -----------------------------------------------
-    output wire                         slot_available,
+    output wire                         slot_one,
+    output wire                         slot_two,
+    output wire                         start_free,
     input  wire                         s_dispatch_valid,
     output wire                         s_dispatch_ready,
     input  wire [       `CFX_CMD_W-1:0] s_dispatch_data,
+    input  wire                         s_dispatch_early,
+    input  wire [`CFX_TX_CONTEXT_W-1:0] s_dispatch_pred,
+    input  wire                         s_final_valid,
+    output wire                         s_final_ready,
+    input  wire [`CFX_TX_CONTEXT_W-1:0] s_final_context,
+    input  wire [       `CFX_ESB_W-1:0] s_final_rx_id,
+    input  wire [                 31:0] final_tag,
     output wire [`CFX_TX_CONTEXT_W-1:0] dispatch_context,
     output wire                         m_refuse_valid,
     output wire [`CFX_TX_CONTEXT_W-1:0] m_refuse_context,
@@ -41,14 +50,18 @@ module cfx_tx_sched #(
 
     // ---- Sequence contexts -----------------------------------------------------
     input  wire                                    context_free,
+    input  wire                                    hold_any,
     input  wire [           `CFX_TX_CONTEXT_W-1:0] free_context,
     output wire                                    m_alloc_valid,
     output wire [                  `CFX_TXS_W-1:0] m_alloc_static,
     output wire [                            31:0] m_alloc_tag,
     output wire [                            15:0] m_alloc_seq_cnt,
+    output wire                                    m_alloc_early,
+    output wire [           `CFX_TX_CONTEXT_W-1:0] m_alloc_pred,
     output wire                                    m_answer_valid,
     output wire [           `CFX_TX_CONTEXT_W-1:0] m_answer_context,
     output wire                                    m_answer_stop,
+    output wire [           `CFX_TX_SEGMENT_W-1:0] m_answer_segment,
     output wire                                    m_stop_valid,
     output wire [           `CFX_TX_CONTEXT_W-1:0] m_stop_context,
     output wire                                    m_sending_valid,
@@ -58,6 +71,8 @@ module cfx_tx_sched #(
     output wire                                    m_release_valid,
     output wire [           `CFX_TX_CONTEXT_W-1:0] m_release_context,
     output wire                                    m_release_unfinished,
+    output wire                                    m_park_valid,
+    output wire [           `CFX_TX_CONTEXT_W-1:0] m_park_context,
     input  wire [            `CFX_TX_CONTEXTS-1:0] context_failed,
     input  wire [            `CFX_TX_CONTEXTS-1:0] context_sending,
     input  wire [            `CFX_TX_CONTEXTS-1:0] context_login_valid,
@@ -109,6 +124,8 @@ module cfx_tx_sched #(
   reg     [            SLOTS-1:0] fresh_next;
   reg     [            SLOTS-1:0] frame_only_reg;
   reg     [            SLOTS-1:0] frame_only_next;
+  reg     [            SLOTS-1:0] early_reg;
+  reg     [            SLOTS-1:0] early_next;
   reg     [            SLOTS-1:0] relative_reg;
   reg     [            SLOTS-1:0] relative_next;
   reg     [            SLOTS-1:0] login_valid_reg;
@@ -183,6 +200,8 @@ module cfx_tx_sched #(
   reg                             pick_found;
   reg     [           SLOT_W-1:0] pick_slot;
   reg     [            SLOTS-1:0] release_ready;
+  reg     [            SLOTS-1:0] park_ready;
+  reg                             release_early;
   reg                             release_found;
   reg     [           SLOT_W-1:0] release_slot;
   reg     [            SLOTS-1:0] stop_match;
@@ -191,6 +210,10 @@ module cfx_tx_sched #(
   reg                             answer_stop;
   reg     [            SLOTS-1:0] login_match;
   reg     [         CONTEXTS-1:0] context_match;
+  reg                             column_valid;
+  reg     [          LOGIN_W-1:0] column_login;
+  reg     [        CONTEXT_W-1:0] column_context;
+  reg     [           SLOT_W-1:0] column_slot;
   reg     [          COUNT_W-1:0] login_sending;
   reg     [                  7:0] login_limit;
   reg     [            TXS_W-1:0] dispatch_static;
@@ -200,6 +223,13 @@ module cfx_tx_sched #(
 
   wire                            dispatch;
   wire                            dispatch_frame_only;
+  wire                            dispatch_early;
+  wire                            final_fire;
+  wire                            hand_over;
+  wire                            hand_frame_only;
+  wire                            hand_early;
+  wire    [        CONTEXT_W-1:0] hand_context;
+  wire    [          LOGIN_W-1:0] pred_login;
   wire                            start_fire;
   wire                            started_ok;
   wire                            started_refused;
@@ -228,11 +258,28 @@ module cfx_tx_sched #(
     end
   end
 
-  assign slot_available = free_any && context_free && !start_valid_reg;
+  // An early hand-over sends no start request. It waits out a cycle with a
+  // start answer, because both write a column of the login rows. The start
+  // of a parked command brings the context it already has.
+  assign slot_one = free_any;
+  assign slot_two = |(slot_free & (slot_free - 1'b1));
+  assign start_free = !start_valid_reg;
   assign dispatch_frame_only = (s_dispatch_data[`CFX_CMD_OPCODE] == `CFX_CMD_SEND_FRAME);
-  assign s_dispatch_ready = !rst && free_any && context_free &&
-      (dispatch_frame_only || !start_valid_reg);
+  assign dispatch_early = s_dispatch_early && !dispatch_frame_only;
+  assign s_final_ready = !rst && free_any && !start_valid_reg;
+  assign final_fire = s_final_valid && s_final_ready;
+  assign s_dispatch_ready = !rst && context_free && !final_fire &&
+      ((dispatch_early || hold_any) ? slot_two : free_any) &&
+      (dispatch_frame_only || dispatch_early || !start_valid_reg) &&
+      !(dispatch_early && s_started_valid);
   assign dispatch = s_dispatch_valid && s_dispatch_ready;
+
+  // a slot taken by either path
+  assign hand_over = dispatch || final_fire;
+  assign hand_frame_only = dispatch && dispatch_frame_only;
+  assign hand_early = dispatch && dispatch_early;
+  assign hand_context = final_fire ? s_final_context : free_context;
+  assign pred_login = context_login[s_dispatch_pred*LOGIN_W+:LOGIN_W];
   assign header = s_dispatch_data[`CFX_CMD_FRAME_HEADER];
   assign command_flags = s_dispatch_data[`CFX_CMD_TX_FLAGS];
 
@@ -327,9 +374,15 @@ module cfx_tx_sched #(
     end
   end
 
+  // The column of a context is written into the other slots' rows when its
+  // start is answered, or when it is read ahead with its exchange's login.
   always @(*) begin
+    column_valid   = started_ok || (dispatch && dispatch_early);
+    column_login   = started_ok ? s_started_login_slot : pred_login;
+    column_context = started_ok ? started_context : free_context;
+    column_slot    = started_ok ? s_started_slot : free_slot;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      login_match[i] = login_valid_reg[i] && (login_reg[i*LOGIN_W+:LOGIN_W] == s_started_login_slot);
+      login_match[i] = login_valid_reg[i] && (login_reg[i*LOGIN_W+:LOGIN_W] == column_login);
     end
     for (j = 0; j < CONTEXTS; j = j + 1) begin
       context_match[j] = context_login_valid[j] &&
@@ -343,8 +396,8 @@ module cfx_tx_sched #(
     pick_slot  = {SLOT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       slot_failed[i] = context_failed[context_reg[i*CONTEXT_W+:CONTEXT_W]];
-      eligible[i] = (state_reg[2*i+:2] == STATE_RUNNING) && more_reg[i] && !stop_reg[i] &&
-          !slot_failed[i] && concurrency_ok_reg[i] &&
+      eligible[i] = (((state_reg[2*i+:2] == STATE_RUNNING) && !stop_reg[i] && !slot_failed[i] &&
+          concurrency_ok_reg[i]) || early_reg[i]) && more_reg[i] &&
           !(compute_valid_reg && (compute_slot_reg == i[SLOT_W-1:0]));
       eligible_high[i] = eligible[i] && (i[SLOT_W-1:0] >= pointer_reg);
     end
@@ -396,19 +449,23 @@ module cfx_tx_sched #(
   // A slot is released once nothing is left to choose. Its sequence retires
   // into its context, which ends it after the last frame has left, so the
   // slot can take the next command while that frame waits for its read data.
+  // A slot that read ahead parks its context in the same way, and its
+  // command waits in the queue for its start.
   always @(*) begin
     release_found = 1'b0;
     release_slot  = {SLOT_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       release_ready[i] = (state_reg[2*i+:2] == STATE_RUNNING) &&
-          (!more_reg[i] || stop_reg[i] || slot_failed[i]) &&
+          (!more_reg[i] || stop_reg[i] || slot_failed[i]);
+      park_ready[i] = early_reg[i] && !more_reg[i];
+      if ((release_ready[i] || park_ready[i]) &&
           !(load_valid_reg && (load_slot_reg == i[SLOT_W-1:0])) &&
-          !(compute_valid_reg && (compute_slot_reg == i[SLOT_W-1:0]));
-      if (release_ready[i]) begin
+          !(compute_valid_reg && (compute_slot_reg == i[SLOT_W-1:0]))) begin
         release_found = 1'b1;
         release_slot  = i[SLOT_W-1:0];
       end
     end
+    release_early = early_reg[release_slot];
   end
 
   // ---- Slot updates ----------------------------------------------------------------------
@@ -421,6 +478,7 @@ module cfx_tx_sched #(
     stop_seq_id_next  = stop_seq_id_reg;
     fresh_next        = fresh_reg;
     frame_only_next   = frame_only_reg;
+    early_next        = early_reg;
     relative_next     = relative_reg;
     login_valid_next  = login_valid_reg;
     same_login_next   = same_login_reg;
@@ -443,19 +501,21 @@ module cfx_tx_sched #(
     load_valid_next   = pick;
     load_slot_next    = pick ? pick_slot : load_slot_reg;
 
-    // new slot
-    if (dispatch) begin
-      state_next[2*free_slot+:2] = dispatch_frame_only ? STATE_RUNNING : STATE_STARTING;
+    // new slot; a parked command has nothing left to choose
+    if (hand_over) begin
+      state_next[2*free_slot+:2] = hand_frame_only ? STATE_RUNNING : STATE_STARTING;
       asked_next[free_slot] = 1'b0;
-      more_next[free_slot] = dispatch_frame_only;
+      more_next[free_slot] = hand_frame_only || hand_early;
       stop_next[free_slot] = 1'b0;
       stop_wait_next[free_slot] = 1'b0;
-      fresh_next[free_slot] = 1'b1;
-      frame_only_next[free_slot] = dispatch_frame_only;
-      relative_next[free_slot] = !dispatch_frame_only && command_flags[`CFX_TX_FLAG_RO];
+      fresh_next[free_slot] = !final_fire;
+      frame_only_next[free_slot] = hand_frame_only;
+      early_next[free_slot] = hand_early;
+      relative_next[free_slot] = dispatch && !dispatch_frame_only && command_flags[`CFX_TX_FLAG_RO];
       login_valid_next[free_slot] = 1'b0;
-      context_next[free_slot*CONTEXT_W+:CONTEXT_W] = free_context;
-      rx_id_next[free_slot*RX_ID_W+:RX_ID_W] = s_dispatch_data[RX_ID_W+15:16];
+      context_next[free_slot*CONTEXT_W+:CONTEXT_W] = hand_context;
+      rx_id_next[free_slot*RX_ID_W+:RX_ID_W] =
+          final_fire ? s_final_rx_id : s_dispatch_data[RX_ID_W+15:16];
       remaining_next[free_slot*REMAINING_W+:REMAINING_W] = s_dispatch_data[REMAINING_W+63:64];
       addr_next[free_slot*ADDR_W+:ADDR_W] = s_dispatch_data[`CFX_CMD_TX_ADDR];
       seq_cnt_next[free_slot*16+:16] = header[111:96];
@@ -463,11 +523,11 @@ module cfx_tx_sched #(
           dispatch_frame_only ? header[191:160] : s_dispatch_data[`CFX_CMD_PARAMETER];
       segment_next[free_slot*LEN_W+:LEN_W] = SEGMENT_MAX;
       limit_next[free_slot*8+:8] = 8'd0;
-      if (!dispatch_frame_only) begin
+      if (final_fire || (!dispatch_frame_only && !dispatch_early)) begin
         start_valid_next = 1'b1;
         start_slot_next  = free_slot;
-        start_rx_id_next = s_dispatch_data[RX_ID_W+15:16];
-        start_tag_next   = s_dispatch_data[`CFX_CMD_TAG];
+        start_rx_id_next = final_fire ? s_final_rx_id : s_dispatch_data[RX_ID_W+15:16];
+        start_tag_next   = final_fire ? final_tag : s_dispatch_data[`CFX_CMD_TAG];
       end
     end
 
@@ -485,7 +545,7 @@ module cfx_tx_sched #(
     // start answer
     if (started_ok) begin
       state_next[2*s_started_slot+:2] = STATE_RUNNING;
-      more_next[s_started_slot] = 1'b1;
+      more_next[s_started_slot] = fresh_reg[s_started_slot];
       stop_next[s_started_slot] = answer_stop;
       login_valid_next[s_started_slot] = 1'b1;
       seq_id_next[s_started_slot*8+:8] = s_started_seq_id;
@@ -497,9 +557,11 @@ module cfx_tx_sched #(
         same_login_next[s_started_slot*CONTEXTS+j] =
             context_match[j] && (j[CONTEXT_W-1:0] != started_context);
       end
+    end
+    if (column_valid) begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        same_login_next[i*CONTEXTS+{{(32-CONTEXT_W) {1'b0}}, started_context}] =
-            login_match[i] && (i[SLOT_W-1:0] != s_started_slot);
+        same_login_next[i*CONTEXTS+{{(32-CONTEXT_W) {1'b0}}, column_context}] =
+            login_match[i] && (i[SLOT_W-1:0] != column_slot);
       end
     end
     if (started_refused) begin
@@ -528,11 +590,12 @@ module cfx_tx_sched #(
     // release
     if (release_found) begin
       state_next[2*release_slot+:2] = STATE_FREE;
+      early_next[release_slot] = 1'b0;
       login_valid_next[release_slot] = 1'b0;
       active_count_next = active_count_next - 1'b1;
     end
 
-    if (dispatch) begin
+    if (hand_over) begin
       active_count_next = active_count_next + 1'b1;
     end
   end
@@ -546,6 +609,7 @@ module cfx_tx_sched #(
       stop_reg           <= {SLOTS{1'b0}};
       stop_wait_reg      <= {SLOTS{1'b0}};
       login_valid_reg    <= {SLOTS{1'b0}};
+      early_reg          <= {SLOTS{1'b0}};
       concurrency_ok_reg <= {SLOTS{1'b0}};
       start_valid_reg    <= 1'b0;
       stop_valid_reg     <= 1'b0;
@@ -560,6 +624,7 @@ module cfx_tx_sched #(
       stop_reg           <= stop_next;
       stop_wait_reg      <= stop_wait_next;
       login_valid_reg    <= login_valid_next;
+      early_reg          <= early_next;
       concurrency_ok_reg <= concurrency_ok_next;
       start_valid_reg    <= start_valid_next;
       stop_valid_reg     <= s_stop_valid;
@@ -624,19 +689,24 @@ module cfx_tx_sched #(
   assign m_start_tag = start_tag_reg;
 
   assign m_alloc_valid = dispatch;
+  assign m_alloc_early = dispatch_early;
+  assign m_alloc_pred = s_dispatch_pred;
   assign m_alloc_static = dispatch_static;
   assign m_alloc_tag = s_dispatch_data[`CFX_CMD_TAG];
   assign m_alloc_seq_cnt = header[111:96];
   assign m_answer_valid = started_ok;
   assign m_answer_context = started_context;
   assign m_answer_stop = answer_stop;
+  assign m_answer_segment = started_segment[LEN_W-1:LEN_W-`CFX_TX_SEGMENT_W];
   assign m_stop_valid = |stop_match;
   assign m_stop_context = stop_context;
   assign m_sending_valid = pick && !frame_only_reg[pick_slot];
   assign m_sending_context = context_reg[pick_slot*CONTEXT_W+:CONTEXT_W];
   assign m_push_valid = push;
   assign m_push_context = compute_context_reg;
-  assign m_release_valid = release_found;
+  assign m_release_valid = release_found && !release_early;
+  assign m_park_valid = release_found && release_early;
+  assign m_park_context = context_reg[release_slot*CONTEXT_W+:CONTEXT_W];
   assign m_release_context = context_reg[release_slot*CONTEXT_W+:CONTEXT_W];
   assign m_release_unfinished = more_reg[release_slot];
 

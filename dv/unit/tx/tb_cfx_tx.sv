@@ -1380,12 +1380,12 @@ module tb_cfx_tx #(
 
     // an end and a refused start retire two entries in one cycle
     end_with_refusal = 1'b1;
-    exchanges[1].refuse_count = 6;
+    exchanges[1].refuse_count = 16;
     void'(new_sequence(0, 100, buffer_address(40, 0), 4'b1000));
-    for (int n = 0; n < 6; n++) void'(new_sequence(1, 100, buffer_address(41 + n, 0), 4'b1000));
-    void'(new_sequence(0, 100, buffer_address(50, 0), 4'b1000));
-    void'(new_sequence(1, 100, buffer_address(51, 0), 4'b1000));
-    while (refusals_seen < 9) @(negedge clk);
+    for (int n = 0; n < 16; n++) void'(new_sequence(1, 100, buffer_address(41 + n, 0), 4'b1000));
+    void'(new_sequence(0, 100, buffer_address(60, 0), 4'b1000));
+    void'(new_sequence(1, 100, buffer_address(61, 0), 4'b1000));
+    while (refusals_seen < 19) @(negedge clk);
     repeat (20) @(negedge clk);
     end_with_refusal = 1'b0;
     wait_done();
@@ -1418,7 +1418,7 @@ module tb_cfx_tx #(
 
   // MAC rate with 128-cycle read latency, long frames and 128-byte frames
   task automatic measure_rate(string name, int frame_size, int length, int count, int misalign,
-                              int exchange_count = 16);
+                              int exchange_count = 16, bit required = 1'b1);
     longint transfers;
     real rate;
     defaults();
@@ -1437,7 +1437,8 @@ module tb_cfx_tx #(
     rate = real'(mac_transfers) / real'(mac_last_cycle - mac_first_cycle + 1);
     $display("RATE %s: %0d transfers in %0d cycles, %.3f transfers per cycle", name, mac_transfers,
              mac_last_cycle - mac_first_cycle + 1, rate);
-    if (rate < 0.99) fail($sformatf("MAC rate %.3f below one transfer per cycle", rate));
+    if (required && rate < 0.99)
+      fail($sformatf("MAC rate %.3f below one transfer per cycle", rate));
   endtask
 
   // The MAC is held while the buffer fills, so the figure is the rate that
@@ -1449,15 +1450,60 @@ module tb_cfx_tx #(
     measure_rate("256-byte frames unaligned", 256, 256 * 200, 16, 13);
   endtask
 
-  // Single-frame sequences, spread over 64 exchanges, because the next
-  // sequence of an exchange starts only after the end of the one before.
+  // Single-frame sequences on 16 exchanges, each with a queue of them, then
+  // spread over 64 exchanges. The unaligned figure on 16 exchanges is only
+  // reported.
   task automatic test_rate_small();
+    measure_rate("128-byte sequences on 16 exchanges aligned", 2112, 128, 640, 0, 16);
+    measure_rate("128-byte sequences on 16 exchanges unaligned", 2112, 128, 640, 13, 16, 1'b0);
     measure_rate("128-byte sequences aligned", 2112, 128, 600, 0, 64);
     measure_rate("128-byte sequences unaligned", 2112, 128, 600, 13, 64);
     measure_rate("256-byte sequences aligned", 2112, 256, 400, 0, 64);
     measure_rate("256-byte sequences unaligned", 2112, 256, 400, 13, 64);
     measure_rate("2112-byte sequences aligned", 2112, 2112, 100, 0, 64);
     measure_rate("2112-byte sequences unaligned", 2112, 2112, 100, 13, 64);
+  endtask
+
+  // Queues of short sequences on a few exchanges, so that the next sequence
+  // of an exchange reads its frame ahead, with refused starts, stops, read
+  // errors and a login limit of one.
+  longint early_seen;
+  longint early_dropped;
+
+  always @(posedge clk) begin
+    if (!rst && dut.queue.dispatch_early) early_seen++;
+    if (!rst && dut.frame.m_drop_valid && dut.contexts.refused_reg[dut.frame.m_drop_context])
+      early_dropped++;
+  end
+
+  task automatic test_read_ahead();
+    for (int x = 0; x < 6; x++)
+      add_exchange(x, (x == 5) ? 256 : 2112, (x < 3) ? 7 : 8, 1'(x % 2), 0);
+    login_limit[7] = 1;
+    login_limit[8] = 3;
+    for (int round = 0; round < 12; round++) begin
+      random_knobs();
+      latency_min = $urandom_range(60, 100);
+      latency_max = latency_min + 28;
+      for (int n = 0; n < 5; n++) begin
+        for (int x = 0; x < 6; x++) begin
+          int length;
+          int tag;
+          longint addr;
+          length = ($urandom_range(4) == 0) ? $urandom_range(300, 2500) : $urandom_range(1, 300);
+          addr   = buffer_address(next_tag, $urandom_range(0, 63));
+          if ($urandom_range(11) == 0) exchanges[x].refuse_count++;
+          tag = new_sequence(x, length, addr, ($urandom_range(9) == 0) ? 4'b1100 : 4'b1000);
+          if ($urandom_range(9) == 0) bad_beat[(addr+longint'($urandom_range(0, length-1)))>>5] = 1;
+        end
+      end
+      repeat ($urandom_range(100, 600)) @(negedge clk);
+      if ($urandom_range(2) == 0) stop_exchange($urandom_range(0, 5));
+    end
+    defaults();
+    wait_done();
+    if (early_seen == 0 || early_dropped == 0)
+      fail($sformatf("%0d frames read ahead, %0d of refused starts", early_seen, early_dropped));
   endtask
 
   // mixed random traffic with backpressure, errors, stops, refusals and resets
@@ -1527,6 +1573,8 @@ module tb_cfx_tx #(
     refusals_seen = 0;
     read_errors_seen = 0;
     stops_seen = 0;
+    early_seen = 0;
+    early_dropped = 0;
     same_cycle_retires = 0;
     ar_count = 0;
     r_beats = 0;
@@ -1570,6 +1618,7 @@ module tb_cfx_tx #(
       "rate":               test_rate();
       "rate_small":         test_rate_small();
       "random":             test_random();
+      "read_ahead":         test_read_ahead();
       default:              fail($sformatf("no test named %s", name));
     endcase
 
@@ -1580,6 +1629,8 @@ module tb_cfx_tx #(
           "PASS tb_cfx_tx %s: %0d commands, %0d starts, %0d refused, %0d ends, %0d read errors, %0d stops, %0d frames, %0d read bursts, %0d cycles",
           name, next_tag - 1, starts_seen, refusals_seen, ends_seen, read_errors_seen, stops_seen,
           frames_seen_total, ar_count, cycle);
+      if (early_seen != 0)
+        $display("READ AHEAD %0d frames, %0d dropped", early_seen, early_dropped);
     end else begin
       $display("FAIL tb_cfx_tx %s: %0d errors", name, errors);
     end
@@ -1595,6 +1646,7 @@ bind cfx_tx cfx_tx_checker tx_checker (
     .*,
     .free_rows(fetch.free_rows_reg),
     .context_used(contexts.used_reg),
+    .context_started(contexts.used_reg & ~contexts.hold_reg & ~contexts.refused_reg),
     .context_static(contexts.static_reg),
     .end_in_flight(contexts.inflight_reg[contexts.end_context_reg*7+:7] != 7'd0)
 );
