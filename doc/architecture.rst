@@ -406,7 +406,12 @@ The waiting entry is built at the transmit end from the ESB: the type from the
 state (``TERMINATED`` when terminated, else ``ABORTED``), the delivered
 sequence fields as an abort writes them, and ``HIGH_SEQ_CNT`` as the last
 SEQ_CNT. A termination that meets an abort already waiting replaces it, so only
-``TERMINATED`` is written for that exchange. The exchange cannot be freed
+``TERMINATED`` is written for that exchange, at the transmit end where
+``ABORTED`` would have been written. An abort that finds no active transmit
+sequence puts its ``ABORTED`` into the placement records at once, and the
+placement engine holds it there behind the earlier writes of the exchange. A
+termination decided after that abort finds the entry already issued and writes
+``TERMINATED`` after it, even while ``ABORTED`` still waits for those writes. The exchange cannot be freed
 while ``TX_ACTIVE`` is set, because a close fails, so the end always finds its
 ESB.
 

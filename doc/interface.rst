@@ -1400,7 +1400,9 @@ and that sequence's result, a ``FIRST_MISSING`` loss, ``LIMIT`` or
 sequence discarded with it, ``ABORTED`` or ``TERMINATED``, and last
 ``COMMAND_DONE`` or ``COMMAND_ERROR``. An abort or termination that
 finds a transmit sequence of its exchange active writes its ``ABORTED`` or
-``TERMINATED`` entry right after that sequence's ``TX_DONE``.
+``TERMINATED`` entry right after that sequence's ``TX_DONE``. A termination
+that comes after such an abort and before that ``TX_DONE`` replaces the
+abort's entry (section 9.4), so ``TERMINATED`` alone follows the ``TX_DONE``.
 
 A ``REFUSED`` entry carries the frame header in bits 255:64 instead of the
 fields above, in the layout of the unsolicited descriptor (word 0, R_CTL and
@@ -1808,6 +1810,8 @@ arrival at the pipeline, and each outcome below follows from that order.
      - the exchange is aborting as in section 9.4 and the sequence stops at a frame boundary, after at most the two frames already queued for the MAC; its ``TX_DONE`` (reason 2, or 0 when its last frame had been chosen) is followed by ``ABORTED``
    * - termination and an active transmit sequence of the exchange
      - as for an abort, with ``TERMINATED`` after the ``TX_DONE``
+   * - ABTS or ``ABORT_EXCHANGE``, then a termination, both before the ``TX_DONE`` of an active transmit sequence of the exchange
+     - the sequence stops once, for the abort; one ``TERMINATED`` follows its ``TX_DONE`` and no ``ABORTED`` is written
    * - ``CLOSE_EXCHANGE`` and an active transmit sequence of the exchange
      - the close fails with ``BUSY`` and changes nothing else, and the sequence stops as for an abort; the host repeats the close after the ``TX_DONE``
    * - abort, close or termination and a ``SEND_SEQUENCE`` of the exchange that has not started
