@@ -1324,10 +1324,10 @@ sequencer and the sequence tracker.
      - out
      - 1
      - one pulse per frame taken by the MAC
-   * - ``tx_active_count``, ``tx_waiting_count``
+   * - ``tx_active_count``, ``tx_waiting_count``, ``tx_started_count``
      - out
-     - 5, 6
-     - slots in use and commands held that have not started
+     - 5, 6, 6
+     - slots in use, commands held that have not started, and sequences from the accepted start to the accepted end operation
    * - ``busy``
      - out
      - 1
@@ -1402,6 +1402,9 @@ end operation. At most 16 sequences are active and at most 48 are active,
 retired or parked, so up to 32 sequences can have all their frames chosen and
 still wait for their read data or for the MAC. ``tx_active_count`` and bits
 4:0 of ``TX_STATUS`` count slots in use, an early hand-over included.
+``tx_started_count`` (bits 21:16) is a counter that rises with every accepted
+start answer and falls when the end operation of a ``SEND_SEQUENCE`` is taken,
+so retired sequences stay counted until their end.
 
 A ``SEND_SEQUENCE`` slot sends its start operation and waits for the answer.
 A refused start frees the slot, and the context without an end operation once

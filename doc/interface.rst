@@ -1663,7 +1663,7 @@ The registers are listed below. Reset values are zero unless given.
    * - 0C4h
      - ``TX_STATUS``
      - RO
-     - [4:0] sequencer slots in use, [13:8] transmit commands held that have not started
+     - [4:0] sequencer slots in use, [13:8] transmit commands held that have not started, [21:16] ``SEND_SEQUENCE`` commands started and not completed
    * - 100h to 13Ch
      - ``DROP_COUNT[0..15]``
      - RW
@@ -1683,6 +1683,13 @@ the nearest limit. An access with ``paddr[1:0]`` other than zero completes with
 of a write that clears it is counted after the clear, and an interrupt event
 in the cycle of a write-1-to-clear keeps its bit set. ``RX_FRAMES`` counts every
 frame that no drop counter counts, firmware frames included.
+
+``TX_STATUS`` bits 21:16 count a ``SEND_SEQUENCE`` from the acceptance of its
+start (section 11.1) until its ``TX_DONE`` is issued, so a sequence whose last
+frame is still leaving for the MAC is counted although it holds no slot. A
+command whose start fails, and a ``SEND_FRAME``, is never counted. The
+``TX_DONE`` entry is written to the ring after the earlier writes of its
+exchange, so it can reach the ring a few cycles after the count has dropped.
 Drop reasons index the counters as listed below.
 
 .. list-table::

@@ -366,6 +366,7 @@ module cfx_top #(
   wire                           tx_frame;
   wire [                    4:0] tx_active_count;
   wire [                    5:0] tx_waiting_count;
+  wire [                    5:0] tx_started_count;
 
   assign init_done = login_init_done & lookup_init_done & tracker_init_done;
 
@@ -954,6 +955,7 @@ module cfx_top #(
       .tx_frame              (tx_frame),
       .tx_active_count       (tx_active_count),
       .tx_waiting_count      (tx_waiting_count),
+      .tx_started_count      (tx_started_count),
       .m_cmd_valid           (login_cmd_valid),
       .m_cmd_ready           (login_cmd_ready),
       .m_cmd_op              (login_cmd_op),
@@ -1063,6 +1065,7 @@ module cfx_top #(
       .tx_frame            (tx_frame),
       .tx_active_count     (tx_active_count),
       .tx_waiting_count    (tx_waiting_count),
+      .tx_started_count    (tx_started_count),
       .busy                (unit_busy[UNIT_TX])
   );
 

@@ -62,6 +62,7 @@ module cfx_regs #(
     input wire       tx_frame,
     input wire [4:0] tx_active_count,
     input wire [5:0] tx_waiting_count,
+    input wire [5:0] tx_started_count,
 
     // ---- Login commands ----------------------------------------------------
     output wire                          m_cmd_valid,
@@ -457,6 +458,7 @@ module cfx_regs #(
           `CFX_REG_TX_STATUS: begin
             prdata_next[`CFX_TX_STATUS_ACTIVE]  = tx_active_count;
             prdata_next[`CFX_TX_STATUS_WAITING] = tx_waiting_count;
+            prdata_next[`CFX_TX_STATUS_STARTED] = tx_started_count;
           end
           default: begin
             if (drop_window) begin

@@ -426,6 +426,7 @@
 `define CFX_LOGIN_STATUS_ERROR      6:4
 `define CFX_TX_STATUS_ACTIVE        4:0
 `define CFX_TX_STATUS_WAITING       13:8
+`define CFX_TX_STATUS_STARTED       21:16
 
 // ---- Login reclaim -------------------------------------------------------------
 // Map entries per row, and the cycles a pass waits before its first row read

@@ -94,6 +94,7 @@ module cfx_tx #(
     output wire       tx_frame,
     output wire [4:0] tx_active_count,
     output wire [5:0] tx_waiting_count,
+    output wire [5:0] tx_started_count,
     output wire       busy
 );
 
@@ -379,6 +380,7 @@ module cfx_tx #(
       .context_early       (context_early),
       .context_segment     (context_segment),
       .hold_any            (hold_any),
+      .started_count       (tx_started_count),
       .busy                (context_busy)
   );
 

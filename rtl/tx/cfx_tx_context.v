@@ -88,6 +88,7 @@ module cfx_tx_context (
     output wire [                  `CFX_TX_CONTEXTS-1:0] context_early,
     output wire [`CFX_TX_CONTEXTS*`CFX_TX_SEGMENT_W-1:0] context_segment,
     output wire                                          hold_any,
+    output wire [                                   5:0] started_count,
     output wire                                          busy
 );
 
@@ -154,6 +155,8 @@ module cfx_tx_context (
   reg     [          CONTEXT_W-1:0] end_context_next;
   reg     [          CONTEXT_W-1:0] end_pointer_reg;
   reg     [          CONTEXT_W-1:0] end_pointer_next;
+  reg     [                    5:0] started_count_reg;
+  wire    [                    5:0] started_count_next;
   reg                               end_frame_only_reg;
   reg     [                   15:0] end_rx_id_reg;
   reg     [                   31:0] end_tag_reg;
@@ -353,6 +356,10 @@ module cfx_tx_context (
     end
   end
 
+  // sequences started whose end operation has not been taken
+  assign started_count_next = started_count_reg + {5'd0, s_answer_valid} -
+      {5'd0, end_fire && !end_frame_only_reg};
+
   // frames chosen and not yet sent or dropped
   always @(*) begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
@@ -366,35 +373,37 @@ module cfx_tx_context (
   // ---- Registers -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      used_reg        <= {CONTEXTS{1'b0}};
-      retired_reg     <= {CONTEXTS{1'b0}};
-      stop_reg        <= {CONTEXTS{1'b0}};
-      failed_reg      <= {CONTEXTS{1'b0}};
-      dropped_reg     <= {CONTEXTS{1'b0}};
-      unfinished_reg  <= {CONTEXTS{1'b0}};
-      sending_reg     <= {CONTEXTS{1'b0}};
-      login_valid_reg <= {CONTEXTS{1'b0}};
-      hold_reg        <= {CONTEXTS{1'b0}};
-      refused_reg     <= {CONTEXTS{1'b0}};
-      chosen_reg      <= {CONTEXTS{1'b0}};
-      inflight_reg    <= {(CONTEXTS * INFLIGHT_W) {1'b0}};
-      end_valid_reg   <= 1'b0;
-      end_pointer_reg <= {CONTEXT_W{1'b0}};
+      used_reg          <= {CONTEXTS{1'b0}};
+      retired_reg       <= {CONTEXTS{1'b0}};
+      stop_reg          <= {CONTEXTS{1'b0}};
+      failed_reg        <= {CONTEXTS{1'b0}};
+      dropped_reg       <= {CONTEXTS{1'b0}};
+      unfinished_reg    <= {CONTEXTS{1'b0}};
+      sending_reg       <= {CONTEXTS{1'b0}};
+      login_valid_reg   <= {CONTEXTS{1'b0}};
+      hold_reg          <= {CONTEXTS{1'b0}};
+      refused_reg       <= {CONTEXTS{1'b0}};
+      chosen_reg        <= {CONTEXTS{1'b0}};
+      inflight_reg      <= {(CONTEXTS * INFLIGHT_W) {1'b0}};
+      end_valid_reg     <= 1'b0;
+      end_pointer_reg   <= {CONTEXT_W{1'b0}};
+      started_count_reg <= 6'd0;
     end else begin
-      used_reg        <= used_next;
-      retired_reg     <= retired_next;
-      stop_reg        <= stop_next;
-      failed_reg      <= failed_next;
-      dropped_reg     <= dropped_next;
-      unfinished_reg  <= unfinished_next;
-      sending_reg     <= sending_next;
-      login_valid_reg <= login_valid_next;
-      hold_reg        <= hold_next;
-      refused_reg     <= refused_next;
-      chosen_reg      <= chosen_next;
-      inflight_reg    <= inflight_next;
-      end_valid_reg   <= end_valid_next;
-      end_pointer_reg <= end_pointer_next;
+      used_reg          <= used_next;
+      retired_reg       <= retired_next;
+      stop_reg          <= stop_next;
+      failed_reg        <= failed_next;
+      dropped_reg       <= dropped_next;
+      unfinished_reg    <= unfinished_next;
+      sending_reg       <= sending_next;
+      login_valid_reg   <= login_valid_next;
+      hold_reg          <= hold_next;
+      refused_reg       <= refused_next;
+      chosen_reg        <= chosen_next;
+      inflight_reg      <= inflight_next;
+      end_valid_reg     <= end_valid_next;
+      end_pointer_reg   <= end_pointer_next;
+      started_count_reg <= started_count_next;
     end
   end
 
@@ -457,6 +466,7 @@ module cfx_tx_context (
   assign context_early = used_reg & chosen_reg & sending_reg & ~stop_reg & ~failed_reg & ~refused_reg;
   assign context_segment = segment_reg;
   assign hold_any = |hold_reg;
+  assign started_count = started_count_reg;
   assign context_failed = failed_reg;
   assign context_sending = sending_reg;
   assign context_login_valid = login_valid_reg;

@@ -65,6 +65,7 @@ module tb_cfx_regs #(
   logic        tx_frame;
   logic [ 4:0] tx_active_count;
   logic [ 5:0] tx_waiting_count;
+  logic [ 5:0] tx_started_count;
   logic        m_cmd_valid;
   logic        m_cmd_ready;
   logic [ 1:0] m_cmd_op;
@@ -123,6 +124,7 @@ module tb_cfx_regs #(
       .tx_frame              (tx_frame),
       .tx_active_count       (tx_active_count),
       .tx_waiting_count      (tx_waiting_count),
+      .tx_started_count      (tx_started_count),
       .m_cmd_valid           (m_cmd_valid),
       .m_cmd_ready           (m_cmd_ready),
       .m_cmd_op              (m_cmd_op),
@@ -214,7 +216,7 @@ module tb_cfx_regs #(
     add(12'h0B0, READ_ONLY, 32'h0000_FFFF, 0);
     add(12'h0B4, COUNTER, '1, 0);
     add(12'h0C0, WRAPPING, '1, 0);
-    add(12'h0C4, READ_ONLY, 32'h0000_3F1F, 0);
+    add(12'h0C4, READ_ONLY, 32'h003F_3F1F, 0);
     for (int i = 0; i < 16; i++) begin
       add(12'(12'h100 + 4 * i), COUNTER, '1, 0);
     end
@@ -419,7 +421,7 @@ module tb_cfx_regs #(
           12'h05C: return 32'(cpl_producer) & ring_mask(model_rw[12'h058], 15);
           12'h07C: return 32'(uns_producer) & ring_mask(model_rw[12'h078], 12);
           12'h0B0: return 32'(timer_now);
-          12'h0C4: return {18'd0, tx_waiting_count, 3'd0, tx_active_count};
+          12'h0C4: return {10'd0, tx_started_count, 2'd0, tx_waiting_count, 3'd0, tx_active_count};
           default: return {25'd0, model_login_error, 2'd0, model_login_done, model_login_busy};
         endcase
       end
@@ -691,6 +693,7 @@ module tb_cfx_regs #(
     timer_now = 16'hBEEF;
     tx_active_count = 5'd16;
     tx_waiting_count = 6'd32;
+    tx_started_count = 6'd48;
     cpl_producer = 15'h4567;
     uns_producer = 12'h89A;
     psel = 1'b0;
@@ -713,7 +716,7 @@ module tb_cfx_regs #(
     read_check(12'h05C, 32'h1);
     read_check(12'h07C, 32'h0);
     read_check(12'h0B0, 32'hBEEF);
-    read_check(12'h0C4, 32'h0000_2010);
+    read_check(12'h0C4, 32'h0030_2010);
     write_reg(12'h038, 32'd12);
     write_reg(12'h058, 32'd15);
     write_reg(12'h078, 32'd12);
@@ -751,6 +754,7 @@ module tb_cfx_regs #(
       timer_now = 16'($urandom());
       tx_active_count = 5'($urandom_range(16));
       tx_waiting_count = 6'($urandom_range(32));
+      tx_started_count = 6'($urandom_range(48));
       cpl_producer = 15'($urandom());
       uns_producer = 12'($urandom());
       idle = 1'($urandom());
@@ -817,7 +821,7 @@ module tb_cfx_regs #(
     drop_percent = 0;
     quiet(4);
     dut.tx_frames_reg = 32'hFFFF_FFFD;
-    model_tx_frames = 32'hFFFF_FFFD;
+    model_tx_frames   = 32'hFFFF_FFFD;
     for (int h = 0; h < HISTORY; h++) begin
       tx_history[h] = 32'hFFFF_FFFD;
     end

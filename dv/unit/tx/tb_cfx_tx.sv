@@ -91,6 +91,7 @@ module tb_cfx_tx #(
   logic tx_frame;
   logic [4:0] tx_active_count;
   logic [5:0] tx_waiting_count;
+  logic [5:0] tx_started_count;
   logic busy;
   logic unit_enable;
   logic unit_clk;
@@ -179,6 +180,7 @@ module tb_cfx_tx #(
       .tx_frame            (tx_frame),
       .tx_active_count     (tx_active_count),
       .tx_waiting_count    (tx_waiting_count),
+      .tx_started_count    (tx_started_count),
       .busy                (busy)
   );
 
@@ -595,6 +597,24 @@ module tb_cfx_tx #(
       s_started_concurrent = 8'(login_limit[exchanges[c.rx_id].login]);
       slot_busy[a.slot] = 1'b0;
     end
+  end
+
+  // Started sequences count from the accepted start to the accepted end.
+  int started_open;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      started_open = 0;
+    end else begin
+      if (s_started_valid && s_started_ok) started_open++;
+      if (m_end_valid && m_end_ready && !m_end_frame_only) started_open--;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst && int'(tx_started_count) != started_open)
+      fail($sformatf("%0d sequences counted started, expected %0d", tx_started_count, started_open
+           ));
   end
 
   // ---- Tracker: stops -------------------------------------------------------------------------
@@ -1020,8 +1040,13 @@ module tb_cfx_tx #(
     end
     if (busy) fail("busy stays high with nothing held");
     if (unit_enable) fail("clock enable high with nothing held");
-    if (tx_active_count != 0 || tx_waiting_count != 0) begin
-      fail($sformatf("idle with %0d active and %0d waiting", tx_active_count, tx_waiting_count));
+    if (tx_active_count != 0 || tx_waiting_count != 0 || tx_started_count != 0) begin
+      fail($sformatf(
+           "idle with %0d active, %0d waiting and %0d started",
+           tx_active_count,
+           tx_waiting_count,
+           tx_started_count
+           ));
     end
   endtask
 
@@ -1241,6 +1266,8 @@ module tb_cfx_tx #(
     tag_a = new_sequence(0, 128, buffer_address(0, 0), 4'b1000);
     repeat (100) @(negedge clk);
     if (tx_active_count != 0 || !commands[tag_a].started) fail("first sequence not retired");
+    if (tx_started_count != 1)
+      fail($sformatf("%0d sequences counted started with one retired", tx_started_count));
     tag_b = new_sequence(0, 128, buffer_address(1, 0), 4'b1000);
     tag_c = new_sequence(1, 128, buffer_address(2, 0), 4'b1000);
     repeat (100) @(negedge clk);
@@ -1476,9 +1503,9 @@ module tb_cfx_tx #(
       early_dropped++;
   end
 
-  task automatic test_read_ahead();
-    for (int x = 0; x < 6; x++)
-      add_exchange(x, (x == 5) ? 256 : 2112, (x < 3) ? 7 : 8, 1'(x % 2), 0);
+  task automatic test_read_ahead(int exchange_count = 6);
+    for (int x = 0; x < exchange_count; x++)
+      add_exchange(x, (x % 6 == 5) ? 256 : 2112, (x % 6 < 3) ? 7 : 8, 1'(x % 2), 0);
     login_limit[7] = 1;
     login_limit[8] = 3;
     for (int round = 0; round < 12; round++) begin
@@ -1486,7 +1513,7 @@ module tb_cfx_tx #(
       latency_min = $urandom_range(60, 100);
       latency_max = latency_min + 28;
       for (int n = 0; n < 5; n++) begin
-        for (int x = 0; x < 6; x++) begin
+        for (int x = 0; x < exchange_count; x++) begin
           int length;
           int tag;
           longint addr;
@@ -1498,7 +1525,7 @@ module tb_cfx_tx #(
         end
       end
       repeat ($urandom_range(100, 600)) @(negedge clk);
-      if ($urandom_range(2) == 0) stop_exchange($urandom_range(0, 5));
+      if ($urandom_range(2) == 0) stop_exchange($urandom_range(0, exchange_count - 1));
     end
     defaults();
     wait_done();
@@ -1619,6 +1646,7 @@ module tb_cfx_tx #(
       "rate_small":         test_rate_small();
       "random":             test_random();
       "read_ahead":         test_read_ahead();
+      "read_ahead_wide":    test_read_ahead(20);
       default:              fail($sformatf("no test named %s", name));
     endcase
 

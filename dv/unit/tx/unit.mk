@@ -15,7 +15,7 @@ tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
 TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_order_retired tx_full tx_concurrent tx_concurrent_retired \
          tx_error tx_stop tx_stop_race tx_stop_retired \
          tx_refuse tx_reset tx_rate tx_rate_small tx_random tx_random_seed2 \
-         tx_read_ahead tx_read_ahead_seed2 \
+         tx_read_ahead tx_read_ahead_seed2 tx_read_ahead_wide \
          tx_payload1024_segment tx_payload1024_random
 
 tx_basic_MODEL := tx
@@ -87,6 +87,10 @@ tx_read_ahead_ARGS  := +test=read_ahead
 tx_read_ahead_seed2_MODEL := tx
 tx_read_ahead_seed2_ARGS  := +test=read_ahead
 tx_read_ahead_seed2_SEED  := 2
+
+# 20 exchanges, so that the slots fill while frames wait for their starts
+tx_read_ahead_wide_MODEL := tx
+tx_read_ahead_wide_ARGS  := +test=read_ahead_wide
 
 tx_payload1024_segment_MODEL := tx_payload1024
 tx_payload1024_segment_ARGS  := +test=segment
