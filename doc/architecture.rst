@@ -1500,7 +1500,12 @@ earlier frame of its exchange. The SEQ_CNT of the first frame of a sequence is
 taken from the context there, because the slot chose it before the answer. A frame with a read error, and every frame of
 a stopped or failed sequence, is dropped there together with its rows. Any
 other frame gets its header from the fields of its context. The header is
-queued in a two-entry queue, and the rows are read into a four-row queue. The header fields of sequence frames are set as
+queued in a two-entry queue, and the rows are read into a four-row queue. The
+next record is taken in the cycle of the last row read of the frame before,
+because a frame whose last row holds a single beat makes as many buffer
+accesses (one write and one read per row) as it has transfers, and an idle
+cycle of the port between two frames would be lost on the MAC. The header
+fields of sequence frames are set as
 listed below.
 
 .. list-table::
@@ -1625,7 +1630,11 @@ transfers per cycle on 16 exchanges). With the read ahead the payload of the
 next sequences of an exchange is read while the one before sends, and 16
 exchanges reach the full rate. A single exchange is still bounded by the round
 trip of its end and start operations, because its next frame waits for its
-start answer. The read ahead adds 558 flops to the unit (21,403 against 20,845
+start answer. Frames whose last 64-byte row holds a single 32-byte beat use
+every cycle of the single buffer port, and the realigner's write pattern still
+costs an occasional cycle. Single-frame sequences of 160 bytes on 16
+exchanges reach 0.995 transfers per cycle from aligned buffers and 1.000 at
+offset 13, and those of 200 bytes 0.986 aligned. The read ahead adds 558 flops to the unit (21,403 against 20,845
 in a Yosys count of the elaborated unit before mapping), most of them the
 segment bits of the contexts and the context index of each queue entry.
 

@@ -128,6 +128,7 @@ module cfx_tx_frame (
   wire [            5:0] last_bytes;
   wire                   drop;
   wire                   dispatch;
+  wire                   last_read;
   wire                   header_ready;
   wire                   header_valid;
   wire [    ENTRY_W-1:0] entry;
@@ -168,7 +169,7 @@ module cfx_tx_frame (
   assign drop = (!empty && s_done_error) || context_drop[record_context];
 
   assign dispatch = s_record_valid && (empty || s_done_valid) && header_ready &&
-      (rows_left_reg == {ROWS_W{1'b0}}) && !context_hold[record_context];
+      ((rows_left_reg == {ROWS_W{1'b0}}) || last_read) && !context_hold[record_context];
   assign s_record_ready = dispatch;
   assign s_done_ready = dispatch && !empty;
 
@@ -239,7 +240,13 @@ module cfx_tx_frame (
       ({1'b0, row_count} + {3'b000, pending_reg} < ROW_DEPTH);
   assign m_read_row = read_row_reg;
   assign read = m_read_valid && m_read_ready;
-  assign rows_released = (dispatch && drop) ? rows : {{(ROWS_W - 1) {1'b0}}, read};
+  assign rows_released = ((dispatch && drop) ? rows : {ROWS_W{1'b0}}) +
+      {{(ROWS_W - 1) {1'b0}}, read};
+
+  // The next frame is taken in the cycle of the last row read of the one
+  // before, because a frame whose last row holds one beat needs every cycle
+  // of the buffer port.
+  assign last_read = read && (rows_left_reg == {{(ROWS_W - 1) {1'b0}}, 1'b1});
 
   always @(*) begin
     read_row_next   = read_row_reg;
@@ -247,17 +254,18 @@ module cfx_tx_frame (
     single_next     = single_reg;
     last_bytes_next = last_bytes_reg;
 
+    if (read) begin
+      read_row_next  = read_row_reg + 1'b1;
+      rows_left_next = rows_left_reg - 1'b1;
+    end
+
     if (dispatch && drop) begin
-      read_row_next = read_row_reg + {{(ROW_W - ROWS_W) {1'b0}}, rows};
+      read_row_next = read_row_reg + {{(ROW_W - ROWS_W) {1'b0}}, rows} +
+          {{(ROW_W - 1) {1'b0}}, read};
     end else if (dispatch) begin
       rows_left_next  = rows;
       single_next     = (length[5:0] != 6'd0) && (length[5:0] <= 6'd32);
       last_bytes_next = last_bytes;
-    end
-
-    if (read) begin
-      read_row_next  = read_row_reg + 1'b1;
-      rows_left_next = rows_left_reg - 1'b1;
     end
   end
 

@@ -1478,11 +1478,13 @@ module tb_cfx_tx #(
   endtask
 
   // Single-frame sequences on 16 exchanges, each with a queue of them, then
-  // spread over 64 exchanges. The unaligned figure on 16 exchanges is only
-  // reported.
+  // spread over 64 exchanges. The unaligned figure on 16 exchanges and the
+  // sizes whose last buffer row holds one beat are only reported.
   task automatic test_rate_small();
     measure_rate("128-byte sequences on 16 exchanges aligned", 2112, 128, 640, 0, 16);
     measure_rate("128-byte sequences on 16 exchanges unaligned", 2112, 128, 640, 13, 16, 1'b0);
+    measure_rate("160-byte sequences on 16 exchanges aligned", 2112, 160, 640, 0, 16, 1'b0);
+    measure_rate("200-byte sequences on 16 exchanges aligned", 2112, 200, 640, 0, 16, 1'b0);
     measure_rate("128-byte sequences aligned", 2112, 128, 600, 0, 64);
     measure_rate("128-byte sequences unaligned", 2112, 128, 600, 13, 64);
     measure_rate("256-byte sequences aligned", 2112, 256, 400, 0, 64);
