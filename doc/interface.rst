@@ -1310,11 +1310,11 @@ The sequencer has 16 slots, and a slot holds one active sequence or frame.
 Each exchange has at most one active sequence. A later ``SEND_SEQUENCE`` of an
 exchange waits, in ring order, until the active one has ended, and it never
 holds up the commands of other exchanges. A waiting ``SEND_SEQUENCE`` whose
-data fits one frame can take a slot for a few cycles to read its payload
-ahead, once every frame of the sequence before it has been chosen. Its frame
-is sent only after its start, and it is dropped when the start fails. While
-such a frame waits for its start, one slot is kept for the starts of commands
-that read ahead. A ``SEND_FRAME`` waits only for a
+data fits one frame can take a slot for a few cycles to read its payload ahead
+of its start, while the sequence before it still sends. Its frame is sent only
+after its start, and it is dropped when the start fails. While such a frame
+waits for its start, one slot is kept for the starts of commands that read
+ahead. A ``SEND_FRAME`` waits only for a
 free slot. A waiting ``SEND_SEQUENCE`` is started when it is the oldest
 waiting command of its exchange, no sequence of the exchange is active and a
 slot is free. Free slots go to the waiting commands that can start in ring
