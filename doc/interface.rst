@@ -1312,7 +1312,12 @@ full, the reading of command entries stalls until a command leaves it.
 The sequencer has 16 slots, and a slot holds one active sequence or frame.
 Each exchange has at most one active sequence. A later ``SEND_SEQUENCE`` of an
 exchange waits, in ring order, until the active one has ended, and it never
-holds up the commands of other exchanges. A ``SEND_FRAME`` waits only for a
+holds up the commands of other exchanges. A waiting ``SEND_SEQUENCE`` whose
+data fits one frame can take a slot for a few cycles to read its payload ahead
+of its start, while the sequence before it still sends. Its frame is sent only
+after its start, and it is dropped when the start fails. While such a frame
+waits for its start, one slot is kept for the starts of commands that read
+ahead. A ``SEND_FRAME`` waits only for a
 free slot. A waiting ``SEND_SEQUENCE`` is started when it is the oldest
 waiting command of its exchange, no sequence of the exchange is active and a
 slot is free. Free slots go to the waiting commands that can start in ring
@@ -1398,7 +1403,9 @@ and that sequence's result, a ``FIRST_MISSING`` loss, ``LIMIT`` or
 sequence discarded with it, ``ABORTED`` or ``TERMINATED``, and last
 ``COMMAND_DONE`` or ``COMMAND_ERROR``. An abort or termination that
 finds a transmit sequence of its exchange active writes its ``ABORTED`` or
-``TERMINATED`` entry right after that sequence's ``TX_DONE``.
+``TERMINATED`` entry right after that sequence's ``TX_DONE``. A termination
+that comes after such an abort and before that ``TX_DONE`` replaces the
+abort's entry (section 9.4), so ``TERMINATED`` alone follows the ``TX_DONE``.
 
 A ``REFUSED`` entry carries the frame header in bits 255:64 instead of the
 fields above, in the layout of the unsolicited descriptor (word 0, R_CTL and
@@ -1659,7 +1666,7 @@ The registers are listed below. Reset values are zero unless given.
    * - 0C4h
      - ``TX_STATUS``
      - RO
-     - [4:0] sequencer slots in use, [13:8] transmit commands held that have not started
+     - [4:0] sequencer slots in use, [13:8] transmit commands held that have not started, [21:16] ``SEND_SEQUENCE`` commands started and not completed
    * - 100h to 13Ch
      - ``DROP_COUNT[0..15]``
      - RW
@@ -1679,6 +1686,13 @@ the nearest limit. An access with ``paddr[1:0]`` other than zero completes with
 of a write that clears it is counted after the clear, and an interrupt event
 in the cycle of a write-1-to-clear keeps its bit set. ``RX_FRAMES`` counts every
 frame that no drop counter counts, firmware frames included.
+
+``TX_STATUS`` bits 21:16 count a ``SEND_SEQUENCE`` from the acceptance of its
+start (section 11.1) until its ``TX_DONE`` is issued, so a sequence whose last
+frame is still leaving for the MAC is counted although it holds no slot. A
+command whose start fails, and a ``SEND_FRAME``, is never counted. The
+``TX_DONE`` entry is written to the ring after the earlier writes of its
+exchange, so it can reach the ring a few cycles after the count has dropped.
 Drop reasons index the counters as listed below.
 
 .. list-table::
@@ -1806,6 +1820,8 @@ arrival at the pipeline, and each outcome below follows from that order.
      - the exchange is aborting as in section 9.4 and the sequence stops at a frame boundary, after at most the two frames already queued for the MAC; its ``TX_DONE`` (reason 2, or 0 when its last frame had been chosen) is followed by ``ABORTED``
    * - termination and an active transmit sequence of the exchange
      - as for an abort, with ``TERMINATED`` after the ``TX_DONE``
+   * - ABTS or ``ABORT_EXCHANGE``, then a termination, both before the ``TX_DONE`` of an active transmit sequence of the exchange
+     - the sequence stops once, for the abort; one ``TERMINATED`` follows its ``TX_DONE`` and no ``ABORTED`` is written
    * - ``CLOSE_EXCHANGE`` and an active transmit sequence of the exchange
      - the close fails with ``BUSY`` and changes nothing else, and the sequence stops as for an abort; the host repeats the close after the ``TX_DONE``
    * - abort, close or termination and a ``SEND_SEQUENCE`` of the exchange that has not started

@@ -21,7 +21,9 @@ module cfx_tx_frame (
     // ---- Sequence fields --------------------------------------------------------
     output wire [`CFX_TX_CONTEXT_W-1:0] frame_context,
     input  wire [       `CFX_TXS_W-1:0] frame_static,
+    input  wire [                 15:0] frame_first_seq_cnt,
     input  wire [ `CFX_TX_CONTEXTS-1:0] context_drop,
+    input  wire [ `CFX_TX_CONTEXTS-1:0] context_hold,
 
     // ---- Buffer reads -----------------------------------------------------------
     output wire                            m_read_valid,
@@ -126,6 +128,7 @@ module cfx_tx_frame (
   wire [            5:0] last_bytes;
   wire                   drop;
   wire                   dispatch;
+  wire                   last_read;
   wire                   header_ready;
   wire                   header_valid;
   wire [    ENTRY_W-1:0] entry;
@@ -148,7 +151,9 @@ module cfx_tx_frame (
   // A frame leaves the record queue once its payload is complete in the buffer.
   // A frame whose read failed, and every frame of a stopped or failed
   // sequence, is dropped here with its rows. A read error is reported only
-  // for a sequence that was not stopped before.
+  // for a sequence that was not stopped before. A frame read ahead of its
+  // sequence's start waits here for the start answer, which follows the end
+  // of every earlier frame of its exchange.
   assign length = s_record_data[`CFX_TXF_LENGTH];
   assign record_context = s_record_data[`CFX_TXF_CONTEXT];
   assign last = s_record_data[`CFX_TXF_LAST];
@@ -164,7 +169,7 @@ module cfx_tx_frame (
   assign drop = (!empty && s_done_error) || context_drop[record_context];
 
   assign dispatch = s_record_valid && (empty || s_done_valid) && header_ready &&
-      (rows_left_reg == {ROWS_W{1'b0}});
+      ((rows_left_reg == {ROWS_W{1'b0}}) || last_read) && !context_hold[record_context];
   assign s_record_ready = dispatch;
   assign s_done_ready = dispatch && !empty;
 
@@ -183,18 +188,19 @@ module cfx_tx_frame (
       f_ctl[`CFX_FCTL_FILL]      = last ? fill : 2'd0;
     end
 
-    header                     = {HDR_W{1'b0}};
-    header[`CFX_HDR_R_CTL]     = frame_static[`CFX_TXS_R_CTL];
-    header[`CFX_HDR_D_ID]      = frame_static[`CFX_TXS_D_ID];
-    header[`CFX_HDR_CS_CTL]    = frame_only ? frame_static[`CFX_TXS_CS_CTL] : 8'd0;
-    header[`CFX_HDR_S_ID]      = frame_only ? frame_static[`CFX_TXS_S_ID] : cfg_port_id;
-    header[`CFX_HDR_TYPE]      = frame_static[`CFX_TXS_TYPE];
-    header[`CFX_HDR_F_CTL]     = f_ctl;
-    header[`CFX_HDR_SEQ_ID]    = frame_static[`CFX_TXS_SEQ_ID];
-    header[`CFX_HDR_DF_CTL]    = frame_static[`CFX_TXS_DF_CTL];
-    header[`CFX_HDR_SEQ_CNT]   = s_record_data[`CFX_TXF_SEQ_CNT];
-    header[`CFX_HDR_OX_ID]     = frame_static[`CFX_TXS_OX_ID];
-    header[`CFX_HDR_RX_ID]     = frame_static[`CFX_TXS_RX_ID];
+    header = {HDR_W{1'b0}};
+    header[`CFX_HDR_R_CTL] = frame_static[`CFX_TXS_R_CTL];
+    header[`CFX_HDR_D_ID] = frame_static[`CFX_TXS_D_ID];
+    header[`CFX_HDR_CS_CTL] = frame_only ? frame_static[`CFX_TXS_CS_CTL] : 8'd0;
+    header[`CFX_HDR_S_ID] = frame_only ? frame_static[`CFX_TXS_S_ID] : cfg_port_id;
+    header[`CFX_HDR_TYPE] = frame_static[`CFX_TXS_TYPE];
+    header[`CFX_HDR_F_CTL] = f_ctl;
+    header[`CFX_HDR_SEQ_ID] = frame_static[`CFX_TXS_SEQ_ID];
+    header[`CFX_HDR_DF_CTL] = frame_static[`CFX_TXS_DF_CTL];
+    header[`CFX_HDR_SEQ_CNT]   =
+        s_record_data[`CFX_TXF_FIRST] ? frame_first_seq_cnt : s_record_data[`CFX_TXF_SEQ_CNT];
+    header[`CFX_HDR_OX_ID] = frame_static[`CFX_TXS_OX_ID];
+    header[`CFX_HDR_RX_ID] = frame_static[`CFX_TXS_RX_ID];
     header[`CFX_HDR_PARAMETER] = s_record_data[`CFX_TXF_PARAMETER];
   end
 
@@ -234,7 +240,13 @@ module cfx_tx_frame (
       ({1'b0, row_count} + {3'b000, pending_reg} < ROW_DEPTH);
   assign m_read_row = read_row_reg;
   assign read = m_read_valid && m_read_ready;
-  assign rows_released = (dispatch && drop) ? rows : {{(ROWS_W - 1) {1'b0}}, read};
+  assign rows_released = ((dispatch && drop) ? rows : {ROWS_W{1'b0}}) +
+      {{(ROWS_W - 1) {1'b0}}, read};
+
+  // The next frame is taken in the cycle of the last row read of the one
+  // before, because a frame whose last row holds one beat needs every cycle
+  // of the buffer port.
+  assign last_read = read && (rows_left_reg == {{(ROWS_W - 1) {1'b0}}, 1'b1});
 
   always @(*) begin
     read_row_next   = read_row_reg;
@@ -242,17 +254,18 @@ module cfx_tx_frame (
     single_next     = single_reg;
     last_bytes_next = last_bytes_reg;
 
+    if (read) begin
+      read_row_next  = read_row_reg + 1'b1;
+      rows_left_next = rows_left_reg - 1'b1;
+    end
+
     if (dispatch && drop) begin
-      read_row_next = read_row_reg + {{(ROW_W - ROWS_W) {1'b0}}, rows};
+      read_row_next = read_row_reg + {{(ROW_W - ROWS_W) {1'b0}}, rows} +
+          {{(ROW_W - 1) {1'b0}}, read};
     end else if (dispatch) begin
       rows_left_next  = rows;
       single_next     = (length[5:0] != 6'd0) && (length[5:0] <= 6'd32);
       last_bytes_next = last_bytes;
-    end
-
-    if (read) begin
-      read_row_next  = read_row_reg + 1'b1;
-      rows_left_next = rows_left_reg - 1'b1;
     end
   end
 
