@@ -1043,10 +1043,14 @@ and the highest SEQ_CNT counted as received (section 8.2), for firmware's
 BA_ACC. An ABTS frame that names no exchange is only written to the
 unsolicited ring.
 
-An exchange that is terminated (section 9.5) while it is aborting and before
-its ``ABORTED`` entry is written is reported once, by ``TERMINATED`` in place
-of ``ABORTED``, written when ``ABORTED`` would have been. Firmware sends no
-BA_ACC for a login that is gone.
+The context pipeline issues the ``ABORTED`` entry when it executes the abort,
+unless a transmit sequence of the exchange is active, in which case it issues
+it at that sequence's end (section 13). An exchange that is terminated
+(section 9.5) while it is aborting and before its ``ABORTED`` entry is issued
+is reported once, by ``TERMINATED`` in place of ``ABORTED``, written when
+``ABORTED`` would have been. A termination after the issue gives ``ABORTED``
+and then ``TERMINATED``, also while ``ABORTED`` still waits for the write
+responses of the exchange.
 
 9.5 Termination
 ---------------
