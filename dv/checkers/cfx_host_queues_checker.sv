@@ -126,7 +126,7 @@ module cfx_host_queues_checker (
   // ---- Request form ------------------------------------------------------------------
   a_command_read_form :
   assert property (@(posedge clk) disable iff (rst)
-      m_cr_ar_valid |-> m_cr_ar_len == 8'd1 && m_cr_ar_addr[5:0] == 6'd0);
+      m_cr_ar_valid |-> m_cr_ar_len[0] && m_cr_ar_len <= 8'd15 && m_cr_ar_addr[5:0] == 6'd0);
   a_completion_write_form :
   assert property (@(posedge clk) disable iff (rst)
       m_cw_aw_valid |-> m_cw_aw_len == 8'd0 && m_cw_aw_addr[4:0] == 5'd0);

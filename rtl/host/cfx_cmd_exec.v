@@ -55,13 +55,12 @@ module cfx_cmd_exec #(
 
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
-  localparam [STATE_W-1:0] STATE_CHECK = 3'd1;
-  localparam [STATE_W-1:0] STATE_DECIDE = 3'd2;
-  localparam [STATE_W-1:0] STATE_LOAD = 3'd3;
-  localparam [STATE_W-1:0] STATE_LOAD_WAIT = 3'd4;
-  localparam [STATE_W-1:0] STATE_HOST = 3'd5;
-  localparam [STATE_W-1:0] STATE_ERROR = 3'd6;
-  localparam [STATE_W-1:0] STATE_SEND = 3'd7;
+  localparam [STATE_W-1:0] STATE_DECIDE = 3'd1;
+  localparam [STATE_W-1:0] STATE_LOAD = 3'd2;
+  localparam [STATE_W-1:0] STATE_LOAD_WAIT = 3'd3;
+  localparam [STATE_W-1:0] STATE_HOST = 3'd4;
+  localparam [STATE_W-1:0] STATE_ERROR = 3'd5;
+  localparam [STATE_W-1:0] STATE_SEND = 3'd6;
 
   localparam ENTRY_W = `CFX_CMD_W;
   localparam [31:0] FRAME_LIMIT = MAX_PAYLOAD;
@@ -71,6 +70,7 @@ module cfx_cmd_exec #(
   reg  [          ENTRY_W-1:0] entry_reg;
   reg                          read_error_reg;
 
+  wire                         entry_take;
   wire [`CFX_CMD_OPCODE_W-1:0] opcode;
   wire [                 15:0] rx_id;
   wire [                 31:0] tag;
@@ -92,6 +92,8 @@ module cfx_cmd_exec #(
   assign list_addr    = entry_reg[`CFX_CMD_LIST_ADDR];
 
   // ---- Range checks, first stage ---------------------------------------------------
+  // These are taken from the entry as it is accepted, so the decision follows
+  // in the next cycle.
   reg  [`CFX_SCATTER_W+3:0] scatter_end_reg;
   reg  [              32:0] buffer_end_reg;
   reg  [              31:0] page_bytes_reg;
@@ -102,23 +104,36 @@ module cfx_cmd_exec #(
   reg                       sequence_length_ok_reg;
   reg                       frame_length_ok_reg;
 
+  wire [              15:0] incoming_rx_id;
+  wire [              31:0] incoming_length;
+  wire [               4:0] incoming_shift;
+  wire [              15:0] incoming_first;
+  wire [`CFX_SCATTER_W-1:0] incoming_base;
+  wire [              15:0] incoming_count;
   wire [              31:0] page_bytes;
   wire [              15:0] first_page_rest;
 
-  assign page_bytes      = {16'd0, page_count} << page_shift;
-  assign first_page_rest = first_offset >> page_shift;
+  assign incoming_rx_id  = s_entry_data[`CFX_CMD_RX_ID];
+  assign incoming_length = s_entry_data[`CFX_CMD_LENGTH];
+  assign incoming_shift  = s_entry_data[`CFX_CMD_PAGE_SHIFT];
+  assign incoming_first  = s_entry_data[`CFX_CMD_FIRST_OFFSET];
+  assign incoming_base   = s_entry_data[`CFX_CMD_SCATTER_BASE];
+  assign incoming_count  = s_entry_data[`CFX_CMD_PAGE_COUNT];
+  assign page_bytes      = {16'd0, incoming_count} << incoming_shift;
+  assign first_page_rest = incoming_first >> incoming_shift;
 
   always @(posedge clk) begin
-    scatter_end_reg <= {4'd0, scatter_base} + {{(`CFX_SCATTER_W - 12) {1'b0}}, page_count};
-    buffer_end_reg <= {17'd0, first_offset} + {1'b0, length};
-    page_bytes_reg <= page_bytes;
-    shift_ok_reg    <= (page_shift >= PAGE_SHIFT_MIN) &&
-        (page_shift <= PAGE_SHIFT_MAX);
-    first_ok_reg <= first_page_rest == 16'd0;
-    count_ok_reg <= page_count != 16'd0;
-    rx_id_ok_reg <= (rx_id >> EXCH_LOG2) == 16'd0;
-    sequence_length_ok_reg <= (length != 32'd0) && (length <= SEQUENCE_LIMIT);
-    frame_length_ok_reg <= length <= FRAME_LIMIT;
+    if (entry_take) begin
+      scatter_end_reg <= {4'd0, incoming_base} + {{(`CFX_SCATTER_W - 12) {1'b0}}, incoming_count};
+      buffer_end_reg <= {17'd0, incoming_first} + {1'b0, incoming_length};
+      page_bytes_reg <= page_bytes;
+      shift_ok_reg <= (incoming_shift >= PAGE_SHIFT_MIN) && (incoming_shift <= PAGE_SHIFT_MAX);
+      first_ok_reg <= first_page_rest == 16'd0;
+      count_ok_reg <= incoming_count != 16'd0;
+      rx_id_ok_reg <= (incoming_rx_id >> EXCH_LOG2) == 16'd0;
+      sequence_length_ok_reg <= (incoming_length != 32'd0) && (incoming_length <= SEQUENCE_LIMIT);
+      frame_length_ok_reg <= incoming_length <= FRAME_LIMIT;
+    end
   end
 
   // ---- Range checks, second stage --------------------------------------------------
@@ -137,7 +152,6 @@ module cfx_cmd_exec #(
   reg  [PENDING_W-1:0] pending_reg;
   reg  [PENDING_W-1:0] pending_next;
 
-  wire                 entry_take;
   wire                 host_take;
   wire                 load_take;
   wire                 is_post;
@@ -162,11 +176,9 @@ module cfx_cmd_exec #(
     case (state_reg)
       STATE_IDLE: begin
         if (entry_take) begin
-          state_next = STATE_CHECK;
+          state_next = STATE_DECIDE;
         end
       end
-
-      STATE_CHECK: state_next = STATE_DECIDE;
 
       STATE_DECIDE: begin
         state_next = STATE_ERROR;

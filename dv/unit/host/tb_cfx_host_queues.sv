@@ -416,8 +416,12 @@ module tb_cfx_host_queues #(
   endtask
 
   // ---- Command read responder ------------------------------------------------------
+  // A burst holds whole entries, from the next one not yet read, all posted
+  // by software and none past the ring end. Each burst is answered after its
+  // own latency, in request order, and read faults are given beat by beat.
   typedef struct {
     logic [63:0] addr;
+    int          beats;
     int          due;
   } read_t;
 
@@ -426,6 +430,9 @@ module tb_cfx_host_queues #(
   bit    ar_held;
   bit    fetch_enabled;
   int    read_faults_seen;
+  int    latency_fixed;
+  int    bursts_read;
+  int    burst_entries_max;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -439,35 +446,52 @@ module tb_cfx_host_queues #(
       if (cr_ar_valid && cr_ar_ready) begin
         read_t read;
         logic [63:0] expected;
+        logic [31:0] mask;
+        int entries;
+        int posted;
+        mask = ring_mask(int'(cfg_cmd_size), 12);
         expected = cfg_cmd_base + 64'(cmd_fetched * 64);
-        if (cr_ar_addr !== expected || cr_ar_len !== 8'd1) begin
-          $display("FAIL tb_cfx_host_queues: command read %h len %0d, expected entry %0d at %h",
-                   cr_ar_addr, cr_ar_len, cmd_fetched, expected);
+        entries = (int'(cr_ar_len) + 1) / 2;
+        posted = (cmd_producer - cmd_fetched) & int'(mask);
+        if (cr_ar_addr !== expected || cr_ar_len[0] !== 1'b1 || entries > 8 ||
+            entries > posted || cmd_fetched + entries > int'(mask) + 1 ||
+            int'(cr_ar_addr[11:0]) + 64 * entries > 4096) begin
+          $display(
+              "FAIL tb_cfx_host_queues: command read %h len %0d, expected entry %0d at %h, %0d posted, ring of %0d",
+              cr_ar_addr, cr_ar_len, cmd_fetched, expected, posted, mask + 1);
           errors++;
         end
-        cmd_fetched = (cmd_fetched + 1) & int'(ring_mask(int'(cfg_cmd_size), 12));
+        cmd_fetched = (cmd_fetched + entries) & int'(mask);
         read.addr = cr_ar_addr;
-        read.due = cycle + $urandom_range(latency_max);
+        read.beats = int'(cr_ar_len) + 1;
+        read.due = cycle + ((latency_fixed >= 0) ? latency_fixed : $urandom_range(latency_max));
         cr_pending.push_back(read);
+        bursts_read++;
+        if (entries > burst_entries_max) begin
+          burst_entries_max = entries;
+        end
       end
 
       if (cr_r_valid && cr_r_ready) begin
+        if (cr_beat % 2 == 1) begin
+          cmd_taken++;
+        end
         if (cr_r_last) begin
           void'(cr_pending.pop_front());
           cr_beat = 0;
-          cmd_taken++;
         end else begin
           cr_beat++;
         end
       end
       if (!cr_r_valid || cr_r_ready) begin
-        if (cr_pending.size() != 0 && cr_pending[0].due <= cycle && chance(percent_valid)) begin
+        if (cr_pending.size() != 0 && cr_pending[0].due <= cycle &&
+            (latency_fixed >= 0 || chance(percent_valid))) begin
           longint index;
           index = longint'((cr_pending[0].addr >> 5) + 64'(cr_beat));
           cr_r_valid <= 1'b1;
           cr_r_data  <= line(cr_pending[0].addr + 64'(cr_beat * 32));
           cr_r_resp  <= read_fault.exists(index) ? 2'b10 : 2'b00;
-          cr_r_last  <= cr_beat == 1;
+          cr_r_last  <= cr_beat == cr_pending[0].beats - 1;
           if (read_fault.exists(index)) begin
             read_faults_seen++;
           end
@@ -482,7 +506,7 @@ module tb_cfx_host_queues #(
       end
       ar_held = cr_ar_valid && !cr_ar_ready;
       fetch_enabled = cfg_cmd_enable && init_done;
-      cr_ar_ready <= chance(percent_ready);
+      cr_ar_ready <= (latency_fixed >= 0) || chance(percent_ready);
     end
   end
 
@@ -552,6 +576,7 @@ module tb_cfx_host_queues #(
   // ---- Placement engine stand-in: completion entries -------------------------------
   logic [255:0] event_queue    [$];
   int           sequencer_ops;
+  int           send_cycles    [$];
   bit           sequencer_tags [logic [31:0]];
   logic [255:0] expected_events[$];
   int           events_sent;
@@ -656,6 +681,7 @@ module tb_cfx_host_queues #(
           sequencer_tags[entry[`CFX_CPL_CMD_TAG]] = 1'b1;
           commands.delete(number);
           sequencer_ops++;
+          send_cycles.push_back(cycle);
         end
       end
       send_ready <= chance(percent_ready);
@@ -1012,6 +1038,131 @@ module tb_cfx_host_queues #(
     rst = 1'b0;
   endtask
 
+  // ---- Intake rate ---------------------------------------------------------------
+  // Valid single-frame SEND_SEQUENCE entries with every ready high. The rate
+  // is taken over the middle of the run, in cycles per entry handed to the
+  // sequencer, with command reads answered after a fixed latency. Software
+  // posts the entries at once or one every other cycle.
+  localparam int RATE_ENTRIES = 640;
+  localparam int RATE_MARGIN = 64;
+  localparam real RATE_TARGET = 4.0;
+
+  int rate_latencies[3] = '{0, 16, 128};
+
+  function automatic bit post_send();
+    command_t command;
+    logic [31:0] mask;
+    logic [63:0] addr;
+    mask = ring_mask(int'(cfg_cmd_size), 12);
+    if (((cmd_producer + 1) & mask) == (int'(cmd_consumer) & mask)) begin
+      return 1'b0;
+    end
+    command.number = next_command++;
+    command.beat = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    command.beat[`CFX_CMD_OPCODE] = `CFX_CMD_SEND_SEQUENCE;
+    command.beat[`CFX_CMD_RX_ID] = 16'($urandom_range((1 << EXCH_LOG2) - 1));
+    command.beat[`CFX_CMD_TAG] = 32'(command.number);
+    command.beat[`CFX_CMD_LENGTH] = 32'd128;
+    command.beat_high = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    command.route = BY_SEQUENCER;
+    command.reason = 8'd0;
+    command.resolved = 1'b0;
+    addr = cfg_cmd_base + 64'(cmd_producer * 64);
+    memory[addr>>5] = command.beat;
+    memory[(addr>>5)+1] = command.beat_high;
+    read_fault.delete(addr >> 5);
+    read_fault.delete((addr >> 5) + 1);
+    commands[command.number] = command;
+    sequencer_order.push_back(command.number);
+    cmd_producer = (cmd_producer + 1) & int'(mask);
+    cfg_cmd_producer = 12'(cmd_producer);
+    return 1'b1;
+  endfunction
+
+  task automatic rate_run(int latency, bit trickle, output real cycles_per_entry);
+    string posting;
+    int posted;
+    int guard;
+    int first;
+    int last;
+    posting = trickle ? "one entry posted every other cycle" : "all entries posted at once";
+    reset_block(2);
+    cfg_cmd_size = 4'd10;
+    cfg_cpl_size = 4'd12;
+    latency_fixed = latency;
+    percent_ready = 100;
+    percent_valid = 100;
+    percent_consume = 100;
+    send_cycles.delete();
+    posted = 0;
+    guard = 0;
+    while (posted < RATE_ENTRIES && guard < 100000) begin
+      if (trickle) begin
+        posted += int'(post_send());
+        @(negedge clk);
+        @(negedge clk);
+      end else begin
+        while (posted < RATE_ENTRIES && post_send()) begin
+          posted++;
+        end
+        @(negedge clk);
+      end
+      guard++;
+    end
+    guard = 0;
+    while ((sequencer_order.size() != 0 || completion_order.size() != 0 ||
+            event_queue.size() != 0) && guard < 100000) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (50) @(negedge clk);
+    cycles_per_entry = 1.0e9;
+    if (send_cycles.size() != RATE_ENTRIES || sequencer_order.size() != 0) begin
+      $display("FAIL tb_cfx_host_queues: rate run took %0d of %0d entries", send_cycles.size(),
+               RATE_ENTRIES);
+      errors++;
+    end else begin
+      first = send_cycles[RATE_MARGIN];
+      last = send_cycles[RATE_ENTRIES-RATE_MARGIN];
+      cycles_per_entry = real'(last - first) / real'(RATE_ENTRIES - 2 * RATE_MARGIN);
+    end
+    $display("RESULT host_queues intake: %0.2f cycles per entry, read latency %0d, %s",
+             cycles_per_entry, latency, posting);
+    if (cycles_per_entry > RATE_TARGET) begin
+      $display(
+          "FAIL tb_cfx_host_queues: intake of %0.2f cycles per entry at read latency %0d, target %0.1f",
+          cycles_per_entry, latency, RATE_TARGET);
+      errors++;
+    end
+  endtask
+
+  task automatic rate_test();
+    real measured;
+    generate_commands = 1'b0;
+    generate_events = 1'b0;
+    generate_reserves = 1'b0;
+    init_done = 1'b1;
+    foreach (rate_latencies[i]) begin
+      rate_run(rate_latencies[i], 1'b0, measured);
+      rate_run(rate_latencies[i], 1'b1, measured);
+    end
+    if (burst_entries_max != 8) begin
+      $display("FAIL tb_cfx_host_queues: largest command burst %0d entries", burst_entries_max);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS tb_cfx_host_queues: intake rate, %0d entries in %0d bursts", sequencer_ops,
+               bursts_read);
+    end else begin
+      $display("FAIL tb_cfx_host_queues: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   // ---- Sequence --------------------------------------------------------------------
   initial begin
     int guard;
@@ -1053,6 +1204,12 @@ module tb_cfx_host_queues #(
     cfg_cmd_enable = 1'b1;
     rst = 1'b1;
     reset_block(3);
+    latency_fixed = -1;
+    bursts_read = 0;
+    burst_entries_max = 0;
+    if ($test$plusargs("rate")) begin
+      rate_test();
+    end
 
     // no fetch before initialisation
     repeat (200) @(negedge clk);
@@ -1222,10 +1379,12 @@ bind cfx_host_queues cfx_host_queues_checker host_queues_checker (
     .s_uns_reserve_valid(s_uns_reserve_valid),
     .s_uns_reserve_ready(s_uns_reserve_ready),
     .s_uns_reserve_slot (s_uns_reserve_slot),
-    .load_waiting       (exec.state_reg == 3'd4),
+    .load_waiting       (exec.state_reg == 3'd3),
     .command_done       (writer.command_done),
     .tracker_pending    (exec.pending_reg),
     .busy               (busy)
 );
 
 bind cfx_uns_alloc cfx_uns_alloc_checker #(.INDEX_W(INDEX_W)) alloc_checker (.*);
+
+bind cfx_cmd_fetch cfx_cmd_fetch_checker #(.INDEX_W(INDEX_W)) fetch_checker (.*);

@@ -13,7 +13,7 @@ host_regs_small_FLAGS   := -GEXCH_LOG2=8 -GLOGIN_LOG2=4 -GMAX_PAYLOAD=256
 
 host_queues_TOP     := tb_cfx_host_queues
 host_queues_SOURCES := dv/checkers/cfx_host_queues_checker.sv dv/checkers/cfx_uns_alloc_checker.sv \
-                       dv/unit/host/tb_cfx_host_queues.sv
+                       dv/checkers/cfx_cmd_fetch_checker.sv dv/unit/host/tb_cfx_host_queues.sv
 
 host_queues_small_TOP     := tb_cfx_host_queues
 host_queues_small_SOURCES := $(host_queues_SOURCES)
@@ -36,7 +36,7 @@ host_header_SOURCES := dv/unit/host/tb_cfx_regs_header.sv $(HOST_HEADER_GEN)/cfx
 host_header_FLAGS   := +incdir+$(HOST_HEADER_GEN)
 
 TESTS += host_regs host_regs_seed2 host_regs_small host_queues host_queues_seed2 \
-         host_queues_seed3 host_queues_small host_header
+         host_queues_seed3 host_queues_small host_queues_rate host_header
 
 host_regs_seed2_MODEL   := host_regs
 host_regs_seed2_SEED    := 2
@@ -44,3 +44,7 @@ host_queues_seed2_MODEL := host_queues
 host_queues_seed2_SEED  := 2
 host_queues_seed3_MODEL := host_queues
 host_queues_seed3_SEED  := 3
+
+# Command intake rate at read latencies of 0, 16 and 128 cycles
+host_queues_rate_MODEL := host_queues
+host_queues_rate_ARGS  := +rate
