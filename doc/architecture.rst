@@ -706,6 +706,33 @@ of such a command. ``TX_FRAMES`` counts the sequencer's ``tx_frame`` pulses
 after one register stage, and ``TX_STATUS`` reads ``tx_active_count`` and
 ``tx_waiting_count`` directly.
 
+The command fetcher ``cfx_cmd_fetch`` keeps the fetch index, the next entry
+to request, and a credit count of the entries in flight and buffered. A burst
+is planned when the read address register is free, fetching is enabled and
+the count of posted entries is fresh. That count is registered from
+``CMD_PRODUCER`` and the fetch index, and it is trusted only in the second
+cycle after the index moved, so at most one burst is planned every other
+cycle. The burst is the smallest of the posted entries, the free credits, the
+entries to the ring end and the entries to the next 512-byte boundary, which
+caps it at eight entries (16 beats) inside one 4 KB page. Its credits are
+taken at the plan, so read data is never refused and ``m_cr_r_ready`` is
+always high. Responses of the one ``cr`` ID return in request order, and a
+beat counter marks each entry end, so bursts need no record of their own.
+
+The entry buffer is one ``cfx_ram_sp`` of 64 x 513 bits, the entry with its
+read error flag. An entry is written in the cycle of its second beat, which
+comes at most every other cycle, and the next entry is read in a cycle
+without a write. The RAM output holds the entry offered to the executor, and
+a credit is returned when an entry is read from the RAM. With 64 credits a
+read latency of 128 cycles still leaves the executor as the limit.
+
+The executor ``cfx_cmd_exec`` takes an entry in its idle state and registers
+the first stage of the range checks from the entry as it is taken. It decides
+in the next cycle and offers the command to the sequence tracker, the
+placement engine, the transmit sequencer or the completion writer in the
+cycle after, so a transmit command passes every three cycles when the
+sequencer is ready.
+
 3.9 Login reclaim
 -----------------
 

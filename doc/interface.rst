@@ -1236,9 +1236,23 @@ outside 12 to 16, ``F`` is not below the page size or ``N`` is zero. When a
 command has several faults, the first in this order is reported: entry read
 error (``READ``, with whatever tag the read returned), opcode, RX_ID out of
 range, range, page list read error (``READ``), ESB not valid (``RX_ID``),
-``TERMINATED``, ``BUSY``. The engine reads up to four entries ahead, and
-``CMD_CONSUMER`` advances when an entry has been read. Entries that the host
-queues reject themselves are written after every earlier command's entry.
+``TERMINATED``, ``BUSY``. Entries that the host queues reject themselves are
+written after every earlier command's entry.
+
+The engine reads ahead of execution. Up to 64 entries are in flight or
+buffered, besides the entry being executed and the next one, which waits for
+it. Entries are read in bursts of one to eight whole entries, and several
+bursts can be outstanding. A burst holds only entries that ``CMD_PRODUCER``
+has posted, ends at the last entry of the ring at the latest and never
+crosses a 512-byte boundary of host memory. ``CMD_CONSUMER`` advances when an
+entry has been read, so it can be up to 66 entries ahead of the command being
+executed, and entries are executed in ring order. A read
+error on either beat of an entry fails that entry alone, even when the other
+entries of its burst read without error.
+
+The intake takes one entry every 4 cycles or better, with every command
+taken as soon as it is offered and a command-ring read latency of up to 128
+cycles.
 
 A ``SEND_SEQUENCE`` entry holds the fields below. Bytes that are not listed
 are ignored.
