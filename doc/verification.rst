@@ -263,6 +263,15 @@ reclaim must be renamed there too.
    * - ``c_fifo_full``
      - FIFO
      - a push offered to a full FIFO
+   * - ``c_full_burst``
+     - command fetch
+     - a command ring read of eight entries
+   * - ``c_bursts_overlap``
+     - command fetch
+     - a command ring read requested while three or more are outstanding
+   * - ``c_buffer_full``
+     - command fetch
+     - every one of the 64 entry credits in use
    * - ``c_tx_stall``
      - transmit sequencer
      - the MAC holds back a transmit transfer
