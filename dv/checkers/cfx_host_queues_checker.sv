@@ -4,54 +4,54 @@
 `include "cfx_defs.vh"
 
 module cfx_host_queues_checker (
-    input logic         clk,
-    input logic         rst,
-    input logic [ 63:0] cfg_cmd_base,
-    input logic [ 63:0] cfg_cpl_base,
-    input logic [  3:0] cfg_cpl_size,
-    input logic [ 14:0] cfg_cpl_consumer,
-    input logic         m_cr_ar_valid,
-    input logic         m_cr_ar_ready,
-    input logic [ 63:0] m_cr_ar_addr,
-    input logic [  7:0] m_cr_ar_len,
-    input logic         m_cr_r_valid,
-    input logic         m_cr_r_ready,
-    input logic         m_cw_aw_valid,
-    input logic         m_cw_aw_ready,
-    input logic [ 63:0] m_cw_aw_addr,
-    input logic [  7:0] m_cw_aw_len,
-    input logic         m_cw_w_valid,
-    input logic         m_cw_w_ready,
-    input logic [255:0] m_cw_w_data,
-    input logic [ 31:0] m_cw_w_strb,
-    input logic         m_cw_w_last,
-    input logic         m_cw_b_valid,
-    input logic         m_cw_b_ready,
-    input logic         m_load_valid,
-    input logic         m_load_ready,
-    input logic [ 63:0] m_load_list_addr,
-    input logic [ 15:0] m_load_count,
-    input logic [ 12:0] m_load_base,
-    input logic         s_load_done,
-    input logic         m_host_valid,
-    input logic         m_host_ready,
-    input logic [  7:0] m_host_opcode,
-    input logic [ 11:0] m_host_rx_id,
-    input logic [ 31:0] m_host_tag,
-    input logic [ 65:0] m_host_bufd,
-    input logic         m_send_valid,
-    input logic         m_send_ready,
-    input logic [511:0] m_send_data,
-    input logic         s_event_valid,
-    input logic         s_event_ready,
-    input logic [255:0] s_event_data,
-    input logic         s_uns_reserve_valid,
-    input logic         s_uns_reserve_ready,
-    input logic [ 12:0] s_uns_reserve_slot,
-    input logic         load_waiting,
-    input logic         command_done,
-    input logic [  5:0] tracker_pending,
-    input logic         busy
+    input logic                   clk,
+    input logic                   rst,
+    input logic [           63:0] cfg_cmd_base,
+    input logic [           63:0] cfg_cpl_base,
+    input logic [            3:0] cfg_cpl_size,
+    input logic [           14:0] cfg_cpl_consumer,
+    input logic                   m_cr_ar_valid,
+    input logic                   m_cr_ar_ready,
+    input logic [           63:0] m_cr_ar_addr,
+    input logic [            7:0] m_cr_ar_len,
+    input logic                   m_cr_r_valid,
+    input logic                   m_cr_r_ready,
+    input logic                   m_cw_aw_valid,
+    input logic                   m_cw_aw_ready,
+    input logic [           63:0] m_cw_aw_addr,
+    input logic [            7:0] m_cw_aw_len,
+    input logic                   m_cw_w_valid,
+    input logic                   m_cw_w_ready,
+    input logic [          255:0] m_cw_w_data,
+    input logic [           31:0] m_cw_w_strb,
+    input logic                   m_cw_w_last,
+    input logic                   m_cw_b_valid,
+    input logic                   m_cw_b_ready,
+    input logic                   m_load_valid,
+    input logic                   m_load_ready,
+    input logic [           63:0] m_load_list_addr,
+    input logic [           15:0] m_load_count,
+    input logic [           12:0] m_load_base,
+    input logic                   s_load_done,
+    input logic                   m_host_valid,
+    input logic                   m_host_ready,
+    input logic [            7:0] m_host_opcode,
+    input logic [           11:0] m_host_rx_id,
+    input logic [           31:0] m_host_tag,
+    input logic [`CFX_BUFD_W-1:0] m_host_bufd,
+    input logic                   m_send_valid,
+    input logic                   m_send_ready,
+    input logic [          511:0] m_send_data,
+    input logic                   s_event_valid,
+    input logic                   s_event_ready,
+    input logic [          255:0] s_event_data,
+    input logic                   s_uns_reserve_valid,
+    input logic                   s_uns_reserve_ready,
+    input logic [           12:0] s_uns_reserve_slot,
+    input logic                   load_waiting,
+    input logic                   command_done,
+    input logic [            5:0] tracker_pending,
+    input logic                   busy
 );
 
   int reset_cycles;
@@ -64,20 +64,20 @@ module cfx_host_queues_checker (
 
   // ---- Held requests -----------------------------------------------------------------
   // Stability is checked against registered copies of each request.
-  logic         ar_held_reg;
-  logic         aw_held_reg;
-  logic         w_held_reg;
-  logic         load_held_reg;
-  logic         host_held_reg;
-  logic         event_held_reg;
-  logic         send_held_reg;
-  logic [511:0] send_reg;
-  logic [ 63:0] ar_reg;
-  logic [ 63:0] aw_reg;
-  logic [255:0] w_reg;
-  logic [ 92:0] load_reg;
-  logic [117:0] host_reg;
-  logic [255:0] event_reg;
+  logic                    ar_held_reg;
+  logic                    aw_held_reg;
+  logic                    w_held_reg;
+  logic                    load_held_reg;
+  logic                    host_held_reg;
+  logic                    event_held_reg;
+  logic                    send_held_reg;
+  logic [           511:0] send_reg;
+  logic [            63:0] ar_reg;
+  logic [            63:0] aw_reg;
+  logic [           255:0] w_reg;
+  logic [            92:0] load_reg;
+  logic [`CFX_BUFD_W+51:0] host_reg;
+  logic [           255:0] event_reg;
 
   always @(posedge clk) begin
     ar_held_reg    <= !rst && m_cr_ar_valid && !m_cr_ar_ready;

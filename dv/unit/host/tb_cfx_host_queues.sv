@@ -71,7 +71,7 @@ module tb_cfx_host_queues #(
   logic [  7:0] host_opcode;
   logic [ 11:0] host_rx_id;
   logic [ 31:0] host_tag;
-  logic [ 65:0] host_bufd;
+  logic [`CFX_BUFD_W-1:0] host_bufd;
   logic         send_valid;
   logic         send_ready;
   logic [511:0] send_data;
@@ -597,7 +597,7 @@ module tb_cfx_host_queues #(
     end else begin
       if (host_valid && host_ready) begin
         logic [255:0] beat;
-        logic [65:0] bufd;
+        logic [`CFX_BUFD_W-1:0] bufd;
         reply_t reply;
         int number;
         if (tracker_order.size() == 0) begin
@@ -975,9 +975,15 @@ module tb_cfx_host_queues #(
   end
 
   // ---- Software: command producer --------------------------------------------------
+  // Now and then a batch is posted with one producer write, so that reads of
+  // several entries meet faults, ring ends and 512-byte boundaries.
   always @(negedge clk) begin
-    if (!rst && init_done && generate_commands && chance(10)) begin
-      post_command();
+    if (!rst && init_done && generate_commands) begin
+      if (chance(2)) begin
+        repeat ($urandom_range(2, 24)) post_command();
+      end else if (chance(10)) begin
+        post_command();
+      end
     end
   end
 
@@ -1311,18 +1317,18 @@ module tb_cfx_host_queues #(
       end
     end
     if (commands_done < 500 || tracker_ops < 150 || sequencer_ops < 30 || full_stalls < 100 ||
-        ring_full_seen < 100 || resets < 4 || phase_flips < 50) begin
+        ring_full_seen < 100 || resets < 4 || phase_flips < 50 || burst_entries_max < 8) begin
       $display(
-          "FAIL tb_cfx_host_queues: coverage: %0d commands, %0d tracker commands, %0d transmit commands, %0d full stalls, %0d reserve stalls, %0d resets, %0d phase flips",
+          "FAIL tb_cfx_host_queues: coverage: %0d commands, %0d tracker commands, %0d transmit commands, %0d full stalls, %0d reserve stalls, %0d resets, %0d phase flips, command reads of up to %0d entries",
           commands_done, tracker_ops, sequencer_ops, full_stalls, ring_full_seen, resets,
-          phase_flips);
+          phase_flips, burst_entries_max);
       errors++;
     end
 
     if (errors == 0) begin
       $display(
-          "PASS tb_cfx_host_queues: %0d commands, %0d completions, %0d unsolicited slots, %0d resets",
-          commands_done, completions_read, fills, resets);
+          "PASS tb_cfx_host_queues: %0d commands, %0d completions, %0d unsolicited slots, %0d resets, %0d command reads of up to %0d entries",
+          commands_done, completions_read, fills, resets, bursts_read, burst_entries_max);
     end else begin
       $display("FAIL tb_cfx_host_queues: %0d errors", errors);
     end
