@@ -16,74 +16,74 @@ module tb_cfx_host_queues #(
   localparam int CYCLES = 80000;
   localparam int WATCHDOG = CYCLES + 40000;
 
-  logic         clk;
-  logic         rst;
-  int           cycle;
-  int           errors;
+  logic                   clk;
+  logic                   rst;
+  int                     cycle;
+  int                     errors;
 
   // ---- DUT ports -------------------------------------------------------------------
-  logic         init_done;
-  logic         cfg_cmd_enable;
-  logic [ 63:0] cfg_cmd_base;
-  logic [  3:0] cfg_cmd_size;
-  logic [ 11:0] cfg_cmd_producer;
-  logic [ 63:0] cfg_cpl_base;
-  logic [  3:0] cfg_cpl_size;
-  logic [ 14:0] cfg_cpl_consumer;
-  logic [  3:0] cfg_uns_size;
-  logic [ 11:0] cfg_uns_consumer;
-  logic [ 11:0] cmd_consumer;
-  logic [ 14:0] cpl_producer;
-  logic [ 11:0] uns_producer;
-  logic         event_completion;
-  logic         event_unsolicited;
-  logic         event_axi_error;
-  logic         cr_ar_valid;
-  logic         cr_ar_ready;
-  logic [ 63:0] cr_ar_addr;
-  logic [  7:0] cr_ar_len;
-  logic         cr_r_valid;
-  logic         cr_r_ready;
-  logic [255:0] cr_r_data;
-  logic [  1:0] cr_r_resp;
-  logic         cr_r_last;
-  logic         cw_aw_valid;
-  logic         cw_aw_ready;
-  logic [ 63:0] cw_aw_addr;
-  logic [  7:0] cw_aw_len;
-  logic         cw_w_valid;
-  logic         cw_w_ready;
-  logic [255:0] cw_w_data;
-  logic [ 31:0] cw_w_strb;
-  logic         cw_w_last;
-  logic         cw_b_valid;
-  logic         cw_b_ready;
-  logic [  1:0] cw_b_resp;
-  logic         load_valid;
-  logic         load_ready;
-  logic [ 63:0] load_list_addr;
-  logic [ 15:0] load_count;
-  logic [ 12:0] load_base;
-  logic         load_done;
-  logic         load_error;
-  logic         host_valid;
-  logic         host_ready;
-  logic [  7:0] host_opcode;
-  logic [ 11:0] host_rx_id;
-  logic [ 31:0] host_tag;
+  logic                   init_done;
+  logic                   cfg_cmd_enable;
+  logic [           63:0] cfg_cmd_base;
+  logic [            3:0] cfg_cmd_size;
+  logic [           11:0] cfg_cmd_producer;
+  logic [           63:0] cfg_cpl_base;
+  logic [            3:0] cfg_cpl_size;
+  logic [           14:0] cfg_cpl_consumer;
+  logic [            3:0] cfg_uns_size;
+  logic [           11:0] cfg_uns_consumer;
+  logic [           11:0] cmd_consumer;
+  logic [           14:0] cpl_producer;
+  logic [           11:0] uns_producer;
+  logic                   event_completion;
+  logic                   event_unsolicited;
+  logic                   event_axi_error;
+  logic                   cr_ar_valid;
+  logic                   cr_ar_ready;
+  logic [           63:0] cr_ar_addr;
+  logic [            7:0] cr_ar_len;
+  logic                   cr_r_valid;
+  logic                   cr_r_ready;
+  logic [          255:0] cr_r_data;
+  logic [            1:0] cr_r_resp;
+  logic                   cr_r_last;
+  logic                   cw_aw_valid;
+  logic                   cw_aw_ready;
+  logic [           63:0] cw_aw_addr;
+  logic [            7:0] cw_aw_len;
+  logic                   cw_w_valid;
+  logic                   cw_w_ready;
+  logic [          255:0] cw_w_data;
+  logic [           31:0] cw_w_strb;
+  logic                   cw_w_last;
+  logic                   cw_b_valid;
+  logic                   cw_b_ready;
+  logic [            1:0] cw_b_resp;
+  logic                   load_valid;
+  logic                   load_ready;
+  logic [           63:0] load_list_addr;
+  logic [           15:0] load_count;
+  logic [           12:0] load_base;
+  logic                   load_done;
+  logic                   load_error;
+  logic                   host_valid;
+  logic                   host_ready;
+  logic [            7:0] host_opcode;
+  logic [           11:0] host_rx_id;
+  logic [           31:0] host_tag;
   logic [`CFX_BUFD_W-1:0] host_bufd;
-  logic         send_valid;
-  logic         send_ready;
-  logic [511:0] send_data;
-  logic         event_valid;
-  logic         event_ready;
-  logic [255:0] event_data;
-  logic         reserve_valid;
-  logic         reserve_ready;
-  logic [ 12:0] reserve_slot;
-  logic         filled_valid;
-  logic         filled_error;
-  logic         busy;
+  logic                   send_valid;
+  logic                   send_ready;
+  logic [          511:0] send_data;
+  logic                   event_valid;
+  logic                   event_ready;
+  logic [          255:0] event_data;
+  logic                   reserve_valid;
+  logic                   reserve_ready;
+  logic [           12:0] reserve_slot;
+  logic                   filled_valid;
+  logic                   filled_error;
+  logic                   busy;
 
   cfx_host_queues #(
       .EXCH_LOG2  (EXCH_LOG2),
@@ -261,7 +261,9 @@ module tb_cfx_host_queues #(
         // transmit commands at and around their length limits
         opcode = 8'($urandom_range(2, 3));
         route  = BY_SEQUENCER;
-        case ($urandom_range(5))
+        case ($urandom_range(
+            5
+        ))
           0: length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'd1 : 32'd0;
           1: length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'h00FF_FFFF : 32'(MAX_PAYLOAD);
           2: begin
@@ -276,7 +278,7 @@ module tb_cfx_host_queues #(
           end
           default: begin
             length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'($urandom_range(1, 100000)) :
-                                                           32'($urandom_range(0, MAX_PAYLOAD));
+                32'($urandom_range(0, MAX_PAYLOAD));
           end
         endcase
       end
@@ -300,9 +302,10 @@ module tb_cfx_host_queues #(
         end
       end
       6: begin
-        shift  = ($urandom_range(0, 1) != 0) ? 5'($urandom_range(0, 11)) : 5'($urandom_range(17, 31));
-        first  = 16'($urandom_range((1 << shift) - 1));
-        route  = BY_ENGINE;
+        shift = ($urandom_range(0, 1) != 0) ? 5'($urandom_range(0, 11)) :
+            5'($urandom_range(17, 31));
+        first = 16'($urandom_range((1 << shift) - 1));
+        route = BY_ENGINE;
         reason = `CFX_CMDERR_RANGE;
       end
       7: begin
@@ -484,8 +487,9 @@ module tb_cfx_host_queues #(
         end
       end
       if (!cr_r_valid || cr_r_ready) begin
-        if (cr_pending.size() != 0 && cr_pending[0].due <= cycle &&
-            (latency_fixed >= 0 || chance(percent_valid))) begin
+        if (cr_pending.size() != 0 && cr_pending[0].due <= cycle && (latency_fixed >= 0 || chance(
+                percent_valid
+            ))) begin
           longint index;
           index = longint'((cr_pending[0].addr >> 5) + 64'(cr_beat));
           cr_r_valid <= 1'b1;
@@ -672,7 +676,14 @@ module tb_cfx_host_queues #(
             errors++;
           end
           entry = {
-            $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom()
           };
           entry[`CFX_CPL_TYPE] = chance(50) ? `CFX_CPL_TX_DONE : `CFX_CPL_COMMAND_ERROR;
           entry[`CFX_CPL_CMD_TAG] = commands[number].beat[`CFX_CMD_TAG];
@@ -704,8 +715,9 @@ module tb_cfx_host_queues #(
       if (event_valid && event_ready) begin
         logic [7:0] kind;
         kind = event_data[`CFX_CPL_TYPE];
-        if ((kind != `CFX_CPL_COMMAND_DONE && kind != `CFX_CPL_COMMAND_ERROR) ||
-            transmit_entry(event_data)) begin
+        if ((kind != `CFX_CPL_COMMAND_DONE && kind != `CFX_CPL_COMMAND_ERROR) || transmit_entry(
+                event_data
+            )) begin
           expected_events.push_back(event_data);
         end
         events_sent++;
@@ -848,8 +860,9 @@ module tb_cfx_host_queues #(
                  entry[`CFX_CPL_PHASE], cpl_phase);
         errors++;
       end
-      if ((kind == `CFX_CPL_COMMAND_DONE || kind == `CFX_CPL_COMMAND_ERROR) &&
-          !transmit_entry(entry)) begin
+      if ((kind == `CFX_CPL_COMMAND_DONE || kind == `CFX_CPL_COMMAND_ERROR) && !transmit_entry(
+              entry
+          )) begin
         int number;
         if (completion_order.size() == 0) begin
           $display("FAIL tb_cfx_host_queues: command completion with no command open");
@@ -1105,7 +1118,7 @@ module tb_cfx_host_queues #(
     percent_consume = 100;
     send_cycles.delete();
     posted = 0;
-    guard = 0;
+    guard  = 0;
     while (posted < RATE_ENTRIES && guard < 100000) begin
       if (trickle) begin
         posted += int'(post_send());
