@@ -16,74 +16,74 @@ module tb_cfx_host_queues #(
   localparam int CYCLES = 80000;
   localparam int WATCHDOG = CYCLES + 40000;
 
-  logic         clk;
-  logic         rst;
-  int           cycle;
-  int           errors;
+  logic                   clk;
+  logic                   rst;
+  int                     cycle;
+  int                     errors;
 
   // ---- DUT ports -------------------------------------------------------------------
-  logic         init_done;
-  logic         cfg_cmd_enable;
-  logic [ 63:0] cfg_cmd_base;
-  logic [  3:0] cfg_cmd_size;
-  logic [ 11:0] cfg_cmd_producer;
-  logic [ 63:0] cfg_cpl_base;
-  logic [  3:0] cfg_cpl_size;
-  logic [ 14:0] cfg_cpl_consumer;
-  logic [  3:0] cfg_uns_size;
-  logic [ 11:0] cfg_uns_consumer;
-  logic [ 11:0] cmd_consumer;
-  logic [ 14:0] cpl_producer;
-  logic [ 11:0] uns_producer;
-  logic         event_completion;
-  logic         event_unsolicited;
-  logic         event_axi_error;
-  logic         cr_ar_valid;
-  logic         cr_ar_ready;
-  logic [ 63:0] cr_ar_addr;
-  logic [  7:0] cr_ar_len;
-  logic         cr_r_valid;
-  logic         cr_r_ready;
-  logic [255:0] cr_r_data;
-  logic [  1:0] cr_r_resp;
-  logic         cr_r_last;
-  logic         cw_aw_valid;
-  logic         cw_aw_ready;
-  logic [ 63:0] cw_aw_addr;
-  logic [  7:0] cw_aw_len;
-  logic         cw_w_valid;
-  logic         cw_w_ready;
-  logic [255:0] cw_w_data;
-  logic [ 31:0] cw_w_strb;
-  logic         cw_w_last;
-  logic         cw_b_valid;
-  logic         cw_b_ready;
-  logic [  1:0] cw_b_resp;
-  logic         load_valid;
-  logic         load_ready;
-  logic [ 63:0] load_list_addr;
-  logic [ 15:0] load_count;
-  logic [ 12:0] load_base;
-  logic         load_done;
-  logic         load_error;
-  logic         host_valid;
-  logic         host_ready;
-  logic [  7:0] host_opcode;
-  logic [ 11:0] host_rx_id;
-  logic [ 31:0] host_tag;
-  logic [ 65:0] host_bufd;
-  logic         send_valid;
-  logic         send_ready;
-  logic [511:0] send_data;
-  logic         event_valid;
-  logic         event_ready;
-  logic [255:0] event_data;
-  logic         reserve_valid;
-  logic         reserve_ready;
-  logic [ 12:0] reserve_slot;
-  logic         filled_valid;
-  logic         filled_error;
-  logic         busy;
+  logic                   init_done;
+  logic                   cfg_cmd_enable;
+  logic [           63:0] cfg_cmd_base;
+  logic [            3:0] cfg_cmd_size;
+  logic [           11:0] cfg_cmd_producer;
+  logic [           63:0] cfg_cpl_base;
+  logic [            3:0] cfg_cpl_size;
+  logic [           14:0] cfg_cpl_consumer;
+  logic [            3:0] cfg_uns_size;
+  logic [           11:0] cfg_uns_consumer;
+  logic [           11:0] cmd_consumer;
+  logic [           14:0] cpl_producer;
+  logic [           11:0] uns_producer;
+  logic                   event_completion;
+  logic                   event_unsolicited;
+  logic                   event_axi_error;
+  logic                   cr_ar_valid;
+  logic                   cr_ar_ready;
+  logic [           63:0] cr_ar_addr;
+  logic [            7:0] cr_ar_len;
+  logic                   cr_r_valid;
+  logic                   cr_r_ready;
+  logic [          255:0] cr_r_data;
+  logic [            1:0] cr_r_resp;
+  logic                   cr_r_last;
+  logic                   cw_aw_valid;
+  logic                   cw_aw_ready;
+  logic [           63:0] cw_aw_addr;
+  logic [            7:0] cw_aw_len;
+  logic                   cw_w_valid;
+  logic                   cw_w_ready;
+  logic [          255:0] cw_w_data;
+  logic [           31:0] cw_w_strb;
+  logic                   cw_w_last;
+  logic                   cw_b_valid;
+  logic                   cw_b_ready;
+  logic [            1:0] cw_b_resp;
+  logic                   load_valid;
+  logic                   load_ready;
+  logic [           63:0] load_list_addr;
+  logic [           15:0] load_count;
+  logic [           12:0] load_base;
+  logic                   load_done;
+  logic                   load_error;
+  logic                   host_valid;
+  logic                   host_ready;
+  logic [            7:0] host_opcode;
+  logic [           11:0] host_rx_id;
+  logic [           31:0] host_tag;
+  logic [`CFX_BUFD_W-1:0] host_bufd;
+  logic                   send_valid;
+  logic                   send_ready;
+  logic [          511:0] send_data;
+  logic                   event_valid;
+  logic                   event_ready;
+  logic [          255:0] event_data;
+  logic                   reserve_valid;
+  logic                   reserve_ready;
+  logic [           12:0] reserve_slot;
+  logic                   filled_valid;
+  logic                   filled_error;
+  logic                   busy;
 
   cfx_host_queues #(
       .EXCH_LOG2  (EXCH_LOG2),
@@ -261,7 +261,9 @@ module tb_cfx_host_queues #(
         // transmit commands at and around their length limits
         opcode = 8'($urandom_range(2, 3));
         route  = BY_SEQUENCER;
-        case ($urandom_range(5))
+        case ($urandom_range(
+            5
+        ))
           0: length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'd1 : 32'd0;
           1: length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'h00FF_FFFF : 32'(MAX_PAYLOAD);
           2: begin
@@ -276,7 +278,7 @@ module tb_cfx_host_queues #(
           end
           default: begin
             length = (opcode == `CFX_CMD_SEND_SEQUENCE) ? 32'($urandom_range(1, 100000)) :
-                                                           32'($urandom_range(0, MAX_PAYLOAD));
+                32'($urandom_range(0, MAX_PAYLOAD));
           end
         endcase
       end
@@ -300,9 +302,10 @@ module tb_cfx_host_queues #(
         end
       end
       6: begin
-        shift  = ($urandom_range(0, 1) != 0) ? 5'($urandom_range(0, 11)) : 5'($urandom_range(17, 31));
-        first  = 16'($urandom_range((1 << shift) - 1));
-        route  = BY_ENGINE;
+        shift = ($urandom_range(0, 1) != 0) ? 5'($urandom_range(0, 11)) :
+            5'($urandom_range(17, 31));
+        first = 16'($urandom_range((1 << shift) - 1));
+        route = BY_ENGINE;
         reason = `CFX_CMDERR_RANGE;
       end
       7: begin
@@ -416,8 +419,12 @@ module tb_cfx_host_queues #(
   endtask
 
   // ---- Command read responder ------------------------------------------------------
+  // A burst holds whole entries, from the next one not yet read, all posted
+  // by software and none past the ring end. Each burst is answered after its
+  // own latency, in request order, and read faults are given beat by beat.
   typedef struct {
     logic [63:0] addr;
+    int          beats;
     int          due;
   } read_t;
 
@@ -426,6 +433,9 @@ module tb_cfx_host_queues #(
   bit    ar_held;
   bit    fetch_enabled;
   int    read_faults_seen;
+  int    latency_fixed;
+  int    bursts_read;
+  int    burst_entries_max;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -439,35 +449,53 @@ module tb_cfx_host_queues #(
       if (cr_ar_valid && cr_ar_ready) begin
         read_t read;
         logic [63:0] expected;
+        logic [31:0] mask;
+        int entries;
+        int posted;
+        mask = ring_mask(int'(cfg_cmd_size), 12);
         expected = cfg_cmd_base + 64'(cmd_fetched * 64);
-        if (cr_ar_addr !== expected || cr_ar_len !== 8'd1) begin
-          $display("FAIL tb_cfx_host_queues: command read %h len %0d, expected entry %0d at %h",
-                   cr_ar_addr, cr_ar_len, cmd_fetched, expected);
+        entries = (int'(cr_ar_len) + 1) / 2;
+        posted = (cmd_producer - cmd_fetched) & int'(mask);
+        if (cr_ar_addr !== expected || cr_ar_len[0] !== 1'b1 || entries > 8 ||
+            entries > posted || cmd_fetched + entries > int'(mask) + 1 ||
+            int'(cr_ar_addr[11:0]) + 64 * entries > 4096) begin
+          $display(
+              "FAIL tb_cfx_host_queues: command read %h len %0d, expected entry %0d at %h, %0d posted, ring of %0d",
+              cr_ar_addr, cr_ar_len, cmd_fetched, expected, posted, mask + 1);
           errors++;
         end
-        cmd_fetched = (cmd_fetched + 1) & int'(ring_mask(int'(cfg_cmd_size), 12));
+        cmd_fetched = (cmd_fetched + entries) & int'(mask);
         read.addr = cr_ar_addr;
-        read.due = cycle + $urandom_range(latency_max);
+        read.beats = int'(cr_ar_len) + 1;
+        read.due = cycle + ((latency_fixed >= 0) ? latency_fixed : $urandom_range(latency_max));
         cr_pending.push_back(read);
+        bursts_read++;
+        if (entries > burst_entries_max) begin
+          burst_entries_max = entries;
+        end
       end
 
       if (cr_r_valid && cr_r_ready) begin
+        if (cr_beat % 2 == 1) begin
+          cmd_taken++;
+        end
         if (cr_r_last) begin
           void'(cr_pending.pop_front());
           cr_beat = 0;
-          cmd_taken++;
         end else begin
           cr_beat++;
         end
       end
       if (!cr_r_valid || cr_r_ready) begin
-        if (cr_pending.size() != 0 && cr_pending[0].due <= cycle && chance(percent_valid)) begin
+        if (cr_pending.size() != 0 && cr_pending[0].due <= cycle && (latency_fixed >= 0 || chance(
+                percent_valid
+            ))) begin
           longint index;
           index = longint'((cr_pending[0].addr >> 5) + 64'(cr_beat));
           cr_r_valid <= 1'b1;
           cr_r_data  <= line(cr_pending[0].addr + 64'(cr_beat * 32));
           cr_r_resp  <= read_fault.exists(index) ? 2'b10 : 2'b00;
-          cr_r_last  <= cr_beat == 1;
+          cr_r_last  <= cr_beat == cr_pending[0].beats - 1;
           if (read_fault.exists(index)) begin
             read_faults_seen++;
           end
@@ -482,7 +510,7 @@ module tb_cfx_host_queues #(
       end
       ar_held = cr_ar_valid && !cr_ar_ready;
       fetch_enabled = cfg_cmd_enable && init_done;
-      cr_ar_ready <= chance(percent_ready);
+      cr_ar_ready <= (latency_fixed >= 0) || chance(percent_ready);
     end
   end
 
@@ -552,6 +580,7 @@ module tb_cfx_host_queues #(
   // ---- Placement engine stand-in: completion entries -------------------------------
   logic [255:0] event_queue    [$];
   int           sequencer_ops;
+  int           send_cycles    [$];
   bit           sequencer_tags [logic [31:0]];
   logic [255:0] expected_events[$];
   int           events_sent;
@@ -572,7 +601,7 @@ module tb_cfx_host_queues #(
     end else begin
       if (host_valid && host_ready) begin
         logic [255:0] beat;
-        logic [65:0] bufd;
+        logic [`CFX_BUFD_W-1:0] bufd;
         reply_t reply;
         int number;
         if (tracker_order.size() == 0) begin
@@ -647,7 +676,14 @@ module tb_cfx_host_queues #(
             errors++;
           end
           entry = {
-            $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom()
           };
           entry[`CFX_CPL_TYPE] = chance(50) ? `CFX_CPL_TX_DONE : `CFX_CPL_COMMAND_ERROR;
           entry[`CFX_CPL_CMD_TAG] = commands[number].beat[`CFX_CMD_TAG];
@@ -656,6 +692,7 @@ module tb_cfx_host_queues #(
           sequencer_tags[entry[`CFX_CPL_CMD_TAG]] = 1'b1;
           commands.delete(number);
           sequencer_ops++;
+          send_cycles.push_back(cycle);
         end
       end
       send_ready <= chance(percent_ready);
@@ -678,8 +715,9 @@ module tb_cfx_host_queues #(
       if (event_valid && event_ready) begin
         logic [7:0] kind;
         kind = event_data[`CFX_CPL_TYPE];
-        if ((kind != `CFX_CPL_COMMAND_DONE && kind != `CFX_CPL_COMMAND_ERROR) ||
-            transmit_entry(event_data)) begin
+        if ((kind != `CFX_CPL_COMMAND_DONE && kind != `CFX_CPL_COMMAND_ERROR) || transmit_entry(
+                event_data
+            )) begin
           expected_events.push_back(event_data);
         end
         events_sent++;
@@ -822,8 +860,9 @@ module tb_cfx_host_queues #(
                  entry[`CFX_CPL_PHASE], cpl_phase);
         errors++;
       end
-      if ((kind == `CFX_CPL_COMMAND_DONE || kind == `CFX_CPL_COMMAND_ERROR) &&
-          !transmit_entry(entry)) begin
+      if ((kind == `CFX_CPL_COMMAND_DONE || kind == `CFX_CPL_COMMAND_ERROR) && !transmit_entry(
+              entry
+          )) begin
         int number;
         if (completion_order.size() == 0) begin
           $display("FAIL tb_cfx_host_queues: command completion with no command open");
@@ -949,9 +988,15 @@ module tb_cfx_host_queues #(
   end
 
   // ---- Software: command producer --------------------------------------------------
+  // Now and then a batch is posted with one producer write, so that reads of
+  // several entries meet faults, ring ends and 512-byte boundaries.
   always @(negedge clk) begin
-    if (!rst && init_done && generate_commands && chance(10)) begin
-      post_command();
+    if (!rst && init_done && generate_commands) begin
+      if (chance(2)) begin
+        repeat ($urandom_range(2, 24)) post_command();
+      end else if (chance(10)) begin
+        post_command();
+      end
     end
   end
 
@@ -1012,6 +1057,131 @@ module tb_cfx_host_queues #(
     rst = 1'b0;
   endtask
 
+  // ---- Intake rate ---------------------------------------------------------------
+  // Valid single-frame SEND_SEQUENCE entries with every ready high. The rate
+  // is taken over the middle of the run, in cycles per entry handed to the
+  // sequencer, with command reads answered after a fixed latency. Software
+  // posts the entries at once or one every other cycle.
+  localparam int RATE_ENTRIES = 640;
+  localparam int RATE_MARGIN = 64;
+  localparam real RATE_TARGET = 4.0;
+
+  int rate_latencies[3] = '{0, 16, 128};
+
+  function automatic bit post_send();
+    command_t command;
+    logic [31:0] mask;
+    logic [63:0] addr;
+    mask = ring_mask(int'(cfg_cmd_size), 12);
+    if (((cmd_producer + 1) & mask) == (int'(cmd_consumer) & mask)) begin
+      return 1'b0;
+    end
+    command.number = next_command++;
+    command.beat = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    command.beat[`CFX_CMD_OPCODE] = `CFX_CMD_SEND_SEQUENCE;
+    command.beat[`CFX_CMD_RX_ID] = 16'($urandom_range((1 << EXCH_LOG2) - 1));
+    command.beat[`CFX_CMD_TAG] = 32'(command.number);
+    command.beat[`CFX_CMD_LENGTH] = 32'd128;
+    command.beat_high = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    command.route = BY_SEQUENCER;
+    command.reason = 8'd0;
+    command.resolved = 1'b0;
+    addr = cfg_cmd_base + 64'(cmd_producer * 64);
+    memory[addr>>5] = command.beat;
+    memory[(addr>>5)+1] = command.beat_high;
+    read_fault.delete(addr >> 5);
+    read_fault.delete((addr >> 5) + 1);
+    commands[command.number] = command;
+    sequencer_order.push_back(command.number);
+    cmd_producer = (cmd_producer + 1) & int'(mask);
+    cfg_cmd_producer = 12'(cmd_producer);
+    return 1'b1;
+  endfunction
+
+  task automatic rate_run(int latency, bit trickle, output real cycles_per_entry);
+    string posting;
+    int posted;
+    int guard;
+    int first;
+    int last;
+    posting = trickle ? "one entry posted every other cycle" : "all entries posted at once";
+    reset_block(2);
+    cfg_cmd_size = 4'd10;
+    cfg_cpl_size = 4'd12;
+    latency_fixed = latency;
+    percent_ready = 100;
+    percent_valid = 100;
+    percent_consume = 100;
+    send_cycles.delete();
+    posted = 0;
+    guard  = 0;
+    while (posted < RATE_ENTRIES && guard < 100000) begin
+      if (trickle) begin
+        posted += int'(post_send());
+        @(negedge clk);
+        @(negedge clk);
+      end else begin
+        while (posted < RATE_ENTRIES && post_send()) begin
+          posted++;
+        end
+        @(negedge clk);
+      end
+      guard++;
+    end
+    guard = 0;
+    while ((sequencer_order.size() != 0 || completion_order.size() != 0 ||
+            event_queue.size() != 0) && guard < 100000) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (50) @(negedge clk);
+    cycles_per_entry = 1.0e9;
+    if (send_cycles.size() != RATE_ENTRIES || sequencer_order.size() != 0) begin
+      $display("FAIL tb_cfx_host_queues: rate run took %0d of %0d entries", send_cycles.size(),
+               RATE_ENTRIES);
+      errors++;
+    end else begin
+      first = send_cycles[RATE_MARGIN];
+      last = send_cycles[RATE_ENTRIES-RATE_MARGIN];
+      cycles_per_entry = real'(last - first) / real'(RATE_ENTRIES - 2 * RATE_MARGIN);
+    end
+    $display("RESULT host_queues intake: %0.2f cycles per entry, read latency %0d, %s",
+             cycles_per_entry, latency, posting);
+    if (cycles_per_entry > RATE_TARGET) begin
+      $display(
+          "FAIL tb_cfx_host_queues: intake of %0.2f cycles per entry at read latency %0d, target %0.1f",
+          cycles_per_entry, latency, RATE_TARGET);
+      errors++;
+    end
+  endtask
+
+  task automatic rate_test();
+    real measured;
+    generate_commands = 1'b0;
+    generate_events = 1'b0;
+    generate_reserves = 1'b0;
+    init_done = 1'b1;
+    foreach (rate_latencies[i]) begin
+      rate_run(rate_latencies[i], 1'b0, measured);
+      rate_run(rate_latencies[i], 1'b1, measured);
+    end
+    if (burst_entries_max != 8) begin
+      $display("FAIL tb_cfx_host_queues: largest command burst %0d entries", burst_entries_max);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS tb_cfx_host_queues: intake rate, %0d entries in %0d bursts", sequencer_ops,
+               bursts_read);
+    end else begin
+      $display("FAIL tb_cfx_host_queues: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   // ---- Sequence --------------------------------------------------------------------
   initial begin
     int guard;
@@ -1053,6 +1223,12 @@ module tb_cfx_host_queues #(
     cfg_cmd_enable = 1'b1;
     rst = 1'b1;
     reset_block(3);
+    latency_fixed = -1;
+    bursts_read = 0;
+    burst_entries_max = 0;
+    if ($test$plusargs("rate")) begin
+      rate_test();
+    end
 
     // no fetch before initialisation
     repeat (200) @(negedge clk);
@@ -1154,18 +1330,18 @@ module tb_cfx_host_queues #(
       end
     end
     if (commands_done < 500 || tracker_ops < 150 || sequencer_ops < 30 || full_stalls < 100 ||
-        ring_full_seen < 100 || resets < 4 || phase_flips < 50) begin
+        ring_full_seen < 100 || resets < 4 || phase_flips < 50 || burst_entries_max < 8) begin
       $display(
-          "FAIL tb_cfx_host_queues: coverage: %0d commands, %0d tracker commands, %0d transmit commands, %0d full stalls, %0d reserve stalls, %0d resets, %0d phase flips",
+          "FAIL tb_cfx_host_queues: coverage: %0d commands, %0d tracker commands, %0d transmit commands, %0d full stalls, %0d reserve stalls, %0d resets, %0d phase flips, command reads of up to %0d entries",
           commands_done, tracker_ops, sequencer_ops, full_stalls, ring_full_seen, resets,
-          phase_flips);
+          phase_flips, burst_entries_max);
       errors++;
     end
 
     if (errors == 0) begin
       $display(
-          "PASS tb_cfx_host_queues: %0d commands, %0d completions, %0d unsolicited slots, %0d resets",
-          commands_done, completions_read, fills, resets);
+          "PASS tb_cfx_host_queues: %0d commands, %0d completions, %0d unsolicited slots, %0d resets, %0d command reads of up to %0d entries",
+          commands_done, completions_read, fills, resets, bursts_read, burst_entries_max);
     end else begin
       $display("FAIL tb_cfx_host_queues: %0d errors", errors);
     end
@@ -1222,10 +1398,12 @@ bind cfx_host_queues cfx_host_queues_checker host_queues_checker (
     .s_uns_reserve_valid(s_uns_reserve_valid),
     .s_uns_reserve_ready(s_uns_reserve_ready),
     .s_uns_reserve_slot (s_uns_reserve_slot),
-    .load_waiting       (exec.state_reg == 3'd4),
+    .load_waiting       (exec.state_reg == 3'd3),
     .command_done       (writer.command_done),
     .tracker_pending    (exec.pending_reg),
     .busy               (busy)
 );
 
 bind cfx_uns_alloc cfx_uns_alloc_checker #(.INDEX_W(INDEX_W)) alloc_checker (.*);
+
+bind cfx_cmd_fetch cfx_cmd_fetch_checker #(.INDEX_W(INDEX_W)) fetch_checker (.*);
