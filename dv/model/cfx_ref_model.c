@@ -1105,9 +1105,10 @@ static void complete(int id, seq_t *s) {
   if (ends) end_exchange(e);
 }
 
-/* Quiesced as for an abort, so the entry follows every accepted byte. An
- * aborting exchange keeps its ABORTED entry here, and the scoreboard takes
- * this TERMINATED in its place when the ABORTED is not yet written. */
+/* Quiesced as for an abort, so the entry follows every accepted byte. The
+ * ABORTED entry of an aborting exchange was issued at the abort and stays
+ * ahead of this one. Only an ABORTED held behind an active transmit sequence
+ * is replaced, by the transmit model. */
 static void terminate_exchange(int id) {
   exch_t *e = &exchs[id];
   ref_completion_t *entry;

@@ -505,9 +505,10 @@ static tx_cmd_t *active_of(int exch) {
   return NULL;
 }
 
-/* A termination that meets an abort still held behind the sequence's
- * TX_DONE takes the place of the ABORTED entry, so the exchange is reported
- * once, by TERMINATED */
+/* An abort or termination that meets an active sequence is issued at the
+ * sequence's end, behind its TX_DONE. A termination that meets an abort held
+ * there takes the place of the ABORTED entry, so the exchange is reported
+ * once, by TERMINATED. */
 int ref_tx_quiesce(int exch) {
   tx_cmd_t *c = active_of(exch);
   ref_completion_t entry;

@@ -640,9 +640,12 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
         if (first >= 0) chosen = first;
       }
     }
-    /* TERMINATED in place of an ABORTED that is not yet written */
+    /* TERMINATED in place of an ABORTED held behind a TX_DONE. The model
+     * ends a sequence at its last frame, earlier than the block, so a
+     * termination in between can still replace the ABORTED. */
     if (chosen >= 0 && type == REF_CPL_TERMINATED &&
-        pending[chosen].entry.bytes[0] == REF_CPL_ABORTED) {
+        pending[chosen].entry.bytes[0] == REF_CPL_ABORTED &&
+        pending[chosen].entry.after_tag_care) {
       for (i = chosen + 1; i < pending_count; i++) {
         pending_t *p = &pending[i];
         if (p->matched || p->entry.stream != REF_STREAM_EXCH ||

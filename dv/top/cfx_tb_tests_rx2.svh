@@ -200,6 +200,9 @@ class Rx2Tests;
     bit relogin = kind[1];
     bit late = kind[2];
     string label;
+    bit [255:0] list[$];
+    int aborted_at[$];
+    int terminated_at[$];
 
     label = kind[0] ? "ABTS" : "ABORT_EXCHANGE";
     label = {label, relogin ? " then re-login" : " then remove"};
@@ -246,32 +249,39 @@ class Rx2Tests;
     // the login goes while the exchange is aborting
     ReclaimTests::login_op(env, relogin ? `CFX_LOGIN_OP_RELOGIN : `CFX_LOGIN_OP_REMOVE, slot, 0,
                            code, done_cycle);
+    if (!late)
+      env.check(env.mem.data_in_flight > 0, {
+                label, ": write responses returned before the pass, so the case is not exercised"});
     env.wait_quiet(40000);
-    env.check(count_of(env, x.rx_id, mark, `CFX_CPL_TERMINATED) == 1, $sformatf(
+
+    // ABORTED, then TERMINATED, each once
+    entries_of(env, x.rx_id, mark, -1, list);
+    foreach (list[i]) begin
+      if (list[i][`CFX_CPL_TYPE] == `CFX_CPL_ABORTED) aborted_at.push_back(i);
+      if (list[i][`CFX_CPL_TYPE] == `CFX_CPL_TERMINATED) terminated_at.push_back(i);
+    end
+    env.check(
+        aborted_at.size() == 1, $sformatf(
+        "%s: %0d ABORTED entries for RX_ID %04h, expected 1", label, aborted_at.size(), x.rx_id));
+    env.check(terminated_at.size() == 1, $sformatf(
               "%s: %0d TERMINATED entries for RX_ID %04h, expected 1",
               label,
-              count_of(
-                  env, x.rx_id, mark, `CFX_CPL_TERMINATED
-              ),
+              terminated_at.size(),
               x.rx_id
               ));
-    env.check(count_of(env, x.rx_id, mark, `CFX_CPL_ABORTED) == (late ? 1 : 0), $sformatf(
-              "%s: %0d ABORTED entries for RX_ID %04h, expected %0d",
-              label,
-              count_of(
-                  env, x.rx_id, mark, `CFX_CPL_ABORTED
-              ),
-              x.rx_id,
-              late ? 1 : 0
-              ));
+    if (aborted_at.size() == 1 && terminated_at.size() == 1)
+      env.check(aborted_at[0] < terminated_at[0] && terminated_at[0] == list.size() - 1, $sformatf(
+                "%s: entry %0d is ABORTED and entry %0d TERMINATED of %0d for RX_ID %04h, expected ABORTED then TERMINATED last",
+                label,
+                aborted_at[0],
+                terminated_at[0],
+                list.size(),
+                x.rx_id
+                ));
     env.check(count_of(env, y.rx_id, mark, `CFX_CPL_TERMINATED) == 1, {
               label, ": the other exchange of the login is not terminated once"});
-    if (late) begin
-      bit [255:0] list[$];
-      entries_of(env, x.rx_id, mark, -1, list);
-      env.check(list.size() >= 2 && list[list.size()-1][`CFX_CPL_TYPE] == `CFX_CPL_TERMINATED, {
-                label, ": TERMINATED is not the last entry of the exchange"});
-    end
+    env.check(count_of(env, y.rx_id, mark, `CFX_CPL_ABORTED) == 0, {
+              label, ": the other exchange of the login is reported ABORTED"});
 
     // frames of the old login after the pass
     f = env.data(x, x.next_seq_id, 16'h0, 0, 64, 1, 1);
