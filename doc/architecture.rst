@@ -746,13 +746,20 @@ therefore need no forwarding. After reset the rows are cleared one per cycle
 before any update or walk read is served.
 
 Updates wait in an eight-entry flop queue, and ``s_map_ready`` is low only
-while it is full. The queue is kept in flops so that the row of every entry can
-be compared with the row the walk is about to read. The port goes to
-initialisation, then to the write half of an update, then to either the read of
-the next update or a walk read. A walk read is granted only when no update of
-its row is queued, being written or offered at ``s_map``, so a row read sees
-every update offered up to that cycle. When both wait, updates and walk reads
-take turns, so neither stops the other for long.
+while it is full. The port goes to initialisation, then to the write half of
+an update, then to either the read of the next update or a walk read. When
+both wait, updates and walk reads take turns, so a walk read waits at most
+for the read and the write of one update.
+
+A walk read never waits for the updates of its own row. The queue is kept in
+flops so that every entry can be compared with the row being read. In the
+cycle of the read, the newest queued update of each of the 16 entries, with
+the update offered at ``s_map`` on top, is captured in a 16-bit mask and a
+160-bit value register, and in the next cycle it replaces the RAM entry in the
+data the walk compares. No walk read is granted while an update is written, so
+the RAM already holds every update popped before the read. A row read thus
+sees every update offered up to its cycle, and the updates themselves are
+written later in queue order.
 
 A pass is taken from a two-entry queue of stale events. It waits 8 cycles
 (``CFX_RECLAIM_HOLDOFF``) before its first row read, which covers the cycles

@@ -1090,7 +1090,7 @@ cycle it is offered to the reclaim unit.
      - every update of that row offered in or before the cycle of the read
    * - pass with no request and no map update
      - ends within ``EXCHANGES/16 + 16`` cycles of its start (272 at the default build)
-   * - each map update offered during the pass
+   * - each map update offered during the pass, or queued in the map when it starts
      - adds at most 2 cycles
    * - each terminate request
      - adds at most 1 cycle, plus the cycles the context pipeline holds it

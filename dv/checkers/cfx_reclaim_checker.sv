@@ -110,21 +110,11 @@ module cfx_reclaim_checker #(
   assert property (@(posedge clk) disable iff (rst) walk_grant |-> walking);
 
   // ---- Update queue ---------------------------------------------------------
-  // Updates leave in arrival order, and a row is walked only with none of its
-  // updates held or offered.
+  // Updates leave in arrival order.
   localparam int QUEUE_DEPTH = 8;
 
-  int pending_esb[$];
+  int pending_esb [$];
   int written_esb;
-  bit pending_row_hit;
-
-  always_comb begin
-    pending_row_hit = s_map_valid && (int'(s_map_esb) / `CFX_MAP_ENTRIES == int'(walk_row));
-    foreach (pending_esb[i]) begin
-      if (pending_esb[i] / `CFX_MAP_ENTRIES == int'(walk_row)) pending_row_hit = 1'b1;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       pending_esb.delete();
@@ -145,9 +135,6 @@ module cfx_reclaim_checker #(
   a_queue_valid :
   assert property (@(posedge clk) disable iff (rst) queue_valid == (pending_esb.size() != 0));
 
-  a_walk_row_clear :
-  assert property (@(posedge clk) disable iff (rst) walk_grant |-> !pending_row_hit);
-
   a_match_room :
   assert property (@(posedge clk) disable iff (rst) match_push |-> match_ready);
 
@@ -158,6 +145,10 @@ module cfx_reclaim_checker #(
   // ---- Coverage --------------------------------------------------------------
   c_update_during_walk :
   cover property (@(posedge clk) disable iff (rst) s_map_valid && walking);
+
+  c_walk_row_updated :
+  cover property (@(posedge clk) disable iff (rst)
+      walk_grant && s_map_valid && int'(s_map_esb) / `CFX_MAP_ENTRIES == int'(walk_row));
 
   c_terminate_stall :
   cover property (@(posedge clk) disable iff (rst) m_term_valid && !m_term_ready);

@@ -19,7 +19,8 @@ module cfx_reclaim_map_checker #(
     input logic                                       walk_grant,
     input logic [`CFX_MAP_ENTRIES*(LOGIN_LOG2+1)-1:0] walk_data,
     input logic                                       init_done,
-    input logic                                       walk_row_busy
+    input logic                                       queue_pop,
+    input logic                                       write_pending_reg
 );
 
   localparam int EXCHANGES = 1 << EXCH_LOG2;
@@ -30,7 +31,8 @@ module cfx_reclaim_map_checker #(
 
   // ---- Map model ---------------------------------------------------------------
   // Every taken update is applied in order, so a walk read returns the row as
-  // the updates taken before it left it.
+  // the updates taken before it left it, with an update offered in the cycle
+  // of the read on top.
   logic [        ENTRY_W-1:0] map           [EXCHANGES];
   logic [ENTRIES*ENTRY_W-1:0] expected_row;
   logic                       read_reg;
@@ -48,11 +50,17 @@ module cfx_reclaim_map_checker #(
       read_reg <= walk_grant;
       if (walk_grant) begin
         for (int entry = 0; entry < ENTRIES; entry++) begin
-          expected_row[entry*ENTRY_W+:ENTRY_W] <= map[(int'(walk_row)<<ENTRY_LOG2)+entry];
+          int esb;
+          esb = (int'(walk_row) << ENTRY_LOG2) + entry;
+          if (s_map_valid && int'(s_map_esb[EXCH_LOG2-1:0]) == esb) begin
+            expected_row[entry*ENTRY_W+:ENTRY_W] <= s_map_set ?
+                {1'b1, s_map_slot[LOGIN_LOG2-1:0]} : '0;
+          end else begin
+            expected_row[entry*ENTRY_W+:ENTRY_W] <= map[esb];
+          end
         end
       end
-      walk_wait_reg <= (walk_request && !walk_grant && init_done && !walk_row_busy) ?
-          walk_wait_reg + 1 : 0;
+      walk_wait_reg <= (walk_request && !walk_grant && init_done) ? walk_wait_reg + 1 : 0;
     end
   end
 
@@ -81,9 +89,11 @@ module cfx_reclaim_map_checker #(
   a_walk_sees_updates :
   assert property (@(posedge clk) disable iff (rst) read_reg |-> walk_data == expected_row);
 
-  a_walk_after_offer :
+  // Every cycle a walk read waits, the port reads or writes an update, so an
+  // update holds the walk back by at most two cycles.
+  a_walk_wait_charged :
   assert property (@(posedge clk) disable iff (rst)
-      walk_grant && s_map_valid |-> s_map_esb[EXCH_LOG2-1:ENTRY_LOG2] != walk_row);
+      walk_request && !walk_grant && init_done |-> queue_pop || write_pending_reg);
 
   a_walk_bound :
   assert property (@(posedge clk) disable iff (rst) walk_wait_reg <= WALK_BOUND);

@@ -95,9 +95,10 @@ module cfx_reclaim_map_formal #(
       walk_wait_reg    <= 4'd0;
     end else begin
       if (update && s_map_esb[EXCH_LOG2-1:0] == watched_reg) expected_reg <= update_value;
-      read_watched_reg  <= walk_grant && walk_row == watched_row;
-      read_expected_reg <= expected_reg;
-      if (!walk_request || walk_grant || !init_done || dut.walk_row_busy) walk_wait_reg <= 4'd0;
+      read_watched_reg <= walk_grant && walk_row == watched_row;
+      read_expected_reg <= (s_map_valid && s_map_esb[EXCH_LOG2-1:0] == watched_reg) ?
+          update_value : expected_reg;
+      if (!walk_request || walk_grant || !init_done) walk_wait_reg <= 4'd0;
       else walk_wait_reg <= walk_wait_reg + 1'b1;
     end
   end
@@ -105,10 +106,13 @@ module cfx_reclaim_map_formal #(
   // ---- Properties ------------------------------------------------------------
   always @(*) begin
     if (stepped_reg && !rst) begin
-      // a walk read sees every update offered before it
+      // a walk read sees every update offered up to its cycle
       if (read_watched_reg) a_walk_sees_updates : assert (read_value == read_expected_reg);
-      if (walk_grant && walk_row == watched_row && s_map_valid)
-        a_walk_after_offer : assert (s_map_esb[EXCH_LOG2-1:0] != watched_reg);
+
+      // a waiting walk read is held only by the read or the write of an
+      // update, so each update delays the walk by at most two cycles
+      if (walk_request && !walk_grant && init_done)
+        a_walk_wait_charged : assert (dut.queue_pop || dut.write_pending_reg);
       a_walk_bound : assert (walk_wait_reg <= WALK_BOUND);
       if (!init_done) a_no_walk_in_init : assert (!walk_grant);
     end
@@ -177,7 +181,12 @@ module cfx_reclaim_map_formal #(
             h_stored :
             assert (stored_row[watched_entry*ENTRY_W+:ENTRY_W] == expected_reg);
             else h_initial : assert (expected_reg == {ENTRY_W{1'b0}});
-      if (read_watched_reg) h_read_row : assert (read_row == walk_data);
+      if (read_watched_reg) begin
+        if (dut.merge_mask_reg[watched_entry])
+          h_read_merged :
+          assert (dut.merge_data_reg[watched_entry*ENTRY_W+:ENTRY_W] == read_expected_reg);
+          else h_read_row : assert (read_row[watched_entry*ENTRY_W+:ENTRY_W] == read_expected_reg);
+      end
     end
   end
 
@@ -186,6 +195,7 @@ module cfx_reclaim_map_formal #(
     if (stepped_reg && !rst) begin
       c_walk_sees_set : cover (read_watched_reg && read_expected_reg[LOGIN_LOG2]);
       c_walk_wait : cover (walk_wait_reg == WALK_BOUND);
+      c_walk_merged : cover (read_watched_reg && dut.merge_mask_reg[watched_entry]);
     end
   end
 

@@ -117,28 +117,57 @@ module cfx_reclaim_map #(
   end
 
   // ---- Port arbitration -----------------------------------------------------
-  // The walk never reads a row with an update queued, being written or offered,
-  // so it sees every update offered up to its read. Otherwise updates and walk
-  // reads take turns when both wait.
-  reg     walk_turn_reg;
-  reg     walk_row_busy;
+  // Updates and walk reads take turns when both wait.
+  reg walk_turn_reg;
 
-  integer position;
+  assign walk_grant = walk_request && !init_active_reg && !write_pending_reg &&
+      (!queue_valid || walk_turn_reg);
+  assign queue_pop = queue_valid && !init_active_reg && !write_pending_reg && !walk_grant;
+
+  // ---- Updates merged into a walk read --------------------------------------
+  // A walk read does not wait for the updates of its row. The newest queued or
+  // offered update of each entry is captured with the read and replaces the
+  // RAM entry in the walk data. No read is granted while an update is written,
+  // so the RAM already holds every update popped before the read.
+  reg     [   ENTRIES-1:0] merge_mask;
+  reg     [     ROW_W-1:0] merge_data;
+  reg     [   ENTRIES-1:0] merge_mask_reg;
+  reg     [     ROW_W-1:0] merge_data_reg;
+  reg     [QUEUE_LOG2-1:0] age_place;
+  reg     [  UPDATE_W-1:0] age_update;
+  reg     [     ROW_W-1:0] merged_row;
+
+  integer                  age;
+  integer                  column;
 
   always @(*) begin
-    walk_row_busy = s_map_valid && (map_esb[EXCH_LOG2-1:ENTRY_LOG2] == walk_row);
-    for (position = 0; position < QUEUE_DEPTH; position = position + 1) begin
-      if (queue_used_reg[position] &&
-          (queue_data_reg[position][EXCH_LOG2-1:ENTRY_LOG2] == walk_row)) begin
-        walk_row_busy = 1'b1;
+    merge_mask = {ENTRIES{1'b0}};
+    merge_data = {ROW_W{1'b0}};
+    for (age = 0; age < QUEUE_DEPTH; age = age + 1) begin
+      age_place  = queue_head_reg + age[QUEUE_LOG2-1:0];
+      age_update = queue_data_reg[age_place];
+      if (queue_used_reg[age_place] && age_update[EXCH_LOG2-1:ENTRY_LOG2] == walk_row) begin
+        merge_mask[age_update[ENTRY_LOG2-1:0]] = 1'b1;
+        merge_data[age_update[ENTRY_LOG2-1:0]*ENTRY_W+:ENTRY_W] =
+            age_update[UPDATE_W-1] ? {1'b1, age_update[EXCH_LOG2+:LOGIN_LOG2]} : {ENTRY_W{1'b0}};
       end
+    end
+
+    if (s_map_valid && map_esb[EXCH_LOG2-1:ENTRY_LOG2] == walk_row) begin
+      merge_mask[map_esb[ENTRY_LOG2-1:0]] = 1'b1;
+      merge_data[map_esb[ENTRY_LOG2-1:0]*ENTRY_W+:ENTRY_W] =
+          s_map_set ? {1'b1, map_slot[LOGIN_LOG2-1:0]} : {ENTRY_W{1'b0}};
     end
   end
 
-  assign walk_grant = walk_request && !walk_row_busy && !init_active_reg && !write_pending_reg &&
-      (!queue_valid || walk_turn_reg);
-  assign queue_pop = queue_valid && !init_active_reg && !write_pending_reg && !walk_grant;
-  assign walk_data = ram_rdata;
+  always @(*) begin
+    for (column = 0; column < ENTRIES; column = column + 1) begin
+      merged_row[column*ENTRY_W+:ENTRY_W] = merge_mask_reg[column] ?
+          merge_data_reg[column*ENTRY_W+:ENTRY_W] : ram_rdata[column*ENTRY_W+:ENTRY_W];
+    end
+  end
+
+  assign walk_data = merged_row;
 
   // ---- Map RAM --------------------------------------------------------------
   reg [ROW_LOG2-1:0] ram_addr;
@@ -176,6 +205,10 @@ module cfx_reclaim_map #(
       queue_data_reg[queue_tail_reg] <= {
         s_map_set, map_slot[LOGIN_LOG2-1:0], map_esb[EXCH_LOG2-1:0]
       };
+    end
+    if (walk_grant) begin
+      merge_mask_reg <= merge_mask;
+      merge_data_reg <= merge_data;
     end
     if (queue_pop) begin
       write_row_reg <= queue_data[EXCH_LOG2-1:ENTRY_LOG2];

@@ -16,6 +16,9 @@ module tb_cfx_reclaim #(
   localparam int HOLDOFF = 8;
   localparam int PASS_LIMIT = ROWS + 16;
   localparam int UPDATE_COST = 2;
+  // An update still queued when a pass begins was offered at most this many
+  // cycles before, or while the pass waited for initialisation.
+  localparam int QUEUE_WINDOW = 32;
   localparam int WATCHDOG = 20_000_000;
   localparam int STALL_LIMIT = 50_000;
 
@@ -113,17 +116,19 @@ module tb_cfx_reclaim #(
     int      slot;
     int      stale_cycle;
     int      begin_cycle;
-    bit      snap_valid  [];
-    int      snap_slot   [];
-    update_t log         [$ ];
+    bit      snap_valid     [];
+    int      snap_slot      [];
+    update_t log            [$ ];
     bit      sent[int];
-    int      row_passed  [];
+    int      row_passed     [];
     int      passed_upto;
     int      updates;
+    int      waiting;
+    int      waiting_before;
     int      requests;
     int      stalls;
 
-    function new(int pass_slot, int at_cycle, bit valid_now[], int slot_now[]);
+    function new(int pass_slot, int at_cycle, bit valid_now[], int slot_now[], int recent);
       slot        = pass_slot;
       stale_cycle = at_cycle;
       begin_cycle = at_cycle;
@@ -131,10 +136,12 @@ module tb_cfx_reclaim #(
       snap_slot   = slot_now;
       row_passed  = new[ROWS];
       foreach (row_passed[row]) row_passed[row] = -1;
-      passed_upto = 0;
-      updates     = 0;
-      requests    = 0;
-      stalls      = 0;
+      passed_upto    = 0;
+      updates        = 0;
+      waiting        = recent;
+      waiting_before = recent;
+      requests       = 0;
+      stalls         = 0;
     endfunction
 
     function void add(update_t update);
@@ -144,14 +151,18 @@ module tb_cfx_reclaim #(
       end
     endfunction
 
-    // Updates of a queued pass count from the cycle it can begin.
-    function void restart(int at_cycle);
+    // Updates of a queued pass count from the cycle it can begin, and those
+    // offered shortly before may still be waiting then.
+    function void restart(int at_cycle, bit after_init);
       begin_cycle = at_cycle;
       stalls      = 0;
       updates     = 0;
+      waiting     = after_init ? waiting_before : 0;
       foreach (log[i]) begin
         if (log[i].cycle >= begin_cycle) begin
           updates++;
+        end else if (after_init || log[i].cycle >= begin_cycle - QUEUE_WINDOW) begin
+          waiting++;
         end
       end
     endfunction
@@ -256,15 +267,15 @@ module tb_cfx_reclaim #(
     end
 
     // Duration, from the cycle the pass could start
-    limit = PASS_LIMIT + UPDATE_COST * pass.updates + pass.requests + pass.stalls;
+    limit = PASS_LIMIT + UPDATE_COST * (pass.updates + pass.waiting) + pass.requests + pass.stalls;
     if (done_cycle - pass.begin_cycle > limit) begin
       $display(
-          "FAIL tb_cfx_reclaim: phase %s pass of slot %0d took %0d cycles from cycle %0d, limit %0d (%0d updates, %0d requests, %0d stalls)",
+          "FAIL tb_cfx_reclaim: phase %s pass of slot %0d took %0d cycles from cycle %0d, limit %0d (%0d updates, %0d waiting at the start, %0d requests, %0d stalls)",
           phase, pass.slot, done_cycle - pass.begin_cycle, pass.begin_cycle, limit, pass.updates,
-          pass.requests, pass.stalls);
+          pass.waiting, pass.requests, pass.stalls);
       errors++;
     end
-    if (pass.requests == 0 && pass.updates == 0 &&
+    if (pass.requests == 0 && pass.updates == 0 && pass.waiting == 0 &&
         done_cycle - pass.begin_cycle > longest_empty_pass) begin
       longest_empty_pass = done_cycle - pass.begin_cycle;
     end
@@ -275,10 +286,12 @@ module tb_cfx_reclaim #(
 
   // ---- Monitor --------------------------------------------------------------
   bit map_offered;
+  int recent_offers[$];
 
   always @(posedge clk) begin
     if (rst) begin
       model_reset();
+      recent_offers.delete();
       map_offered     = 1'b0;
       init_end_cycle  = cycle + 1 + ROWS;
       last_done_cycle = cycle;
@@ -299,6 +312,7 @@ module tb_cfx_reclaim #(
         foreach (passes[i]) begin
           passes[i].add(update);
         end
+        recent_offers.push_back(cycle);
         map_offered = 1'b1;
       end
       if (s_map_valid && s_map_ready) begin
@@ -307,9 +321,12 @@ module tb_cfx_reclaim #(
       end
 
       // Stale events
+      while (recent_offers.size() != 0 && recent_offers[0] < cycle - QUEUE_WINDOW) begin
+        void'(recent_offers.pop_front());
+      end
       if (s_stale_valid) begin
         pass_t pass;
-        pass = new(int'(s_stale_slot), cycle, map_valid, map_slot);
+        pass = new(int'(s_stale_slot), cycle, map_valid, map_slot, recent_offers.size());
         passes.push_back(pass);
       end
 
@@ -354,7 +371,7 @@ module tb_cfx_reclaim #(
         end else begin
           finish_pass(passes.pop_front(), cycle);
           if (passes.size() != 0) begin
-            passes[0].restart(cycle + 1);
+            passes[0].restart(cycle + 1, 1'b0);
           end
         end
       end
@@ -362,7 +379,7 @@ module tb_cfx_reclaim #(
       // A pass begins no earlier than its event and the end of initialisation
       foreach (passes[i]) begin
         if (passes[i].begin_cycle < init_end_cycle) begin
-          passes[i].restart(init_end_cycle);
+          passes[i].restart(init_end_cycle, 1'b1);
         end
       end
     end
@@ -382,6 +399,9 @@ module tb_cfx_reclaim #(
   int      term_ready_percent;
   bit      driver_valid       [];
   bit      first_cycle_update;
+  bit      stream_active;
+  int      stream_gap;
+  int      stream_wait;
 
   function automatic update_t random_update();
     update_t update;
@@ -422,7 +442,17 @@ module tb_cfx_reclaim #(
         s_map_set   <= 1'($urandom());
       end
     end else if (!(s_map_valid && !s_map_ready)) begin
-      if (directed.size() != 0 && $urandom_range(99) < map_percent) begin
+      stream_wait = (stream_wait == 0) ? stream_gap - 1 : stream_wait - 1;
+      if (stream_active && directed.size() == 0) begin
+        // one update every stream_gap cycles to the row being walked
+        random_low  = int'(dut.walk_row_reg);
+        random_high = random_low;
+        if (stream_wait == 0) begin
+          drive_update(random_update());
+        end else begin
+          s_map_valid <= 1'b0;
+        end
+      end else if (directed.size() != 0 && $urandom_range(99) < map_percent) begin
         drive_update(directed.pop_front());
       end else if (directed.size() == 0 && random_updates && $urandom_range(99) < map_percent) begin
         drive_update(random_update());
@@ -698,6 +728,35 @@ module tb_cfx_reclaim #(
     end
   endtask
 
+  // A stream of updates to the row being walked, for the whole pass. Each
+  // update adds at most two cycles to the pass, however close they come.
+  task automatic phase_stream(int rounds);
+    phase = "updates to the row being walked";
+    for (int round = 0; round < rounds; round++) begin
+      int slot = $urandom_range(LOGINS - 1);
+      int start;
+      map_percent = 100;
+      term_ready_percent = (round % 2 == 0) ? 100 : 50;
+      fill(slot, 20, 40);
+      random_slot_a = slot;
+      random_slot_b = $urandom_range(LOGINS - 1);
+      stream_gap = 1 + round % 3;
+      stream_wait = 0;
+      start = cycle;
+      stale(slot);
+      stream_active = 1'b1;
+      @(negedge clk);
+      while (passes.size() != 0 && cycle - start < 12 * ROWS) begin
+        @(negedge clk);
+      end
+      stream_active = 1'b0;
+      quiesce();
+      $display(
+          "INFO tb_cfx_reclaim: pass under a stream every %0d cycles ended %0d cycles after the stale event",
+          stream_gap, last_done_cycle - start);
+    end
+  endtask
+
   task automatic phase_random(int rounds);
     phase = "random";
     for (int round = 0; round < rounds; round++) begin
@@ -736,6 +795,9 @@ module tb_cfx_reclaim #(
     driver_valid       = new[EXCHANGES];
     random_updates     = 1'b0;
     first_cycle_update = 1'b0;
+    stream_active      = 1'b0;
+    stream_gap         = 1;
+    stream_wait        = 0;
     map_percent        = 100;
     term_ready_percent = 100;
     random_low         = 0;
@@ -746,16 +808,21 @@ module tb_cfx_reclaim #(
     rst = 1'b1;
     repeat (3) @(posedge clk);
 
-    phase_first_cycle();
-    phase_no_match();
-    phase_matches(100);
-    phase_matches(40);
-    phase_free_ahead();
-    phase_race(12);
-    phase_back_to_back(6);
-    phase_reset_mid_pass(8);
-    phase_no_match();
-    phase_random(30);
+    if ($test$plusargs("stream")) begin
+      phase_first_cycle();
+      phase_stream(6);
+    end else begin
+      phase_first_cycle();
+      phase_no_match();
+      phase_matches(100);
+      phase_matches(40);
+      phase_free_ahead();
+      phase_race(12);
+      phase_back_to_back(6);
+      phase_reset_mid_pass(8);
+      phase_no_match();
+      phase_random(30);
+    end
 
     $display(
         "INFO tb_cfx_reclaim: passes %0d, requests %0d, stable matches %0d, opens ahead of the walk %0d, frees ahead %0d, raced either way %0d, opens behind %0d",
@@ -763,7 +830,9 @@ module tb_cfx_reclaim #(
         behind_opens);
     $display("INFO tb_cfx_reclaim: longest pass with no request and no update %0d cycles",
              longest_empty_pass);
-    if (ahead_opens == 0 || ahead_frees == 0 || raced_either == 0 || behind_opens == 0) begin
+    if (!$test$plusargs(
+            "stream"
+        ) && (ahead_opens == 0 || ahead_frees == 0 || raced_either == 0 || behind_opens == 0)) begin
       $display("FAIL tb_cfx_reclaim: racing updates not exercised");
       errors++;
     end

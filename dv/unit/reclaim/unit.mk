@@ -20,10 +20,18 @@ reclaim_asap7_SOURCES := $(reclaim_default_SOURCES)
 reclaim_asap7_LISTS   := $(TOP_LIST) $(MACRO_LIST)
 reclaim_asap7_FLAGS   := +define+CFX_ASAP7
 
-TESTS += reclaim_default reclaim_default_seed2 reclaim_small reclaim_small_seed2 reclaim_asap7
+TESTS += reclaim_default reclaim_default_seed2 reclaim_small reclaim_small_seed2 reclaim_asap7 \
+         reclaim_stream reclaim_small_stream
 
 reclaim_default_seed2_MODEL := reclaim_default
 reclaim_default_seed2_SEED  := 2
 
 reclaim_small_seed2_MODEL := reclaim_small
 reclaim_small_seed2_SEED  := 2
+
+# A stream of map updates to the row being walked
+reclaim_stream_MODEL := reclaim_default
+reclaim_stream_ARGS  := +stream
+
+reclaim_small_stream_MODEL := reclaim_small
+reclaim_small_stream_ARGS  := +stream
