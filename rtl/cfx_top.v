@@ -137,6 +137,7 @@ module cfx_top #(
   wire                           timer_arm_set;
   wire [         `CFX_SSB_W-1:0] timer_arm_ssb;
   wire [  `CFX_WHEEL_SLOT_W-1:0] timer_arm_slot;
+  wire [   `CFX_TIMER_NOW_W-1:0] timer_arm_now;
   wire                           timer_check_valid;
   wire                           timer_check_ready;
   wire [         `CFX_SSB_W-1:0] timer_check_ssb;
@@ -421,6 +422,7 @@ module cfx_top #(
       .s_arm_set    (timer_arm_set),
       .s_arm_ssb    (timer_arm_ssb),
       .s_arm_slot   (timer_arm_slot),
+      .s_arm_now    (timer_arm_now),
       .m_check_valid(timer_check_valid),
       .m_check_ready(timer_check_ready),
       .m_check_ssb  (timer_check_ssb),
@@ -612,6 +614,7 @@ module cfx_top #(
       .m_arm_set           (timer_arm_set),
       .m_arm_ssb           (timer_arm_ssb),
       .m_arm_slot          (timer_arm_slot),
+      .m_arm_now           (timer_arm_now),
       .s_term_valid        (term_valid),
       .s_term_ready        (term_ready),
       .s_term_esb          (term_esb),

@@ -21,6 +21,7 @@ module cfx_timer_wheel_checker #(
     input logic                         s_arm_set,
     input logic [       `CFX_SSB_W-1:0] s_arm_ssb,
     input logic [`CFX_WHEEL_SLOT_W-1:0] s_arm_slot,
+    input logic [ `CFX_TIMER_NOW_W-1:0] s_arm_now,
     input logic                         m_check_valid,
     input logic                         m_check_ready,
     input logic [       `CFX_SSB_W-1:0] m_check_ssb,
@@ -41,10 +42,13 @@ module cfx_timer_wheel_checker #(
     input logic [`CFX_WHEEL_SLOT_W-1:0] ram_addr,
     input logic [    (1<<SSB_LOG2)-1:0] ram_rdata,
     input logic                         due_read,
+    input logic                         row_read,
+    input logic [`CFX_WHEEL_SLOT_W-1:0] read_slot,
+    input logic [ `CFX_WHEEL_SLOTS-1:0] recheck_reg,
     input logic                         due_skip,
     input logic                         due_skip_second,
     input logic [`CFX_WHEEL_SLOT_W-1:0] due_slot,
-    input logic [  `CFX_WHEEL_SLOT_W:0] lag_reg,
+    input logic [`CFX_WHEEL_SLOT_W+1:0] lag_reg,
     input logic [ `CFX_WHEEL_SLOTS-1:0] nonempty_reg,
     input logic                         capture_reg,
     input logic [`CFX_WHEEL_SLOT_W-1:0] capture_slot_reg,
@@ -92,6 +96,8 @@ module cfx_timer_wheel_checker #(
       s_arm_ssb
   ) && $stable(
       s_arm_slot
+  ) && $stable(
+      s_arm_now
   ));
 
   a_check_hold :
@@ -129,14 +135,19 @@ module cfx_timer_wheel_checker #(
   // them.
   a_arm_read_then_write :
   assert property (@(posedge clk) disable iff (rst)
-      arm_read_reg |-> ram_en && ram_we && ram_addr == arm_slot && arm_pop && !due_read);
+      arm_read_reg |-> ram_en && ram_we && ram_addr == arm_slot && arm_pop && !row_read);
 
   a_read_nonempty_only :
   assert property (@(posedge clk) disable iff (rst) ram_en && !ram_we |-> nonempty_reg[ram_addr]);
 
   a_drain_read_one_row :
   assert property (@(posedge clk) disable iff (rst)
-      due_read |-> drain_row_reg == 0 && !capture_reg && ram_en && !ram_we && ram_addr == due_slot);
+      row_read |-> drain_row_reg == 0 && !capture_reg && ram_en && !ram_we && ram_addr == read_slot);
+
+  // A marked row is read ahead of the due slots
+  a_recheck_first :
+  assert property (@(posedge clk) disable iff (rst)
+      due_read |-> (recheck_reg & nonempty_reg) == 0 && read_slot == due_slot);
 
   a_second_skip_empty_only :
   assert property (@(posedge clk) disable iff (rst)
@@ -154,7 +165,7 @@ module cfx_timer_wheel_checker #(
 
   // ---- Due slots -------------------------------------------------------------
   a_lag_bound :
-  assert property (@(posedge clk) disable iff (rst) int'(lag_reg) <= SLOTS);
+  assert property (@(posedge clk) disable iff (rst) int'(lag_reg) <= 2 * SLOTS);
 
   a_due_slot :
   assert property (@(posedge clk) disable iff (rst)
@@ -173,7 +184,7 @@ module cfx_timer_wheel_checker #(
       drain_wait <= 0;
       arm_wait   <= 0;
     end else begin
-      drain_wait <= (drain_port_request && !due_read) ? drain_wait + 1 : 0;
+      drain_wait <= (drain_port_request && !row_read) ? drain_wait + 1 : 0;
       arm_wait   <= (arm_valid && !arm_pop) ? arm_wait + 1 : 0;
     end
   end
@@ -239,9 +250,9 @@ module cfx_timer_wheel_checker #(
         capture_seen = 1'b0;
       end
 
-      if (due_read) begin
-        read_row = shadow[due_slot];
-        shadow[due_slot] = '0;
+      if (row_read) begin
+        read_row = shadow[read_slot];
+        shadow[read_slot] = '0;
       end
       if (arm_write) begin
         shadow[arm_slot] = arm_row;
@@ -273,7 +284,7 @@ module cfx_timer_wheel_checker #(
     end else begin
       cycle <= cycle + 1;
       if (!m_check_ready) stall_cycle <= cycle;
-      if (due_read) read_cycle[due_slot] <= cycle;
+      if (row_read) read_cycle[read_slot] <= cycle;
       if (check_fire && scanned.size() != 0) void'(scanned.pop_front());
       if (scan) begin
         scanned.push_back({drain_slot_reg, {(`CFX_SSB_W - SSB_LOG2) {1'b0}}, scan_index});
@@ -311,8 +322,14 @@ module cfx_timer_wheel_checker #(
       arm_valid || m_check_valid || capture_reg || drain_row_reg != 0 |-> busy);
 
   // ---- Coverage --------------------------------------------------------------
-  c_lag_full :
+  c_lag_revolution :
   cover property (@(posedge clk) disable iff (rst) int'(lag_reg) == SLOTS);
+
+  c_lag_past_revolution :
+  cover property (@(posedge clk) disable iff (rst) int'(lag_reg) > SLOTS + 1);
+
+  c_recheck_read :
+  cover property (@(posedge clk) disable iff (rst) row_read && !due_read);
 
   c_arm_beside_drain :
   cover property (@(posedge clk) disable iff (rst) arm_write && drain_row_reg != 0);
@@ -324,7 +341,7 @@ module cfx_timer_wheel_checker #(
   cover property (@(posedge clk) disable iff (rst) arm_write && &arm_row);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ports = &{1'b0, tick, arm_fire};
+  wire unused_ports = &{1'b0, tick, arm_fire, s_arm_now};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -73,6 +73,7 @@ module cfx_seq_tracker #(
     output wire                          m_arm_set,
     output wire [        `CFX_SSB_W-1:0] m_arm_ssb,
     output wire [ `CFX_WHEEL_SLOT_W-1:0] m_arm_slot,
+    output wire [                  15:0] m_arm_now,
     // login reclaim
     input  wire                          s_term_valid,
     output wire                          s_term_ready,
@@ -782,6 +783,7 @@ module cfx_seq_tracker #(
       .m_arm_set      (m_arm_set),
       .m_arm_ssb      (m_arm_ssb),
       .m_arm_slot     (m_arm_slot),
+      .m_arm_now      (m_arm_now),
       .m_map_valid    (m_map_valid),
       .m_map_ready    (m_map_ready),
       .m_map_esb      (m_map_esb),

@@ -443,6 +443,7 @@ module cfx_tracker_decide #(
 
     request = {`CFX_WREQ_W{1'b0}};
     request[`CFX_WREQ_SET] = 1'b1;
+    request[`CFX_WREQ_NOW] = timer_now;
     if (op_kind == `CFX_TOP_RX_END) begin
       wheel_valid[2] = end_arm_valid;
       request[`CFX_WREQ_SSB] = end_ssb_write_index;

@@ -120,7 +120,8 @@
 `define CFX_WREQ_SET            0
 `define CFX_WREQ_SSB            10:1
 `define CFX_WREQ_SLOT           16:11
-`define CFX_WREQ_W              17
+`define CFX_WREQ_NOW            32:17
+`define CFX_WREQ_W              33
 `define CFX_WREQ_COUNT          3
 
 // ---- Pipeline operations ------------------------------------------------------

@@ -89,6 +89,7 @@ module cfx_tracker_events #(
     output wire                                   m_arm_set,
     output wire [                 `CFX_SSB_W-1:0] m_arm_ssb,
     output wire [          `CFX_WHEEL_SLOT_W-1:0] m_arm_slot,
+    output wire [                           15:0] m_arm_now,
     output wire                                   m_map_valid,
     input  wire                                   m_map_ready,
     output wire [                 `CFX_ESB_W-1:0] m_map_esb,
@@ -164,6 +165,7 @@ module cfx_tracker_events #(
   assign m_arm_set = wheel_request[`CFX_WREQ_SET];
   assign m_arm_ssb = wheel_request[`CFX_WREQ_SSB];
   assign m_arm_slot = wheel_request[`CFX_WREQ_SLOT];
+  assign m_arm_now = wheel_request[`CFX_WREQ_NOW];
   assign wheel_left = wheel_valid_reg & ~(m_arm_ready ? wheel_pick : {`CFX_WREQ_COUNT{1'b0}});
 
   assign m_map_valid = w_valid && map_valid_reg;

@@ -34,6 +34,7 @@ module tb_cfx_timer_wheel #(
   logic          s_arm_set;
   logic   [ 9:0] s_arm_ssb;
   logic   [ 5:0] s_arm_slot;
+  logic   [15:0] s_arm_now;
   logic          m_check_valid;
   logic          m_check_ready;
   logic   [ 9:0] m_check_ssb;
@@ -81,6 +82,7 @@ module tb_cfx_timer_wheel #(
       .s_arm_set    (s_arm_set),
       .s_arm_ssb    (s_arm_ssb),
       .s_arm_slot   (s_arm_slot),
+      .s_arm_now    (s_arm_now),
       .m_check_valid(m_check_valid),
       .m_check_ready(m_check_ready),
       .m_check_ssb  (m_check_ssb),
@@ -92,19 +94,24 @@ module tb_cfx_timer_wheel #(
   // The model holds the rows of the wheel as the contract defines them. Arms
   // and disarms are applied in acceptance order, and a due slot is drained or
   // skipped in tick order. The wheel's own apply and take strobes give only
-  // the moment of each step, so an arm racing a drain may land in either
-  // revolution, and the model checks that each strobe is legal: an arm is
-  // applied within a bound of its acceptance, and a take names the oldest due
-  // slot. What a drain must send comes from the model's rows.
+  // the moment of each step, and the model checks that each strobe is legal:
+  // an arm is applied within a bound of its acceptance, a take names the oldest
+  // due slot, and a row is read out of order only when an arm came after its
+  // due count was taken. Such a row holds a late arm, and a row taken in order
+  // holds no arm due before its count. What a drain must send comes from the
+  // model's rows.
   typedef struct {
     bit     set;
     int     ssb;
     int     slot;
+    int     now;
+    int     due;
     longint accepted;
   } op_t;
 
   typedef struct {
     int     slot;
+    int     count;
     longint tick_cycle;
     bit     quiet;
   } due_t;
@@ -115,6 +122,12 @@ module tb_cfx_timer_wheel #(
   } check_t;
 
   logic   [SSBS-1:0] model_row        [SLOTS];
+  int                model_due        [SLOTS] [SSBS];
+  bit                model_late       [SLOTS];
+  int                take_before;
+  int                take_previous;
+  longint            late_arms;
+  longint            rows_rechecked;
   op_t               ops              [    $];
   due_t              due              [    $];
   check_t            expected         [    $];
@@ -150,6 +163,7 @@ module tb_cfx_timer_wheel #(
 
   function automatic void model_reset();
     foreach (model_row[i]) model_row[i] = '0;
+    foreach (model_late[i]) model_late[i] = 1'b0;
     ops.delete();
     due.delete();
     expected.delete();
@@ -158,16 +172,25 @@ module tb_cfx_timer_wheel #(
     model_tick  = 1'b0;
   endfunction
 
+  // Past two revolutions of lag the newest revolution is dropped: every slot
+  // is still due, in the same order.
   function automatic void push_due(int slot, bit quiet);
     due_t entry;
-    // a slot due again while it waits is taken once, as the newest
-    if (due.size() == SLOTS) begin
-      void'(due.pop_front());
-    end
     entry.slot = slot;
+    entry.count = (model_now + 1) % 65536;
     entry.tick_cycle = cycle;
     entry.quiet = quiet;
     due.push_back(entry);
+    if (due.size() > 2 * SLOTS) begin
+      repeat (SLOTS) void'(due.pop_back());
+    end
+  endfunction
+
+  // Count distance a - b read as a signed 16-bit number
+  function automatic int count_diff(int a, int b);
+    int diff;
+    diff = (a - b) & 'hFFFF;
+    return (diff >= 'h8000) ? diff - 'h10000 : diff;
   endfunction
 
   always @(posedge clk) begin
@@ -181,6 +204,10 @@ module tb_cfx_timer_wheel #(
       int takes;
       int new_slot;
 
+      // take position before this cycle's takes
+      take_previous = take_before;
+      take_before   = (model_now - due.size()) & 'hFFFF;
+
       // prescaler: a tick when the cycles since the last one reach the period
       if (tick !== model_tick) begin
         fail($sformatf("tick %0b, model %0b (period %0d)", tick, model_tick, cfg_tick_period));
@@ -189,9 +216,9 @@ module tb_cfx_timer_wheel #(
         fail($sformatf("timer_now %0d, model %0d", timer_now, model_now));
       end
 
-      // slot takes, oldest due slot first; a tick on an idle wheel is taken
-      // at once or after the write of an arm
-      quiet = (due.size() == 0) && (expected.size() == 0);
+      // slot takes, oldest due slot first; a tick on an idle wheel, with no row
+      // waiting to be read again, is taken at once or after the write of an arm
+      quiet = (due.size() == 0) && (expected.size() == 0) && !(1'b1 inside {model_late});
       tick_pushed = 1'b0;
       new_slot = (model_now + 1) % SLOTS;
       takes = int'(dut.due_skip || dut.due_read) + int'(dut.due_skip_second);
@@ -221,6 +248,22 @@ module tb_cfx_timer_wheel #(
         if (take == 0 && dut.due_read) begin
           check_t entry;
           rows_read++;
+          if (model_late[head.slot]) begin
+            fail($sformatf("slot %0d taken in order with a late arm in it", head.slot));
+          end
+          for (int i = 0; i < SSBS; i++) begin
+            if (model_row[head.slot][i] && count_diff(
+                    model_due[head.slot][i], head.count
+                ) < 0) begin
+              fail($sformatf(
+                   "slot %0d taken at count %0d with SSB %0d due at %0d",
+                   head.slot,
+                   head.count,
+                   i,
+                   model_due[head.slot][i]
+                   ));
+            end
+          end
           if (popcount(model_row[head.slot]) > largest_row) begin
             largest_row = popcount(model_row[head.slot]);
           end
@@ -243,6 +286,26 @@ module tb_cfx_timer_wheel #(
       if (tick && !tick_pushed) begin
         push_due(new_slot, quiet);
       end
+
+      // a row read again for a late arm, ahead of the due slots
+      if (dut.recheck_read) begin
+        check_t entry;
+        int     slot;
+        slot = int'(dut.read_slot);
+        rows_rechecked++;
+        if (!model_late[slot]) begin
+          fail($sformatf("slot %0d read out of order with no late arm in it", slot));
+        end
+        for (int i = 0; i < SSBS; i++) begin
+          if (model_row[slot][i]) begin
+            entry.ssb  = i;
+            entry.slot = slot;
+            expected.push_back(entry);
+          end
+        end
+        model_row[slot]  = '0;
+        model_late[slot] = 1'b0;
+      end
       if (tick) begin
         ticks_seen++;
         if (model_now == 'hFFFF) now_wrapped = 1'b1;
@@ -262,6 +325,18 @@ module tb_cfx_timer_wheel #(
             fail($sformatf("arm applied %0d cycles after acceptance", cycle - op.accepted));
           end
           model_row[op.slot][op.ssb] = op.set;
+          if (op.set) begin
+            int take;
+            // a row read for an arm decides in the read cycle
+            take = dut.arm_read_reg ? take_previous : take_before;
+            model_due[op.slot][op.ssb] = op.due;
+            if (count_diff(op.due, take) <= 0) begin
+              model_late[op.slot] = 1'b1;
+              late_arms++;
+            end
+          end else if (model_row[op.slot] == '0) begin
+            model_late[op.slot] = 1'b0;
+          end
         end
       end
       if (s_arm_valid && s_arm_ready) begin
@@ -269,6 +344,8 @@ module tb_cfx_timer_wheel #(
         op.set = s_arm_set;
         op.ssb = int'(s_arm_ssb);
         op.slot = int'(s_arm_slot);
+        op.now = int'(s_arm_now);
+        op.due = (op.now + ((op.slot - op.now) & (SLOTS - 1))) & 'hFFFF;
         op.accepted = cycle;
         ops.push_back(op);
         arms_accepted++;
@@ -337,20 +414,26 @@ module tb_cfx_timer_wheel #(
         s_arm_set   <= op.set;
         s_arm_ssb   <= 10'(op.ssb);
         s_arm_slot  <= 6'(op.slot);
+        s_arm_now   <= op.now >= 0 ? 16'(op.now) : timer_now;
       end else begin
         s_arm_valid <= 1'b0;
         s_arm_set   <= 1'($urandom());
         s_arm_ssb   <= 10'($urandom());
         s_arm_slot  <= 6'($urandom());
+        s_arm_now   <= 16'($urandom());
       end
     end
   end
 
-  function automatic void queue_arm(bit set, int ssb, int slot);
+  // The slot is chosen from TIMER_NOW when the request is offered, unless a
+  // count is given.
+  function automatic void queue_arm(bit set, int ssb, int slot, int now = -1);
     op_t op;
     op.set = set;
     op.ssb = ssb;
     op.slot = slot % SLOTS;
+    op.now = now;
+    op.due = 0;
     op.accepted = 0;
     arm_queue.push_back(op);
   endfunction
@@ -359,16 +442,210 @@ module tb_cfx_timer_wheel #(
   // Ready is drawn every cycle. A responder can re-arm each accepted check, as
   // the sequence tracker does, at the slot it was found in or a later one.
   int ready_percent;
+  int service_period;
   int rearm_percent;
   int rearm_distance;
 
   always @(negedge clk) begin
-    m_check_ready <= ($urandom_range(99) < ready_percent);
+    if (service_period > 0) m_check_ready <= (cycle % service_period == 0);
+    else m_check_ready <= ($urandom_range(99) < ready_percent);
   end
 
   always @(posedge clk) begin
     if (!rst && m_check_valid && m_check_ready && $urandom_range(99) < rearm_percent) begin
       queue_arm(1'b1, int'(m_check_ssb), int'(m_check_slot) + rearm_distance);
+    end
+  end
+
+  // ---- Timeout responder ---------------------------------------------------------------
+  // For the bound test the responder keeps sequences as the sequence tracker
+  // does: an arm at the open, a decision some cycles after each check, a
+  // re-arm at the slot of the specification's table when the sequence has not
+  // expired, and frames that move its time. Each arm reaches the wheel some
+  // cycles after its slot was chosen. A timeout must be reported within the
+  // bounds of the specification, where n counts the checks the wheel sent
+  // after the sequence's slot came due, or after its arm was taken if that is
+  // later, and before its own check.
+  localparam int DECIDE_DELAY = 6;
+  localparam int REPORT_DELAY = 4;
+  localparam int CHECK_SERVICE = 8;
+  localparam int ARM_DELAY_MAX = 6;
+  localparam int UPPER_SLACK = 64;
+  // On a wheel with no other work, a check leaves within this many cycles of
+  // the later of its due tick and the acceptance of its arm
+  localparam longint LONE_CHECK_BOUND = 5;
+  localparam int BOUND_SSBS = (SSBS < 3 * 67) ? SSBS : 3 * 67;
+
+  typedef struct {
+    bit     open;
+    int     edtov;
+    int     time_count;
+    longint time_cycle;
+    int     due;
+    longint accepted;
+    int     frames;
+  } sequence_t;
+
+  typedef struct {
+    int     ssb;
+    int     checks_ahead;
+    longint at;
+  } decision_t;
+
+  typedef struct {
+    op_t    op;
+    longint at;
+  } delayed_t;
+
+  sequence_t sequences          [ SSBS];
+  decision_t decisions          [    $];
+  delayed_t  delayed            [    $];
+  longint    check_cycles       [    $];
+  longint    tick_cycle_of      [int];
+  int        offsets_seen       [SLOTS];
+  bit        bound_mode;
+  bit        lone_mode;
+  int        period_under_test;
+  int        timeouts_seen;
+  int        rearms_sent;
+  int        largest_ahead;
+  longint    worst_margin;
+  longint    lone_due_cycle;
+  longint    lone_latency_worst;
+
+  function automatic int table_slot(int time_count, int edtov, int now);
+    int deadline;
+    int distance;
+    deadline = (time_count + edtov + 1) & 'hFFFF;
+    distance = count_diff(deadline, now);
+    if (distance <= 1) return (now + 2) % SLOTS;
+    if (distance <= 63) return deadline % SLOTS;
+    return (now + 63) % SLOTS;
+  endfunction
+
+  function automatic longint due_cycle(int due, longint accepted);
+    if (tick_cycle_of.exists(due) && tick_cycle_of[due] > accepted) return tick_cycle_of[due];
+    return accepted;
+  endfunction
+
+  function automatic void delay_arm(int ssb, int slot, int now);
+    delayed_t item;
+    item.op.set = 1'b1;
+    item.op.ssb = ssb;
+    item.op.slot = slot;
+    item.op.now = now;
+    item.op.due = 0;
+    item.op.accepted = 0;
+    item.at = cycle + longint'($urandom_range(1, ARM_DELAY_MAX));
+    delayed.push_back(item);
+  endfunction
+
+  // ticks, arms and checks as the bound test sees them
+  always @(posedge clk) begin
+    if (!rst && tick) tick_cycle_of[(int'(timer_now)+1)&'hFFFF] = cycle;
+    if (!rst && s_arm_valid && s_arm_ready && s_arm_set && (bound_mode || lone_mode)) begin
+      int ssb;
+      ssb = int'(s_arm_ssb);
+      sequences[ssb].due = (int'(s_arm_now) + ((int'(s_arm_slot) - int'(s_arm_now)) & (SLOTS - 1)))
+          & 'hFFFF;
+      sequences[ssb].accepted = cycle;
+      offsets_seen[(int'(s_arm_slot)-take_before)&(SLOTS-1)]++;
+    end
+    if (!rst && m_check_valid && m_check_ready && bound_mode) begin
+      decision_t decision;
+      longint    since;
+      int        ahead;
+      since = due_cycle(sequences[m_check_ssb].due, sequences[m_check_ssb].accepted);
+      ahead = 0;
+      foreach (check_cycles[i]) if (check_cycles[i] > since) ahead++;
+      decision.ssb = int'(m_check_ssb);
+      decision.checks_ahead = ahead;
+      decision.at = cycle + DECIDE_DELAY;
+      decisions.push_back(decision);
+      check_cycles.push_back(cycle);
+    end
+    if (!rst && m_check_valid && m_check_ready && lone_mode) begin
+      longint latency;
+      latency = cycle - due_cycle(sequences[m_check_ssb].due, sequences[m_check_ssb].accepted);
+      if (latency > lone_latency_worst) lone_latency_worst = latency;
+      if (latency > LONE_CHECK_BOUND) begin
+        fail($sformatf(
+             "period %0d: check of SSB %0d slot %0d left %0d cycles after it came due",
+             period_under_test,
+             m_check_ssb,
+             m_check_slot,
+             latency
+             ));
+      end
+      sequences[m_check_ssb].open = 1'b0;
+    end
+  end
+
+  // decisions, re-arms and frames
+  always @(negedge clk) begin
+    while (decisions.size() != 0 && decisions[0].at <= cycle) begin
+      decision_t decision;
+      int        now;
+      int        ssb;
+      decision = decisions.pop_front();
+      ssb = decision.ssb;
+      now = int'(timer_now);
+      if (!sequences[ssb].open) continue;
+      if (count_diff(now, sequences[ssb].time_count) > sequences[ssb].edtov) begin
+        longint report;
+        longint lower;
+        longint upper;
+        report = cycle + REPORT_DELAY;
+        lower = sequences[ssb].time_cycle + longint'(sequences[ssb].edtov) * period_under_test;
+        upper = sequences[ssb].time_cycle +
+            longint'(sequences[ssb].edtov + 2) * period_under_test + UPPER_SLACK +
+            longint'(CHECK_SERVICE) * decision.checks_ahead;
+        if (report < lower) begin
+          fail($sformatf(
+               "period %0d, E_D_TOV %0d: timeout at cycle %0d, before %0d",
+               period_under_test,
+               sequences[ssb].edtov,
+               report,
+               lower
+               ));
+        end
+        if (report > upper) begin
+          fail($sformatf(
+               "period %0d, E_D_TOV %0d: timeout at cycle %0d, after %0d (frame at %0d, %0d checks ahead)",
+               period_under_test,
+               sequences[ssb].edtov,
+               report,
+               upper,
+               sequences[ssb].time_cycle,
+               decision.checks_ahead
+               ));
+        end
+        if (upper - report < worst_margin) worst_margin = upper - report;
+        if (decision.checks_ahead > largest_ahead) largest_ahead = decision.checks_ahead;
+        sequences[ssb].open = 1'b0;
+        timeouts_seen++;
+      end else begin
+        delay_arm(ssb, table_slot(sequences[ssb].time_count, sequences[ssb].edtov, now), now);
+        rearms_sent++;
+      end
+    end
+
+    while (delayed.size() != 0 && delayed[0].at <= cycle) begin
+      delayed_t item;
+      item = delayed.pop_front();
+      arm_queue.push_back(item.op);
+    end
+
+    if (bound_mode) begin
+      for (int ssb = 0; ssb < BOUND_SSBS; ssb++) begin
+        if (sequences[ssb].open && sequences[ssb].frames < 2 && $urandom_range(
+                (sequences[ssb].edtov + 1) * period_under_test
+            ) == 0) begin
+          sequences[ssb].time_count = int'(timer_now);
+          sequences[ssb].time_cycle = cycle;
+          sequences[ssb].frames++;
+        end
+      end
     end
   end
 
@@ -593,7 +870,7 @@ module tb_cfx_timer_wheel #(
       if (dut.drain_row_reg != '0 || dut.capture_reg) mid_drain++;
       rst = 1'b1;
       arm_queue.push_front('{set: 1'b1, ssb: $urandom_range(SSBS - 1), slot: near_slot(2),
-                           accepted: 0});
+                           now: -1, due: 0, accepted: 0});
       repeat ($urandom_range(2, 5)) @(negedge clk);
       rst = 1'b0;
       if (!s_arm_valid) fail("no arm offered across reset");
@@ -661,6 +938,69 @@ module tb_cfx_timer_wheel #(
     drain_all();
   endtask
 
+  // Timeouts at one tick period. First an arm at every offset against the take
+  // position on an otherwise empty wheel, each checked within a few cycles of
+  // its due tick. Then sequences of every E_D_TOV from 1 to 66 with frames and
+  // re-arms, under a fast and a slow check consumer, each reported within the
+  // bounds.
+  task automatic test_bound(int period);
+    int offsets_before[SLOTS];
+    start(period);
+    period_under_test = period;
+    worst_margin = longint'(1) << 40;
+    lone_latency_worst = 0;
+
+    // one arm at a time, at every offset and a few beyond the take position
+    lone_mode = 1'b1;
+    for (int offset = -3; offset < SLOTS; offset++) begin
+      int ssb;
+      int take;
+      ssb = (offset + 3) % SSBS;
+      while (busy || arm_queue.size() != 0 || s_arm_valid) @(negedge clk);
+      take = (model_now - due.size()) & 'hFFFF;
+      sequences[ssb].open = 1'b1;
+      queue_arm(1'b1, ssb, (take + offset) & (SLOTS - 1));
+      @(negedge clk);
+      while (sequences[ssb].open) @(negedge clk);
+    end
+    lone_mode = 1'b0;
+    foreach (offsets_seen[offset]) begin
+      if (offsets_seen[offset] == 0)
+        fail($sformatf("no arm at offset %0d of the take position", offset));
+      offsets_before[offset] = offsets_seen[offset];
+    end
+
+    // sequences under a check consumer that is always ready, then one that
+    // takes one check in CHECK_SERVICE cycles
+    bound_mode = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      service_period = (round == 0) ? 1 : CHECK_SERVICE;
+      for (int edtov = 1; edtov <= 66; edtov++) begin
+        int ssb;
+        int now;
+        ssb = (round * 67 + edtov) % SSBS;
+        while (sequences[ssb].open) @(negedge clk);
+        repeat ($urandom_range(0, period + 2)) @(negedge clk);
+        now = int'(timer_now);
+        sequences[ssb].open = 1'b1;
+        sequences[ssb].edtov = edtov;
+        sequences[ssb].time_count = now;
+        sequences[ssb].time_cycle = cycle;
+        sequences[ssb].frames = 0;
+        delay_arm(ssb, table_slot(now, edtov, now), now);
+      end
+    end
+    for (int ssb = 0; ssb < BOUND_SSBS; ssb++) while (sequences[ssb].open) @(negedge clk);
+    bound_mode = 1'b0;
+    service_period = 0;
+    if (timeouts_seen != 3 * 66)
+      fail($sformatf("%0d timeouts, expected %0d", timeouts_seen, 3 * 66));
+    $display(
+        "RESULT period %0d: %0d timeouts, %0d re-arms, worst margin %0d cycles, at most %0d checks ahead, lone check at most %0d cycles after its due tick",
+        period, timeouts_seen, rearms_sent, worst_margin, largest_ahead, lone_latency_worst);
+    drain_all();
+  endtask
+
   // long random traffic with period changes, re-arms and resets
   task automatic test_random();
     start(24);
@@ -700,6 +1040,10 @@ module tb_cfx_timer_wheel #(
     rows_read = 0;
     rows_skipped = 0;
     largest_row = 0;
+    late_arms = 0;
+    rows_rechecked = 0;
+    take_before = 0;
+    take_previous = 0;
     ram_reads = 0;
     ram_writes = 0;
     enabled_cycles = 0;
@@ -707,6 +1051,14 @@ module tb_cfx_timer_wheel #(
     now_wrapped = 1'b0;
     slot_wrapped = 1'b0;
     ready_percent = 100;
+    service_period = 0;
+    bound_mode = 1'b0;
+    lone_mode = 1'b0;
+    timeouts_seen = 0;
+    rearms_sent = 0;
+    largest_ahead = 0;
+    foreach (offsets_seen[i]) offsets_seen[i] = 0;
+    foreach (sequences[i]) sequences[i].open = 1'b0;
     rearm_percent = 0;
     rearm_distance = 0;
     arm_gap_percent = 0;
@@ -714,6 +1066,7 @@ module tb_cfx_timer_wheel #(
     s_arm_set = 1'b0;
     s_arm_ssb = '0;
     s_arm_slot = '0;
+    s_arm_now = '0;
     cfg_tick_period = 24'd320;
     rst = 1'b1;
     model_reset();
@@ -728,14 +1081,20 @@ module tb_cfx_timer_wheel #(
       "reset":  test_reset();
       "idle":   test_idle();
       "random": test_random();
+      "bound": begin
+        int period;
+        if (!$value$plusargs("period=%d", period)) period = 1;
+        test_bound(period);
+      end
       default:  fail($sformatf("no test named %s", name));
     endcase
 
     if (checks_seen == 0 && name != "period") fail("no check was sent");
     if (errors == 0) begin
       $display(
-          "PASS tb_cfx_timer_wheel %s: %0d ticks, %0d arms, %0d checks, %0d rows read, %0d skipped, %0d cycles",
-          name, ticks_seen, arms_accepted, checks_seen, rows_read, rows_skipped, cycle);
+          "PASS tb_cfx_timer_wheel %s: %0d ticks, %0d arms (%0d late), %0d checks, %0d rows read, %0d read again, %0d skipped, %0d cycles",
+          name, ticks_seen, arms_accepted, late_arms, checks_seen, rows_read, rows_rechecked,
+          rows_skipped, cycle);
     end else begin
       $display("FAIL tb_cfx_timer_wheel %s: %0d errors", name, errors);
     end
@@ -761,6 +1120,7 @@ bind cfx_timer_wheel cfx_timer_wheel_checker #(
     .s_arm_set         (s_arm_set),
     .s_arm_ssb         (s_arm_ssb),
     .s_arm_slot        (s_arm_slot),
+    .s_arm_now         (s_arm_now),
     .m_check_valid     (m_check_valid),
     .m_check_ready     (m_check_ready),
     .m_check_ssb       (m_check_ssb),
@@ -779,6 +1139,9 @@ bind cfx_timer_wheel cfx_timer_wheel_checker #(
     .ram_addr          (ram_addr),
     .ram_rdata         (ram_rdata),
     .due_read          (due_read),
+    .row_read          (row_read),
+    .read_slot         (read_slot),
+    .recheck_reg       (recheck_reg),
     .due_skip          (due_skip),
     .due_skip_second   (due_skip_second),
     .due_slot          (due_slot),

@@ -25,7 +25,8 @@ timer_asap7_FLAGS   := +define+CFX_ASAP7
 
 TESTS += timer_order timer_order_seed2 timer_full timer_race timer_wrap timer_period \
          timer_reset timer_idle timer_random timer_random_seed2 timer_small_order \
-         timer_small_full timer_small_reset timer_mid_random timer_asap7_full timer_asap7_random
+         timer_small_full timer_small_reset timer_mid_random timer_asap7_full timer_asap7_random \
+         timer_bound_p1 timer_bound_p2 timer_bound_p3 timer_bound_p63 timer_bound_p64
 
 timer_order_MODEL := timer
 timer_order_ARGS  := +test=order
@@ -76,3 +77,20 @@ timer_asap7_full_ARGS  := +test=full
 
 timer_asap7_random_MODEL := timer_asap7
 timer_asap7_random_ARGS  := +test=random
+
+# Timeouts within the bounds of the specification, with an arm at every
+# offset against the take position
+timer_bound_p1_MODEL := timer
+timer_bound_p1_ARGS  := +test=bound +period=1
+
+timer_bound_p2_MODEL := timer
+timer_bound_p2_ARGS  := +test=bound +period=2
+
+timer_bound_p3_MODEL := timer
+timer_bound_p3_ARGS  := +test=bound +period=3
+
+timer_bound_p63_MODEL := timer
+timer_bound_p63_ARGS  := +test=bound +period=63
+
+timer_bound_p64_MODEL := timer
+timer_bound_p64_ARGS  := +test=bound +period=64
