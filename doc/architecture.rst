@@ -801,10 +801,10 @@ clock. Its ports are listed below.
      - out
      - 16
      - tick count, to the sequence tracker and the registers
-   * - ``s_arm_valid``, ``s_arm_ready``, ``s_arm_set``, ``s_arm_ssb``, ``s_arm_slot``
-     - in/out/in/in/in
-     - 1, 1, 1, 10, 6
-     - set (1) or clear (0) the bit of an SSB in a slot
+   * - ``s_arm_valid``, ``s_arm_ready``, ``s_arm_set``, ``s_arm_ssb``, ``s_arm_slot``, ``s_arm_now``
+     - in/out/in/in/in/in
+     - 1, 1, 1, 10, 6, 16
+     - set (1) or clear (0) the bit of an SSB in a slot; ``s_arm_now`` is the ``timer_now`` the slot was chosen from
    * - ``m_check_valid``, ``m_check_ready``, ``m_check_ssb``, ``m_check_slot``
      - out/in/out/out
      - 1, 1, 10, 6
@@ -826,14 +826,32 @@ an empty row needs no access. The flag of a written row is the OR of its new
 value, so a row emptied by disarms is skipped again.
 
 Ticks whose slot has not yet been taken are counted in a lag register, and
-slots are taken oldest first. An empty slot is skipped without a RAM read, two
-in a cycle, so the wheel keeps up with a tick in every cycle. A nonempty slot
-is read once, its flag is cleared, and the row is captured in a 1,024-bit
-drain register in the next cycle. A slot that comes due again while it waits
-is taken once, so the lag never exceeds 64. Drain reads have priority on the
+slots are taken oldest first, so the take position is ``timer_now`` minus
+the lag. An empty slot is skipped without a RAM read, two in a cycle, so the
+wheel keeps up with a tick in every cycle. A nonempty slot is read once, its
+flag is cleared, and the row is captured in a 1,024-bit drain register in the
+next cycle. Past one revolution of lag every slot is due, and the take
+position stays where it is while ticks go on. The lag register counts to 128,
+and a tick at 128 sets it to 65, which names the same next slot, so the slots
+are always taken in the order they came due. Drain reads have priority on the
 RAM port. The next one waits at least two cycles for the capture and the
 scan, so an arm is applied within three cycles of reaching the head of the
 FIFO.
+
+An arm can reach the wheel after its slot has been taken, because the
+sequence tracker chooses the slot several cycles before the arm is applied,
+and at a short ``TICK_PERIOD`` several ticks pass meanwhile. The FIFO keeps
+with each arm the count at which its slot comes due, ``s_arm_now`` plus the
+distance from its low six bits to the slot. When the arm gets the RAM port,
+the due count is compared with the take position. An arm whose count was
+already taken is written to its row as usual, and the row is marked in a
+64-bit vector. A marked row is read ahead of the due slots as soon as the
+drain register is free, lowest slot first, and its mark is cleared by any read
+of the row or by a write that empties it. An empty slot that the arm at the
+head of the FIFO sets is not skipped in that cycle, so no take falls between
+the comparison and the write. The timer wheel proof shows that an armed bit
+in an unmarked row is always due after the take position, with the lag kept
+under one revolution.
 
 The drain register is scanned at one set bit per cycle, lowest index first:
 the lowest nonempty 64-bit segment is chosen, then the lowest bit in it, and
@@ -842,11 +860,12 @@ at full rate against a registered ready. A full row of 1,024 bits leaves in
 1,024 cycles when the tracker is always ready. The next nonempty slot is read
 once the drain register is empty, and arms go on during the scan, so the
 tracker can re-arm the checks it receives. An arm to the slot being drained
-lands in the RAM row and is found one revolution later. An arm that is still
-in the FIFO when its slot is taken is also found one revolution later.
+lands in the RAM row. It is found when the slot next comes due, or at once
+after the scan if its due count was the one just taken.
 
 ``busy`` is high while an arm is queued or being written, a slot is due and
-not yet taken, a row is being captured or scanned, or a check is queued. An
+not yet taken, a row is marked, a row is being captured or scanned, or a
+check is queued. An
 empty wheel takes a tick in the tick cycle itself, so its ``busy`` stays low
 and its clock runs for that one cycle.
 

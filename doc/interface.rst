@@ -963,6 +963,10 @@ number, as listed below.
    * - d >= 64
      - (``TIMER_NOW`` + 63) mod 64, and the sequence is armed again when this slot comes due
 
+An arm that reaches the wheel after its slot has come due is checked after
+the row being read has been sent, ahead of the slots still due, so no arm
+waits for its slot to come due a second time.
+
 A check is made in two passes through the context pipeline. The first reads
 the SSB to find its exchange, and the second reads the ESB and SSB and
 decides. A check of a sequence that has ended, or that was armed again in
@@ -983,16 +987,15 @@ counts for no sequence. A sequence that a frame ends by starting the next one
 (section 8.3) ends with that frame's loss, not by timeout.
 
 The ``TIMEOUT`` loss of a sequence is reported within the bounds below,
-counted from the end pass of its last accepted frame. The lower bound holds
-for every ``TICK_PERIOD``.
+counted from the end pass of its last accepted frame. Both bounds hold for
+every ``TICK_PERIOD`` from 1 up.
 
 * Never before ``E_D_TOV`` full ticks have passed.
-* For ``TICK_PERIOD`` of 64 or more, no later than
-  (``E_D_TOV`` + 2) x ``TICK_PERIOD`` + 64 + 8n cycles, where n is the number
-  of checks the wheel sends ahead of it, from its own slot and from slots that
-  came due before it.
-* For ``TICK_PERIOD`` below 64, the upper bound grows by up to 64 ticks,
-  because an arm can miss its slot by one revolution.
+* No later than (``E_D_TOV`` + 2) x ``TICK_PERIOD`` + 64 + 8n cycles, where n
+  is the number of checks the wheel sends ahead of it, from its own slot and
+  from slots that came due before it. For a sequence whose arm reaches the
+  wheel after its slot came due, n counts every check the wheel sends from
+  that tick until its own.
 
 Checks share the context pipeline with received frames, which have priority,
 and they get at least one issue slot in four. The count of checks sent by the

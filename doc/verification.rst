@@ -236,6 +236,9 @@ reclaim must be renamed there too.
    * - ``c_check_stall``
      - timer wheel
      - a timer check held by the sequence tracker
+   * - ``c_recheck_read``
+     - timer wheel
+     - a row read again, ahead of the due slots, for an arm that came after its due count was taken
    * - ``c_bucket_and_cam_full``
      - exchange lookup
      - an open refused because its hash bucket and the CAM are both full
@@ -248,6 +251,9 @@ reclaim must be renamed there too.
    * - ``c_update_during_walk``
      - login reclaim
      - a login map update offered while the pass walks the map
+   * - ``c_walk_row_updated``
+     - login reclaim
+     - a walk read granted while an update of the same row is offered
    * - ``c_terminate_stall``
      - login reclaim
      - a termination request held by the sequence tracker
@@ -521,8 +527,10 @@ wheel's for bit 1. These bounds are therefore exact.
 
 The proofs assume the rules below of the logic around each unit. Each rule is
 also an assertion of the unit's checker, so every simulation checks that the
-block keeps it. The staging rate of the ESB free list is the exception, and is
-a cover point.
+block keeps it. The staging rate of the ESB free list is an exception, and is
+a cover point. The lag rule of the timer wheel's slot choice job is the other
+exception: it only narrows that proof, and the lag does pass a revolution in
+simulation (``c_lag_full``).
 
 .. list-table::
    :header-rows: 1
@@ -537,7 +545,7 @@ a cover point.
    * - ``cfx_uns_alloc``
      - The host moves ``UNS_CONSUMER`` only over reserved slots (``a_consume_reserved``). It may pass a slot whose descriptor is written before the fill has advanced ``UNS_PRODUCER``.
    * - ``cfx_timer_wheel``
-     - Arms name an SSB of the build (``a_arm_index_range``).
+     - Arms name an SSB of the build (``a_arm_index_range``). For the slot choice job, no tick comes while the wheel is 63 or more ticks behind, so the lag stays under one revolution.
    * - ``cfx_reclaim_map``
      - An offered update and a walk request are held until taken, and update index and slot bits above the build's counts are zero (``a_update_held``, ``a_walk_held``, ``a_update_range``).
 
@@ -564,7 +572,7 @@ no property failed on the design.
      - count follows the transfers, no overflow, ready and valid from the count, held output, empty after reset, data leave in order with nothing lost or duplicated (against a reference queue)
      - smtbmc yices, k-induction
      - proved
-     - 0 s
+     - 1 s
    * - ``cfx_fifo``
      - depth 4, width 2
      - as above
@@ -576,13 +584,13 @@ no property failed on the design.
      - a popped index is never held, free count plus held count is the depth, a free index is available within 3 cycles
      - abc pdr
      - proved
-     - 20 s
+     - 23 s
    * - ``cfx_xlookup_free``
      - 4 ESBs
      - a ready index is in range and never held, free count plus held count is the exchange count, a free index is ready within 1 cycle, no staging overflow
      - abc pdr
      - proved
-     - 10 s
+     - 16 s
    * - ``cfx_xlookup_free``
      - 16 ESBs, any index values
      - no staging overflow under the staging rule
@@ -606,40 +614,50 @@ no property failed on the design.
      - as above
      - abc pdr
      - proved
-     - 0 s
+     - 1 s
    * - ``cfx_timer_wheel``
      - 64 SSBs, 64 slots
      - a slot holding an armed bit is never skipped, a bit is scanned only once per arm and only while armed when its row was read, a check leaves only for a scanned bit
      - smtbmc bitwuzla, k-induction
      - proved
-     - 1 s
+     - 3 s
    * - ``cfx_timer_wheel``
      - 64 SSBs, 64 slots, output always ready
      - the check of bit n leaves at most n + 3 cycles after its row is read
      - smtbmc bitwuzla, k-induction
      - proved
-     - 16 s
-   * - ``cfx_reclaim_map``
-     - 32 ESBs (2 rows), 2 logins
-     - a walk read returns every update taken before it, no update of the row is offered when a walk read is granted, a walk request of a row without updates is granted within 2 cycles, no walk read during initialisation
+     - 21 s
+   * - ``cfx_timer_wheel``
+     - 64 SSBs, 64 slots, lag under one revolution
+     - an armed bit in a row that is not marked is due after the take position, so it is read at the latest when its due count is taken, and a marked row is read before any slot in tick order
      - smtbmc bitwuzla, k-induction
      - proved
-     - 2 s
+     - 23 s
+   * - ``cfx_reclaim_map``
+     - 32 ESBs (2 rows), 2 logins
+     - a walk read returns every update offered up to its cycle, every cycle a walk request waits is spent on the read or the write of an update, a walk request is granted within 2 cycles, no walk read during initialisation
+     - smtbmc bitwuzla, k-induction
+     - proved
+     - 5 s
 
-The seven cover tasks took 9 s together, and the whole target ran in 63 s.
-Each of the FIFO, SSB free list, unsolicited allocator and login map proofs
-was also run once on a copy of its unit with a one-line fault (a count that
-does not fall, a read pointer that does not advance, a full test one slot
-early, a walk that ignores queued updates), and each failed.
+The eight cover tasks took 20 s together, and the whole target ran in 119 s.
+Each of the FIFO, SSB free list, unsolicited allocator, login map and timer
+wheel slot choice proofs was also run once on a copy of its unit with a
+one-line fault (a count that does not fall, a read pointer that does not
+advance, a full test one slot early, a walk read that ignores queued updates,
+a late arm whose row is not marked), and each failed.
 
 4.4 What the Proofs Leave Out
 -----------------------------
 
-The time from a slot coming due to the read of its row is not bounded. It
-depends on the lag, on the drains of earlier slots and on the output
-backpressure, and the interface specification, section 9.3, gives its limit
-in ticks. The proof covers the path from the read of the row onward, and the
-bound job does so with the output always ready. The wheel's RAM and flops are
+The time from a slot coming due to the read of its row is not bounded by a
+proof. It depends on the lag, on the drains of earlier slots and on the output
+backpressure, and the interface specification, section 9.3, gives its limit.
+The proofs cover the slot choice, which keeps every arm in the revolution it
+is due in, and the path from the read of the row onward, the bound job with
+the output always ready. The slot choice is proved with the lag under one
+revolution, so the step back of the lag at two revolutions is covered by the
+unit tests only. The wheel's RAM and flops are
 at the size of the smallest build, because the slot count is fixed.
 
 The free lists are proved with four indices. Their RAM and staging queues

@@ -322,7 +322,7 @@ module cfx_timer_wheel_checker #(
       arm_valid || m_check_valid || capture_reg || drain_row_reg != 0 |-> busy);
 
   // ---- Coverage --------------------------------------------------------------
-  c_lag_revolution :
+  c_lag_full :
   cover property (@(posedge clk) disable iff (rst) int'(lag_reg) == SLOTS);
 
   c_lag_past_revolution :

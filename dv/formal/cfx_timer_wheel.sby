@@ -1,6 +1,7 @@
 [tasks]
 ownership proof
 bound proof
+choice proof
 cover
 
 [options]
@@ -15,6 +16,7 @@ smtbmc bitwuzla
 [script]
 ownership: read_slang -I . cfx_fifo.v cfx_ram_sp.v cfx_timer_wheel.v cfx_timer_wheel_formal.sv --top cfx_timer_wheel_formal
 bound: read_slang -I . cfx_fifo.v cfx_ram_sp.v cfx_timer_wheel.v cfx_timer_wheel_formal.sv --top cfx_timer_wheel_formal -G READY_ALWAYS=1
+choice: read_slang -I . cfx_fifo.v cfx_ram_sp.v cfx_timer_wheel.v cfx_timer_wheel_formal.sv --top cfx_timer_wheel_formal -G CHOICE=1
 cover: read_slang -I . cfx_fifo.v cfx_ram_sp.v cfx_timer_wheel.v cfx_timer_wheel_formal.sv --top cfx_timer_wheel_formal -G READY_ALWAYS=1
 prep -top cfx_timer_wheel_formal
 

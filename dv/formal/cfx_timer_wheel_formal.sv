@@ -5,7 +5,8 @@
 
 module cfx_timer_wheel_formal #(
     parameter SSB_LOG2 = 6,
-    parameter READY_ALWAYS = 0
+    parameter READY_ALWAYS = 0,
+    parameter CHOICE = 0
 ) (
     input wire                         clk,
     input wire                         rst,
@@ -14,6 +15,7 @@ module cfx_timer_wheel_formal #(
     input wire                         s_arm_set,
     input wire [       `CFX_SSB_W-1:0] s_arm_ssb,
     input wire [`CFX_WHEEL_SLOT_W-1:0] s_arm_slot,
+    input wire [ `CFX_TIMER_NOW_W-1:0] s_arm_now,
     input wire                         m_check_ready
 );
 
@@ -39,6 +41,7 @@ module cfx_timer_wheel_formal #(
       .s_arm_set    (s_arm_set),
       .s_arm_ssb    (s_arm_ssb),
       .s_arm_slot   (s_arm_slot),
+      .s_arm_now    (s_arm_now),
       .m_check_valid(m_check_valid),
       .m_check_ready(m_check_ready),
       .m_check_ssb  (m_check_ssb),
@@ -53,10 +56,17 @@ module cfx_timer_wheel_formal #(
     stepped_reg <= 1'b1;
   end
 
+  // For the slot choice the wheel is never a full revolution behind.
+  localparam NOW_W = `CFX_TIMER_NOW_W;
+  localparam SLOTS = `CFX_WHEEL_SLOTS;
+
   always @(*) begin
     if (!stepped_reg) assume (rst);
     assume (s_arm_ssb < SSBS);
     if (READY_ALWAYS) assume (m_check_ready);
+    if (CHOICE) begin
+      if (tick) assume (dut.lag_reg < SLOTS - 1);
+    end
   end
 
   // ---- Watched bit -------------------------------------------------------------
@@ -70,10 +80,23 @@ module cfx_timer_wheel_formal #(
   reg pending_reg;
   reg [1:0] queued_reg;
   reg [7:0] wait_reg;
+  reg [NOW_W-1:0] due_reg;
+
+  // Count of the last slot taken in tick order. A due count is ahead of it
+  // when the distance is 1 to 32,768 plus the lag, as the wheel reads it.
+  wire [NOW_W-1:0] take_position = dut.timer_now_reg - {{(NOW_W - 8) {1'b0}}, dut.lag_reg};
+
+  function automatic ahead_of_take(input [NOW_W-1:0] due);
+    reg [NOW_W:0] distance;
+    begin
+      distance = {1'b0, due - take_position};
+      ahead_of_take = distance != 0 && distance <= 17'd32768 + {9'd0, dut.lag_reg};
+    end
+  endfunction
 
   wire                arm_watched = dut.arm_pop && dut.arm_slot == watched_slot_reg &&
       dut.arm_ssb[SSB_LOG2-1:0] == watched_ssb_reg;
-  wire take_watched = dut.due_read && dut.due_slot == watched_slot_reg;
+  wire take_watched = dut.row_read && dut.read_slot == watched_slot_reg;
   wire                scan_watched = dut.scan && dut.drain_slot_reg == watched_slot_reg &&
       dut.scan_index == watched_ssb_reg;
   wire                check_watched = m_check_valid && m_check_ready &&
@@ -88,6 +111,7 @@ module cfx_timer_wheel_formal #(
       queued_reg  <= 2'd0;
     end else begin
       if (arm_watched) armed_reg <= dut.arm_set;
+      if (arm_watched) due_reg <= dut.arm_due;
       else if (take_watched) armed_reg <= 1'b0;
       if (take_watched) pending_reg <= armed_reg;
       else if (scan_watched) pending_reg <= 1'b0;
@@ -121,10 +145,21 @@ module cfx_timer_wheel_formal #(
       if (check_watched) a_check_once : assert (queued_reg != 0);
 
       if (READY_ALWAYS && check_watched) a_check_bound : assert (wait_reg <= watched_ssb_reg + 3);
+
+      // a row marked for a late arm is read before any slot in tick order
+      if (dut.due_read) a_marked_first : assert ((dut.recheck_reg & dut.nonempty_reg) == 0);
+
+      // Slot choice: an armed bit whose row is not marked is due after the
+      // take position, so the take of its slot at the latest at its due count
+      // reads it. A bit that came after its due count was taken is in a
+      // marked row.
+      if (CHOICE && armed_reg && !dut.recheck_reg[watched_slot_reg])
+        a_choice : assert (ahead_of_take(due_reg));
     end
   end
 
   // ---- Induction support -----------------------------------------------------
+
   wire    [  SSBS-1:0] watched_row = dut.wheel_ram.g_array.mem[watched_slot_reg];
   wire    [  SSBS-1:0] read_row = dut.wheel_ram.g_array.rdata_reg;
 
@@ -184,6 +219,14 @@ module cfx_timer_wheel_formal #(
         h_not_pending : assert (!pending_reg);
       end
       h_queued : assert (queued_reg == queued_count);
+      h_marked_nonempty : assert ((dut.recheck_reg & ~dut.nonempty_reg) == 0);
+      if (armed_reg) h_due_slot : assert (due_reg[SLOT_W-1:0] == watched_slot_reg);
+      if (CHOICE) begin
+        h_lag : assert (dut.lag_reg < SLOTS);
+        // an arm read for its write decided in the read cycle
+        if (dut.arm_read_reg && dut.arm_set && !dut.recheck_reg[dut.arm_slot])
+          h_arm_read_choice : assert (ahead_of_take(dut.arm_due));
+      end
 
       // with the output always ready, the scan never stalls
       if (READY_ALWAYS) begin
@@ -209,11 +252,31 @@ module cfx_timer_wheel_formal #(
     end
   end
 
+  // Every queued arm is due at a count of its own slot
+  localparam ARM_DEPTH = `CFX_WHEEL_ARM_DEPTH;
+  localparam ARM_W = 1 + `CFX_SSB_W + SLOT_W + NOW_W;
+
+  genvar queued_arm;
+  generate
+    for (queued_arm = 0; queued_arm < ARM_DEPTH; queued_arm = queued_arm + 1) begin : g_arm_due
+      wire [ARM_W-1:0] entry = dut.arm_fifo.storage[queued_arm];
+      wire [ARM_POINTER_W-1:0] place = queued_arm - dut.arm_fifo.read_pointer_reg;
+
+      always @(*) begin
+        if (stepped_reg && !rst && place < dut.arm_fifo.count_reg)
+          h_arm_due_slot : assert (entry[NOW_W+:SLOT_W] == entry[SLOT_W-1:0]);
+      end
+    end
+  endgenerate
+
   // ---- Reachability ----------------------------------------------------------
   always @(*) begin
     if (stepped_reg && !rst) begin
       c_check : cover (check_watched && watched_ssb_reg == 1 && wait_reg == watched_ssb_reg + 3);
       c_rearmed_check : cover (check_watched && armed_reg);
+      c_late_arm :
+      cover (dut.recheck_read && pending_reg == 1'b0 && dut.read_slot == watched_slot_reg &&
+                          armed_reg);
     end
   end
 

@@ -14,7 +14,8 @@ FORMAL_JOBS := cfx_fifo:depth2 cfx_fifo:depth4 cfx_fifo:cover \
                cfx_xlookup_free:ownership cfx_xlookup_free:rate cfx_xlookup_free:cover \
                cfx_uns_alloc:prove cfx_uns_alloc:cover \
                cfx_axi_arbiter:count2 cfx_axi_arbiter:count3 cfx_axi_arbiter:cover \
-               cfx_timer_wheel:ownership cfx_timer_wheel:bound cfx_timer_wheel:cover \
+               cfx_timer_wheel:ownership cfx_timer_wheel:bound cfx_timer_wheel:choice \
+               cfx_timer_wheel:cover \
                cfx_reclaim_map:prove cfx_reclaim_map:cover
 
 .PHONY: formal
