@@ -995,7 +995,9 @@ every ``TICK_PERIOD`` from 1 up.
   is the number of checks the wheel sends ahead of it, from its own slot and
   from slots that came due before it. For a sequence whose arm reaches the
   wheel after its slot came due, n counts every check the wheel sends from
-  that tick until its own.
+  that tick until its own. The bound assumes that sequences open no faster
+  than back-to-back frames of 128 bytes arrive, because faster opens can hold
+  the context pipeline on the wheel's arm queue.
 
 Checks share the context pipeline with received frames, which have priority,
 and they get at least one issue slot in four. The count of checks sent by the

@@ -447,7 +447,9 @@ module tb_cfx_timer_wheel #(
   int rearm_distance;
 
   always @(negedge clk) begin
-    if (service_period > 0) m_check_ready <= (cycle % service_period == 0);
+    // the tracker takes no check while it holds an arm it cannot hand over
+    if (service_period > 0)
+      m_check_ready <= (cycle % service_period == 0) && (arm_queue.size() < ARMS_HELD);
     else m_check_ready <= ($urandom_range(99) < ready_percent);
   end
 
@@ -462,19 +464,22 @@ module tb_cfx_timer_wheel #(
   // does: an arm at the open, a decision some cycles after each check, a
   // re-arm at the slot of the specification's table when the sequence has not
   // expired, and frames that move its time. Each arm reaches the wheel some
-  // cycles after its slot was chosen. A timeout must be reported within the
-  // bounds of the specification, where n counts the checks the wheel sent
-  // after the sequence's slot came due, or after its arm was taken if that is
-  // later, and before its own check.
+  // cycles after its slot was chosen, and no check is taken while two arms
+  // wait. A timeout must be reported within the bounds of the specification,
+  // where n counts the checks the wheel sent after the sequence's slot came
+  // due and before its own check.
   localparam int DECIDE_DELAY = 6;
   localparam int REPORT_DELAY = 4;
   localparam int CHECK_SERVICE = 8;
   localparam int ARM_DELAY_MAX = 6;
   localparam int UPPER_SLACK = 64;
+  localparam int ARMS_HELD = 2;
+  localparam int FRAME_CYCLES = 5;
   // On a wheel with no other work, a check leaves within this many cycles of
   // the later of its due tick and the acceptance of its arm
   localparam longint LONE_CHECK_BOUND = 5;
-  localparam int BOUND_SSBS = (SSBS < 3 * 67) ? SSBS : 3 * 67;
+  localparam int BOUND_ROUNDS = 4;
+  localparam int BOUND_SSBS = (SSBS < BOUND_ROUNDS * 67) ? SSBS : BOUND_ROUNDS * 67;
 
   typedef struct {
     bit     open;
@@ -523,6 +528,7 @@ module tb_cfx_timer_wheel #(
     return (now + 63) % SLOTS;
   endfunction
 
+  // The later of the due tick and the acceptance of the arm
   function automatic longint due_cycle(int due, longint accepted);
     if (tick_cycle_of.exists(due) && tick_cycle_of[due] > accepted) return tick_cycle_of[due];
     return accepted;
@@ -555,7 +561,9 @@ module tb_cfx_timer_wheel #(
       decision_t decision;
       longint    since;
       int        ahead;
-      since = due_cycle(sequences[m_check_ssb].due, sequences[m_check_ssb].accepted);
+      // from the due tick, or no check ahead for a check before it
+      since = tick_cycle_of.exists(sequences[m_check_ssb].due) ?
+          tick_cycle_of[sequences[m_check_ssb].due] : cycle;
       ahead = 0;
       foreach (check_cycles[i]) if (check_cycles[i] > since) ahead++;
       decision.ssb = int'(m_check_ssb);
@@ -941,8 +949,8 @@ module tb_cfx_timer_wheel #(
   // Timeouts at one tick period. First an arm at every offset against the take
   // position on an otherwise empty wheel, each checked within a few cycles of
   // its due tick. Then sequences of every E_D_TOV from 1 to 66 with frames and
-  // re-arms, under a fast and a slow check consumer, each reported within the
-  // bounds.
+  // re-arms, under a fast and a slow check consumer and one at a time, each
+  // reported within the bounds.
   task automatic test_bound(int period);
     int offsets_before[SLOTS];
     start(period);
@@ -971,16 +979,16 @@ module tb_cfx_timer_wheel #(
     end
 
     // sequences under a check consumer that is always ready, then one that
-    // takes one check in CHECK_SERVICE cycles
+    // takes one check in CHECK_SERVICE cycles, then one sequence at a time
     bound_mode = 1'b1;
-    for (int round = 0; round < 3; round++) begin
-      service_period = (round == 0) ? 1 : CHECK_SERVICE;
+    for (int round = 0; round < BOUND_ROUNDS; round++) begin
+      service_period = (round == 0 || round == 3) ? 1 : CHECK_SERVICE;
       for (int edtov = 1; edtov <= 66; edtov++) begin
         int ssb;
         int now;
         ssb = (round * 67 + edtov) % SSBS;
-        while (sequences[ssb].open) @(negedge clk);
-        repeat ($urandom_range(0, period + 2)) @(negedge clk);
+        // sequences open no faster than frames of 128 bytes arrive
+        repeat ($urandom_range(FRAME_CYCLES, FRAME_CYCLES + period)) @(negedge clk);
         now = int'(timer_now);
         sequences[ssb].open = 1'b1;
         sequences[ssb].edtov = edtov;
@@ -988,13 +996,15 @@ module tb_cfx_timer_wheel #(
         sequences[ssb].time_cycle = cycle;
         sequences[ssb].frames = 0;
         delay_arm(ssb, table_slot(now, edtov, now), now);
+        if (round == 3) while (sequences[ssb].open) @(negedge clk);
       end
+      for (int ssb = 0; ssb < BOUND_SSBS; ssb++) while (sequences[ssb].open) @(negedge clk);
     end
-    for (int ssb = 0; ssb < BOUND_SSBS; ssb++) while (sequences[ssb].open) @(negedge clk);
     bound_mode = 1'b0;
     service_period = 0;
-    if (timeouts_seen != 3 * 66)
-      fail($sformatf("%0d timeouts, expected %0d", timeouts_seen, 3 * 66));
+    if (timeouts_seen != BOUND_ROUNDS * 66) begin
+      fail($sformatf("%0d timeouts, expected %0d", timeouts_seen, BOUND_ROUNDS * 66));
+    end
     $display(
         "RESULT period %0d: %0d timeouts, %0d re-arms, worst margin %0d cycles, at most %0d checks ahead, lone check at most %0d cycles after its due tick",
         period, timeouts_seen, rearms_sent, worst_margin, largest_ahead, lone_latency_worst);
