@@ -161,3 +161,57 @@ The cases found by the later reading are listed below.
      - low
      - The Protocol and Pipeline Models document (section 3) now lists the SEQ_CNT state of a parked sequence among what the models leave out, together with its wheel slot, per-login count and free-list use. The directed tests of the worked cases under each policy are not yet written.
      - the reference model self-test works the cases of the Coalinga-FC2 Microarchitecture, section 3.11.5, and top_park_* runs them under each policy (pass)
+
+4 Architecture Changes
+======================
+
+The later changes to the exchange lookup, timer wheel, login reclaim,
+placement engine, transmit sequencer and command intake were reviewed in the
+same way, from the requirements, the Interface Specification and the
+Coalinga-FC2 Microarchitecture alone. The findings and the changes found sound
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Set 9 and the overflow CAM are full, and CAM entry 3 holds the tag of exchange X, whose key falls in set 4. X's last frame (end of sequence, last sequence) is followed at once by an FCP command whose key falls in set 9. The command's header pass is in another set, so it is not held behind X's end pass (Coalinga-FC2 Microarchitecture, section 3.3). It finds set 9 and the CAM full and is refused (``REFUSED``, table full), although X's end pass reaches the context pipeline first and frees CAM entry 3. By the pipeline order of the Interface Specification (section 13) the command opens in that entry. Section 7.2 does not say when a deleted way or CAM entry can be taken by a key of another set.
+     - medium
+     - not fixed
+     - none yet
+   * - A2
+     - The timer wheel changes (Interface Specification, section 9.3, and Coalinga-FC2 Microarchitecture, section 3.10) were worked through these cases: ``TICK_PERIOD`` 1 with ``E_D_TOV`` 1, where every arm is late and marked and the loss comes within 67 + 8n cycles, an arm compared in the cycle its empty slot comes due, an arm's read and write against a drain read of the same row, a lag past 64 with a full 1,024-bit row in the drain register, the step of the lag from 128 to 65 with arms due between the old and new take position, a marked row that also holds arms due one revolution later (read early and armed again), and a disarm that empties a marked row. No arm was lost or checked later than the bound.
+     - none
+     - No change needed.
+     - timer wheel proof (lag under one revolution); a lag past one revolution is covered only by the cases worked here
+   * - A3
+     - The merged walk read of the login reclaim (Interface Specification, section 9.5) was worked through these cases: an update offered at ``s_map`` in the cycle of the walk read while the queue is full, a set and then a clear of one entry both queued, a close and a reopen of one ESB index for another slot, an update written in the cycle before the read, eight queued updates against 256 row reads, and the opening map update 8 cycles after the pass starts against the first read at 9. Every row read saw every update offered up to its cycle, and each update cost at most 2 cycles.
+     - none
+     - No change needed.
+     - reclaim_default, reclaim_small (updates racing the walk, as for C6)
+   * - A4
+     - Process, normal mode, completion ring full. A (SEQ_ID 1) completes with every write good, and its ``SEQ_DELIVERED`` waits in the event queue for ``m_event_ready``. B (SEQ_ID 2) follows, then C starts with SEQ_ID 1 again (start flag), and a data burst of C returns SLVERR. Only events wait for earlier bursts, so the response of C's burst is applied while A's event still waits, and SEQ_ID 1 is marked. When the ring drains, A's event finds SEQ_ID 1 marked, carries ``WRITE_ERROR`` and removes the mark, and C is delivered without ``WRITE_ERROR``. The failed write is charged to A, and C is reported good with data missing from its buffer (Interface Specification, section 4.4).
+     - high
+     - not fixed
+     - none yet
+   * - A5
+     - The Coalinga-FC2 Microarchitecture (section 3.5) holds that a third marked SEQ_ID needs a cut-through frame dropped for a bad CRC. With the completion ring full, A (SEQ_ID 1) and B (SEQ_ID 2) each complete with a failed burst, and their results wait in the event queue with their marks still set. A failed burst of C (SEQ_ID 3) then sets the overflow bit. After the ring drains, every later result of the exchange carries ``WRITE_ERROR`` until an abort, termination or close, although its own writes were good.
+     - medium
+     - not fixed
+     - none yet
+   * - A6
+     - Exchange W sends a long sequence of 128-byte frames (``RX_SIZE`` 128), which alone keeps the MAC at one transfer per cycle. Exchange Z has single-frame 128-byte ``SEND_SEQUENCE`` commands queued. Each Z command is handed over early as soon as the one before has chosen its frame, so its frame is chosen one or two W frames behind the previous Z frame. At the head of the frame queue it is held for the end of that sequence and its own start, and the W frames behind it wait too, because frames leave in the order they are chosen. The stages the Coalinga-FC2 Microarchitecture lists (end register, end issue, parked hand-over, start issue, E, S and D, answer, header queue) take about 13 cycles with an idle pipeline, more when transmit operations wait for issue, against 5 to 10 cycles of W frames between. The MAC idles for the difference at every Z frame, where without the read ahead W filled those cycles. The transmit rate target (Interface Specification, section 15) is missed for this load, and the measured rates of section 3.12.7 cover only loads in which every exchange reads ahead.
+     - medium
+     - not fixed
+     - none yet
+   * - A7
+     - The Interface Specification (section 11.1) still says that command reading stalls while the transmit sequencer holds 32 commands. With 32 commands held and 40 more ``SEND_SEQUENCE`` entries posted, that sentence reads no entry and leaves ``CMD_CONSUMER`` unchanged, and the read ahead of the same section reads all 40 and advances ``CMD_CONSUMER`` by 40. A test written from the specification cannot tell which is right. The rest of the intake was worked through and holds: one-entry bursts as ``CMD_PRODUCER`` moves by one, bursts at the ring end and at a 512-byte boundary with a ring base aligned only to 64 bytes, 64 credits against a read latency of 128 cycles with the executor at one entry in three cycles (about 43 in flight needed), entry writes every other cycle against reads, and a read error on the second beat of one entry of an eight-entry burst.
+     - low
+     - not fixed
+     - none yet
