@@ -206,11 +206,16 @@ are listed below.
      - not fixed
      - none yet
    * - A6
+     - Exchanges 6 and 7 share row 3 of the write error marks. The ``SEQ_DELIVERED`` of exchange 6 reads row 3 for its flag and is offered while the completion ring is full, and its data cannot change before the transfer. A data burst of exchange 7 (SEQ_ID 2) fails, and its mark update reads row 3 and writes it back with SEQ_ID 2 marked. When the ring drains, the event leaves and writes row 3 from its earlier read, because the RAM has no write mask, so the mark of exchange 7 is lost and its sequence is delivered without ``WRITE_ERROR``. The Coalinga-FC2 Microarchitecture (section 3.5) states no stall or merge of a mark update between the read and the write of a release. The same holds for a later sequence of exchange 6 itself.
+     - high
+     - not fixed
+     - none yet
+   * - A7
      - Exchange W sends a long sequence of 128-byte frames (``RX_SIZE`` 128), which alone keeps the MAC at one transfer per cycle. Exchange Z has single-frame 128-byte ``SEND_SEQUENCE`` commands queued. Each Z command is handed over early as soon as the one before has chosen its frame, so its frame is chosen one or two W frames behind the previous Z frame. At the head of the frame queue it is held for the end of that sequence and its own start, and the W frames behind it wait too, because frames leave in the order they are chosen. The stages the Coalinga-FC2 Microarchitecture lists (end register, end issue, parked hand-over, start issue, E, S and D, answer, header queue) take about 13 cycles with an idle pipeline, more when transmit operations wait for issue, against 5 to 10 cycles of W frames between. The MAC idles for the difference at every Z frame, where without the read ahead W filled those cycles. The transmit rate target (Interface Specification, section 15) is missed for this load, and the measured rates of section 3.12.7 cover only loads in which every exchange reads ahead.
      - medium
      - not fixed
      - none yet
-   * - A7
+   * - A8
      - The Interface Specification (section 11.1) still says that command reading stalls while the transmit sequencer holds 32 commands. With 32 commands held and 40 more ``SEND_SEQUENCE`` entries posted, that sentence reads no entry and leaves ``CMD_CONSUMER`` unchanged, and the read ahead of the same section reads all 40 and advances ``CMD_CONSUMER`` by 40. A test written from the specification cannot tell which is right. The rest of the intake was worked through and holds: one-entry bursts as ``CMD_PRODUCER`` moves by one, bursts at the ring end and at a 512-byte boundary with a ring base aligned only to 64 bytes, 64 credits against a read latency of 128 cycles with the executor at one entry in three cycles (about 43 in flight needed), entry writes every other cycle against reads, and a read error on the second beat of one entry of an eight-entry burst.
      - low
      - not fixed
