@@ -183,8 +183,8 @@ are listed below.
    * - A1
      - Set 9 and the overflow CAM are full, and CAM entry 3 holds the tag of exchange X, whose key falls in set 4. X's last frame (end of sequence, last sequence) is followed at once by an FCP command whose key falls in set 9. The command's header pass is in another set, so it is not held behind X's end pass (Coalinga-FC2 Microarchitecture, section 3.3). It finds set 9 and the CAM full and is refused (``REFUSED``, table full), although X's end pass reaches the context pipeline first and frees CAM entry 3. By the pipeline order of the Interface Specification (section 13) the command opens in that entry. Section 7.2 does not say when a deleted way or CAM entry can be taken by a key of another set.
      - medium
-     - not fixed
-     - none yet
+     - The specification now states the window: a deleted way or CAM entry is free for lookups after the delete is written to the tag table, and an open of another key that meets it before that may take the entry or be refused (Interface Specification, sections 7.2 and 13). The block is not changed.
+     - none yet; no test forces the window
    * - A2
      - The timer wheel changes (Interface Specification, section 9.3, and Coalinga-FC2 Microarchitecture, section 3.10) were worked through these cases: ``TICK_PERIOD`` 1 with ``E_D_TOV`` 1, where every arm is late and marked and the loss comes within 67 + 8n cycles, an arm compared in the cycle its empty slot comes due, an arm's read and write against a drain read of the same row, a lag past 64 with a full 1,024-bit row in the drain register, the step of the lag from 128 to 65 with arms due between the old and new take position, a marked row that also holds arms due one revolution later (read early and armed again), and a disarm that empties a marked row. No arm was lost or checked later than the bound.
      - none

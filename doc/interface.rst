@@ -688,7 +688,12 @@ index is free, the frame is dropped, counted (``REFUSED``) and reported in a
 ``REFUSED`` completion that carries its header. An exchange's tag is deleted
 when the exchange ends (section 8.6) and on abort or close. Its ESB index is
 freed only by the host's close command. The lowest free way, then the lowest
-free CAM entry, is taken.
+free CAM entry, is taken. A deleted way or CAM entry is free for the frames
+whose key lookup comes after the delete is written to the tag table, which is
+after the end pass of the deleting operation. When the last free entry of a
+set or of the CAM is deleted and an open of another key needs it, the order is
+free for an open whose key lookup comes before that write: the open takes the
+entry or is refused.
 
 An exchange opened by a frame exists from that frame's end pass. The open is
 abandoned, and nothing but the drop counter records the frame, only when the
@@ -1829,6 +1834,8 @@ arrival at the pipeline, and each outcome below follows from that order.
      - the second waits for the first's end pass, then takes the next free way
    * - close and an open in one tag set
      - applied in pipeline order; no way is lost or held twice
+   * - a delete and an open of a key of another set that needs the deleted CAM entry
+     - the order is free while the delete is not yet written to the tag table (section 7.2); no entry is lost or held twice
    * - login command and frames
      - frames whose login check follows the command's acceptance see the new state
    * - re-login or remove and an exchange opening in the same slot
