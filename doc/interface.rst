@@ -1335,7 +1335,8 @@ is at or above the exchange count and with ``RANGE`` when L is 0 or above
 16,777,215. A ``SEND_FRAME`` fails with ``RANGE`` when L is above
 ``MAX_PAYLOAD``. These errors are written in ring order. A command that passes
 goes to the transmit sequencer, which holds up to 32 commands. When it is
-full, the reading of command entries stalls until a command leaves it.
+full, the execution of commands stalls until a command leaves it, and reading
+goes on until the 64 entries of section 11.1 are buffered.
 
 The sequencer has 16 slots, and a slot holds one active sequence or frame.
 Each exchange has at most one active sequence. A later ``SEND_SEQUENCE`` of an
