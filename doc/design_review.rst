@@ -219,4 +219,4 @@ are listed below.
      - The Interface Specification (section 11.1) still says that command reading stalls while the transmit sequencer holds 32 commands. With 32 commands held and 40 more ``SEND_SEQUENCE`` entries posted, that sentence reads no entry and leaves ``CMD_CONSUMER`` unchanged, and the read ahead of the same section reads all 40 and advances ``CMD_CONSUMER`` by 40. A test written from the specification cannot tell which is right. The rest of the intake was worked through and holds: one-entry bursts as ``CMD_PRODUCER`` moves by one, bursts at the ring end and at a 512-byte boundary with a ring base aligned only to 64 bytes, 64 credits against a read latency of 128 cycles with the executor at one entry in three cycles (about 43 in flight needed), entry writes every other cycle against reads, and a read error on the second beat of one entry of an eight-entry burst.
      - low
      - The sentence now says that execution stalls while the sequencer is full and reading goes on until 64 entries are buffered (Interface Specification, section 11.1).
-     - host_queues_rate reads ahead with the executor stalled (passes)
+     - none yet; the read-ahead with a full sequencer is not tested on its own
