@@ -270,6 +270,10 @@ effect for every header pass that enters the index stage after it.
      - out
      - 1
      - commits, deletes, frees and end passes are taken in this cycle
+   * - ``s_close_ahead``
+     - in
+     - 1
+     - a close or abort command is offered to the tracker or has not left its write stage
    * - ``init_done``, ``busy``
      - out
      - 1, 1
@@ -290,6 +294,12 @@ key header pass of the same set that follows such a frame waits until the
 tracker reports that frame's end pass, which comes with the delete if there
 is one, however long the tracker stalls before it. Up to four such frames are
 watched, and a fifth waits at issue.
+
+A ``CLOSE_EXCHANGE`` or ``ABORT_EXCHANGE`` command can delete a tag too, at its
+write stage. Every key header pass waits while such a command is offered to
+the tracker or has not left the write stage (``s_close_ahead``). A command
+that was offered before a frame's lookup thus comes first in pipeline order,
+even when the tracker stalls and received frames would overtake it at issue.
 
 The tracker offers the commit, delete, free and end pass report of one
 operation together and holds its write stage until ``s_update_ready`` takes
@@ -681,6 +691,10 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out/in
      - 
      - to the exchange lookup, held in the write stage until ready; the end pass of every frame is reported with its frame number
+   * - ``m_close_ahead``
+     - out
+     - 1
+     - a close or abort command is at the host port or in E, S, D or W; key lookups wait
    * - ``s_host_valid``, ``s_host_ready``, ``s_host_opcode``, ``s_host_rx_id``, ``s_host_tag``, ``s_host_bufd``
      - in
      - 1, 1, 8, 12, 32, ``CFX_BUFD_W``

@@ -232,6 +232,7 @@ module cfx_top #(
   wire                           update_end_valid;
   wire [                   15:0] update_end_frame;
   wire                           update_ready;
+  wire                           close_ahead;
 
   // ---- Sequence tracker -----------------------------------------------------------
   wire                           host_valid;
@@ -562,6 +563,7 @@ module cfx_top #(
       .s_end_valid    (update_end_valid),
       .s_end_frame    (update_end_frame),
       .s_update_ready (update_ready),
+      .s_close_ahead  (close_ahead),
       .init_done      (lookup_init_done),
       .busy           (unit_busy[UNIT_LOOKUP])
   );
@@ -602,6 +604,7 @@ module cfx_top #(
       .m_end_valid         (update_end_valid),
       .m_end_frame         (update_end_frame),
       .m_update_ready      (update_ready),
+      .m_close_ahead       (close_ahead),
       .s_host_valid        (host_valid),
       .s_host_ready        (host_ready),
       .s_host_opcode       (host_opcode),

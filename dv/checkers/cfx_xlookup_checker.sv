@@ -31,6 +31,7 @@ module cfx_xlookup_checker #(
     input logic [ `CFX_ESB_W-1:0] s_free_esb,
     input logic                   s_end_valid,
     input logic [           15:0] s_end_frame,
+    input logic                   s_close_ahead,
     input logic                   init_done,
     input logic                   busy,
 
@@ -132,6 +133,10 @@ module cfx_xlookup_checker #(
 
   a_busy :
   assert property (@(posedge clk) disable iff (rst) m_op_valid || !init_done |-> busy);
+
+  // A key lookup is never issued while a close or abort is ahead of it.
+  a_key_after_close :
+  assert property (@(posedge clk) disable iff (rst) compare_valid |-> !$past(s_close_ahead));
 
   // ---- Record order at the input ---------------------------------------------
   // A header pass is followed by the end pass of its frame before any other

@@ -43,6 +43,7 @@ module cfx_xlookup #(
     input  wire [    `CFX_ESB_W-1:0] s_free_esb,
     input  wire                      s_end_valid,
     input  wire [              15:0] s_end_frame,
+    input  wire                      s_close_ahead,
 
     output wire init_done,
     output wire busy
@@ -248,7 +249,9 @@ module cfx_xlookup #(
 
   // ---- Issue -----------------------------------------------------------------
   // A header pass waits while its set has an unresolved open, so it sees the
-  // outcome of that open. An allocating pass also waits for any unresolved
+  // outcome of that open. A key header pass also waits while a close or abort
+  // command is offered to the tracker or has not left its write stage, since
+  // the command came first and may delete the tag the pass would find. An allocating pass also waits for any unresolved
   // CAM entry or last ESB index, because the lowest free entry and the
   // refusal depend on them. The opening frame's end pass is always ahead of
   // the waiting pass, so the tracker can resolve it.
@@ -283,7 +286,7 @@ module cfx_xlookup #(
   assign issue = input_valid_reg && init_done_reg && out_space &&
       !(input_deleter && watch_full) &&
       (!input_key || (!drain_priority && !pending_set_match && !set_in_flight &&
-                   !watch_set_match && !(input_alloc && alloc_wait)));
+                   !watch_set_match && !s_close_ahead && !(input_alloc && alloc_wait)));
 
   assign wait_resolution = input_valid_reg && input_key && (pending_set_match ||
       (input_alloc && (cam_reserved_any || pending_full ||

@@ -46,6 +46,7 @@ module cfx_seq_tracker #(
     output wire                          m_end_valid,
     output wire [                  15:0] m_end_frame,
     input  wire                          m_update_ready,
+    output wire                          m_close_ahead,
     // host commands
     input  wire                          s_host_valid,
     output wire                          s_host_ready,
@@ -273,6 +274,39 @@ module cfx_seq_tracker #(
   wire                   d_stall;
 
   assign advance = (!w_valid || w_retire) && !d_stall;
+
+  // ---- Close or abort ahead of W ----------------------------------------------------------------
+  // Key header passes wait in the lookup while a close or abort command is
+  // offered or has not left W. A frame looked up after the command reached
+  // the pipeline then no longer finds the tag that the command deletes.
+  reg  w_close_reg;
+  wire e_close;
+  wire s_close;
+  wire d_close;
+
+  function automatic close_op;
+    input [OPR_W-1:0] op;
+    begin
+      close_op = op[`CFX_OPR_KIND] == `CFX_TOP_HOST &&
+                 (op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE ||
+                  op[`CFX_OPR_OPCODE] == `CFX_CMD_ABORT_EXCHANGE);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_close_reg <= 1'b0;
+    end else if (advance) begin
+      w_close_reg <= d_close;
+    end
+  end
+
+  assign e_close = e_valid_reg && close_op(e_op_reg);
+  assign s_close = s_valid_reg && close_op(s_op_reg);
+  assign d_close = d_valid_reg && close_op(d_op_reg);
+  assign m_close_ahead = (s_host_valid && (s_host_opcode == `CFX_CMD_CLOSE_EXCHANGE ||
+                                           s_host_opcode == `CFX_CMD_ABORT_EXCHANGE)) ||
+                         e_close || s_close || d_close || (w_valid && w_close_reg);
 
   // ---- Issue ----------------------------------------------------------------------------------------
   wire                  issue;

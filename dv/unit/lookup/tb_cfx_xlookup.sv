@@ -60,6 +60,7 @@ module tb_cfx_xlookup #(
   logic [       `CFX_ESB_W-1:0] s_free_esb;
   logic                         s_end_valid;
   logic [                 15:0] s_end_frame;
+  logic                         s_close_ahead;
   logic                         init_done;
   logic                         busy;
 
@@ -92,9 +93,13 @@ module tb_cfx_xlookup #(
       .s_free_esb     (s_free_esb),
       .s_end_valid    (s_end_valid),
       .s_end_frame    (s_end_frame),
+      .s_close_ahead  (s_close_ahead),
       .init_done      (init_done),
       .busy           (busy)
   );
+
+  // A close ahead in the tracker, raised only by its own test
+  initial s_close_ahead = 1'b0;
 
   // ---- Knobs -----------------------------------------------------------------
   int commit_delay_min = 1;
@@ -496,6 +501,7 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .s_free_esb        (s_free_esb),
     .s_end_valid       (s_end_valid),
     .s_end_frame       (s_end_frame),
+    .s_close_ahead     (s_close_ahead),
     .init_done         (init_done),
     .busy              (busy),
     .wait_resolution   (wait_resolution),

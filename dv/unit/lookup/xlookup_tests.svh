@@ -680,6 +680,50 @@ task automatic test_stalled_end();
   end
 endtask
 
+// ---- A close waiting ahead of a new command ------------------------------------------
+// A close of the exchange is offered to the stalled tracker before a
+// first-sequence frame of the same key arrives. The frame must wait until the
+// close has left the write stage and then open a new exchange.
+task automatic test_close_then_reopen();
+  int stalls[$];
+  stalls = '{0, 30, 100};
+  valid_percent = 100;
+  ready_percent = 100;
+  foreach (stalls[i]) begin
+    int             set;
+    int             opened;
+    int             reopen;
+    int             esb;
+    bit      [23:0] s_id;
+    bit      [15:0] ox_id;
+    script_t        item;
+    fresh_start();
+    set_tracker(100, 0, 0, 0);
+    set    = $urandom_range(SETS - 1);
+    s_id   = s_id_of(i % SIDS);
+    ox_id  = fresh_ox(s_id, set);
+    opened = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+    wait_quiet("close then reopen");
+    esb = int'(esb_of(opened));
+
+    @(negedge clk);
+    s_close_ahead = 1'b1;
+    reopen = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+    wait_cycles(stalls[i] + 8);
+    if (opened_ox.exists(reopen)) fail("close then reopen: a key pass left during the close");
+    item          = delete_item(esb_set[esb], esb_place[esb], esb_in_cam[esb], esb);
+    item.free     = 1'b1;
+    item.free_esb = 12'(esb);
+    script.push_back(item);
+    while (script.size() != 0 || update_held) @(posedge clk);
+    wait_cycles(2);
+    @(negedge clk);
+    s_close_ahead = 1'b0;
+    wait_quiet("close then reopen");
+    expect_result("close then reopen", reopen, XLU_OPEN, DROP_NONE);
+  end
+endtask
+
 // ---- Updates offered back to back ---------------------------------------------------
 // Commits, deletes and frees come in every cycle, two returns of the free list
 // and two new write buffer rows in one cycle among them, while lookups of the
@@ -982,6 +1026,7 @@ initial begin
     test_no_esb();
     test_end_then_reopen();
     test_stalled_end();
+    test_close_then_reopen();
     test_back_to_back();
     test_storm(4000);
     storm_percent = 80;
@@ -989,6 +1034,7 @@ initial begin
   end
   if (test == "storm") test_storm(random_frames);
   if (test == "stalled_end") test_stalled_end();
+  if (test == "close_then_reopen") test_close_then_reopen();
   if (test == "back_to_back") test_back_to_back();
   if (test == "all" || test == "random") begin
     fresh_start();

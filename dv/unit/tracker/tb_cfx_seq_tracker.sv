@@ -161,6 +161,7 @@ logic                           busy;
       .m_end_valid        (),
       .m_end_frame        (),
       .m_update_ready     (1'b1),
+      .m_close_ahead      (),
       .s_host_valid       (s_host_valid),
       .s_host_ready       (s_host_ready),
       .s_host_opcode      (s_host_opcode),
