@@ -1809,7 +1809,7 @@ The outcomes below hold wherever two requests meet on one exchange, sequence
 or table row. The context pipeline handles operations one at a time in the
 order they reach it, so the order of two requests is the order of their
 arrival at the pipeline, and each outcome below follows from that order. A
-frame arrives with its header transfer. A command arrives when the host queues
+frame arrives with its header pass. A command arrives when the host queues
 offer it to the pipeline, after the checks of section 11.1, and a key lookup
 of a frame that arrives later waits for a close or abort that arrived before
 it, so the frame sees the tag deleted.
