@@ -343,6 +343,15 @@ check of that exchange is in E, S or D, because a timeout ends a sequence
 without writing its SSB, so the refresh of a later operation's operands could
 not bring the row of the sequence that becomes the youngest.
 
+The end pass checks its exchange again before it decides, in the order of
+the drop precedence: a stale login (``NO_LOGIN``), a freed index
+(``RX_ID``), an aborting or terminated exchange (``ABORTING``) and a
+discarding or ended one (``DISCARD``). A frame whose exchange a reclaim visit
+terminated in its window is therefore counted ``NO_LOGIN``, and one whose
+exchange a tag replacement terminated while its login is live is counted
+``ABORTING``. A close keeps the login slot and generation in the row, so the
+login check also holds after a close.
+
 The wheel slot of an open sequence is kept in its sequence place of the ESB,
 in the bits that hold the next SEQ_CNT of an ended sequence, so that a
 decision that releases both sequences of an exchange knows both slots. The

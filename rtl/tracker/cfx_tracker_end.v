@@ -204,8 +204,14 @@ module cfx_tracker_end (
                 held_plan[`CFX_PLAN_DROP_REASON] == `CFX_DROP_ABORTING);
 
     // window checks
+    // The login comes first, so a frame whose exchange a reclaim visit
+    // terminated in its window counts NO_LOGIN. A close keeps the slot and
+    // generation in the row, so the check holds after it too.
     if (held_plan[`CFX_PLAN_OPENS]) begin
       killed        = !live_ok;
+      killed_reason = `CFX_DROP_NO_LOGIN;
+    end else if (!live_ok) begin
+      killed        = 1'b1;
       killed_reason = `CFX_DROP_NO_LOGIN;
     end else if (!esb[`CFX_ESB_VALID]) begin
       killed        = 1'b1;
@@ -214,9 +220,6 @@ module cfx_tracker_end (
                esb[`CFX_ESB_STATE] == `CFX_XS_TERMINATED) begin
       killed        = 1'b1;
       killed_reason = `CFX_DROP_ABORTING;
-    end else if (!live_ok) begin
-      killed        = 1'b1;
-      killed_reason = `CFX_DROP_NO_LOGIN;
     end else if (esb[`CFX_ESB_STATE] != `CFX_XS_OPEN) begin
       killed        = 1'b1;
       killed_reason = `CFX_DROP_DISCARD;

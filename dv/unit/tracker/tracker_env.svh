@@ -167,6 +167,8 @@ int             commits_abandon;
 int             deletes;
 int             frees;
 int             refuse_opens;  // directed: the next opens find the table full
+bit             replace_armed;  // directed: the next first frame of replace_key replaces
+bit       [39:0] replace_key;
 
 function automatic int tag_set_of(bit [39:0] key);
   int set;
@@ -209,7 +211,8 @@ function automatic bit [`CFX_XLU_W-1:0] exchange_lookup(frame_t f, bit [`CFX_LKL
   if (tag_of_key.exists(key)) begin
     int slot;
     slot = tag_slot[key];
-    if (login_valid[slot] && login_gen[slot] == tag_gen[key]) begin
+    if (login_valid[slot] && login_gen[slot] == tag_gen[key] &&
+        !(replace_armed && f.first_seq && key == replace_key)) begin
       r[`CFX_XLU_RESULT] = `CFX_XLU_HIT;
       r[`CFX_XLU_ESB] = 12'(tag_of_key[key]);
       return r;
@@ -227,6 +230,7 @@ function automatic bit [`CFX_XLU_W-1:0] exchange_lookup(frame_t f, bit [`CFX_LKL
     r[`CFX_XLU_DROP] = `CFX_DROP_REFUSED;
     return r;
   end
+  if (replace_armed && key == replace_key) replace_armed = 1'b0;
   p.key = key;
   p.esb = esb_free.pop_front();
   p.replace = tag_of_key.exists(key);
@@ -1066,6 +1070,7 @@ task automatic reset_dut(int cycles = 4);  rst = 1'b1;
   end
   uns_force_full = 1'b0;
   refuse_opens = 0;
+  replace_armed = 1'b0;
   host_hold = 1'b0;
   frame_number = 0;
   while (!init_done) @(posedge clk);

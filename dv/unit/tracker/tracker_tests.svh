@@ -1556,6 +1556,90 @@ task automatic test_reclaim();
   timer_end();
 endtask
 
+// Removes the first placement record of a kind (and completion type for an
+// event) from the log, wherever it is; the order of a termination against
+// the records of a frame in its window is not fixed.
+function automatic bit [`CFX_PLOP_W-1:0] take_plop(int kind, int cpl_type = ANY, int handle = ANY);
+  bit [255:0] e;
+  checks++;
+  foreach (plop_log[i]) begin
+    e = plop_log[i][`CFX_PLOP_EVENT];
+    if (plop_log[i][`CFX_PLOP_KIND] == 2'(kind) &&
+        (cpl_type == ANY || e[`CFX_CPL_TYPE] == 8'(cpl_type)) &&
+        (handle == ANY || plop_log[i][`CFX_PLOP_HANDLE] == 9'(handle))) begin
+      take_plop = plop_log[i];
+      plop_log.delete(i);
+      return take_plop;
+    end
+  end
+  fail($sformatf("missing placement record kind %0d type %0h handle %0d", kind, cpl_type, handle));
+  return '0;
+endfunction
+
+// A frame between its passes when its exchange is terminated: counted
+// NO_LOGIN when a reclaim visit terminated it for a stale login, ABORTING
+// when a tag replacement terminated it with its login live.
+task automatic test_reclaim_window(bit stale);
+  int esb;
+  int ssb;
+  int n;
+  int opener;
+  int new_esb;
+  frame_t f;
+  frame_t g;
+  bit [`CFX_PLOP_W-1:0] verdict;
+  timer_begin(stale ? "reclaim visit in a frame's window" : "tag replacement in a frame's window",
+              `CFX_POLICY_PROCESS, esb, 16'h2600);
+  open_two_frames(esb, 16'h2600, 2, ssb);
+
+  f = seq_frame(SID_A, 16'h2600, esb, 8'd2, 2, 2, 0, 0);
+  f.window = 80;
+  if (stale) begin
+    n = send(f);
+    while (rx_queue.size() > 1) @(posedge clk);
+    repeat (12) @(posedge clk);
+    remove_login(SLOT_A);
+    term_queue.push_back(esb);
+  end else begin
+    // a first-sequence frame of the same key replaces the tag of the live
+    // exchange, and the frame follows it at once
+    g = command_frame(SID_A, 16'h2600, 8'd7);
+    replace_key = {SID_A, 16'h2600};
+    replace_armed = 1'b1;
+    opener = send(g);
+    n = send(f);
+  end
+  wait_idle();
+
+  if (!stale) begin
+    new_esb = esb_of(SID_A, 16'h2600);
+    void'(take_plop(`CFX_PL_FRAME, ANY, opener));
+    void'(take_plop(`CFX_PL_VERDICT, ANY, opener));
+    void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_NEW_EXCHANGE));
+    void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_SEQ_DELIVERED));
+    expect_outcome(0);
+    expect_commit(1'b1);
+    expect_map(1'b1, new_esb, SLOT_A);
+  end
+  void'(take_plop(`CFX_PL_FRAME, ANY, n));
+  void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_TERMINATED));
+  verdict = take_plop(`CFX_PL_VERDICT, ANY, n);
+  if (verdict[`CFX_PLOP_WRITE]) fail("frame of a terminated exchange written");
+  expect_outcome(stale ? `CFX_DROP_NO_LOGIN : `CFX_DROP_ABORTING);
+  if (stale) expect_delete(esb);
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+  expect_no_wheel();
+  expect_quiet();
+
+  close_exchange(esb, 1'b1);
+  expect_map(1'b0, esb, SLOT_A);
+  if (!stale) begin
+    close_exchange(new_esb);
+    expect_map(1'b0, new_esb, SLOT_A);
+  end
+  timer_end();
+endtask
+
 // end passes that park a sequence
 int parks;
 always @(posedge clk)
@@ -1795,6 +1879,8 @@ initial begin
     for (int offset = 0; offset <= 10; offset++) test_timeout_charge(offset);
     test_timeout_ci();
     test_reclaim();
+    test_reclaim_window(1'b1);
+    test_reclaim_window(1'b0);
   end
   if (only == "all" || only == "transmit") begin
     run_tx_tests();
