@@ -201,14 +201,14 @@ frame without payload carries its CRC flag on the header transfer.
      - in/in/out
      - 1, 9, 64
      - login RAM read for the sequence tracker, always accepted, data the next cycle
-   * - ``s_seq_inc_valid``, ``s_seq_inc_slot``, ``s_seq_dec_valid``, ``s_seq_dec_slot``
+   * - ``s_seq_inc_valid``, ``s_seq_inc_slot``, ``s_seq_inc_gen``, ``s_seq_dec_valid``, ``s_seq_dec_slot``, ``s_seq_dec_gen``
      - in
-     - 1, 9, 1, 9
-     - open-sequence counter updates (both may occur in one cycle)
-   * - ``s_seq_query_slot``, ``m_seq_query_count``
-     - in/out
-     - 9, 8
-     - counter read, data the next cycle, updates of that cycle included
+     - 1, 9, 4, 1, 9, 4
+     - open-sequence counter updates with the generation of the exchange's login (both may occur in one cycle)
+   * - ``s_seq_query_valid``, ``s_seq_query_slot``, ``m_seq_query_count``
+     - in/in/out
+     - 1, 9, 8
+     - counter read, data the next cycle, updates of that cycle included; the result is held while the valid is low
    * - ``m_stale_valid``, ``m_stale_slot``
      - out
      - 1, 9
@@ -227,6 +227,15 @@ its current generation when the S_ID is installed (``HIT``), or the drop reason
 ``NO_LOGIN``. Other records pass with a zero result. A login command is
 accepted only in a cycle when no header pass is in the index stage, and takes
 effect for every header pass that enters the index stage after it.
+
+Each slot has an 8-bit count of the open sequences of its current login. A
+counter update counts only when its generation equals the slot's current
+one. Every install, re-login and remove clears the count in the cycle its
+generation advances, ahead of any update of that cycle. The sequences of the
+old login therefore leave the count when the command is accepted, and their
+later increments and decrements are dropped, so the count never goes below
+zero. The login table is clocked for a query only while
+``s_seq_query_valid`` is set.
 
 3.3 Exchange lookup
 -------------------
@@ -620,10 +629,10 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out/out/in
      - 1, 9, 64
      - login RAM read
-   * - ``m_seq_inc_*``, ``m_seq_dec_*``, ``m_seq_query_slot``, ``s_seq_query_count``
+   * - ``m_seq_inc_*``, ``m_seq_dec_*``, ``m_seq_query_valid``, ``m_seq_query_slot``, ``s_seq_query_count``
      - 
      - 
-     - per-login open-sequence counters
+     - per-login open-sequence counters; updates carry the generation of the exchange's login, and the query is valid while a header pass is in S
    * - ``m_commit_*``, ``m_delete_*``, ``m_free_*``
      - out
      - 
@@ -660,10 +669,6 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out
      - 
      - to the placement engine
-   * - ``m_seq_query_slot``
-     - out
-     - 9
-     - the per-login counter query has no valid, so the login table is clocked whenever the tracker is
    * - ``m_drop_valid``, ``m_drop_reason``, ``m_accept_valid``
      - out
      - 1, 4, 1

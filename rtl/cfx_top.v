@@ -198,8 +198,11 @@ module cfx_top #(
   wire [ `CFX_LOGIN_PARAM_W-1:0] param_rd_data;
   wire                           seq_inc_valid;
   wire [        `CFX_SLOT_W-1:0] seq_inc_slot;
+  wire [         `CFX_GEN_W-1:0] seq_inc_gen;
   wire                           seq_dec_valid;
   wire [        `CFX_SLOT_W-1:0] seq_dec_slot;
+  wire [         `CFX_GEN_W-1:0] seq_dec_gen;
+  wire                           seq_query_valid;
   wire [        `CFX_SLOT_W-1:0] seq_query_slot;
   wire [                    7:0] seq_query_count;
   wire                           stale_valid;
@@ -373,11 +376,8 @@ module cfx_top #(
   // Every enable also holds during reset, because the unit registers reset
   // synchronously on their own gated clock.
   assign unit_clock_enable[UNIT_RX] = rst | unit_busy[UNIT_RX] | s_rx_valid | pbuf_rd_valid;
-  // The sequence counter query has no valid of its own, so the login table
-  // runs whenever the tracker does.
   assign unit_clock_enable[UNIT_LOGIN] = rst | unit_busy[UNIT_LOGIN] | rx_op_valid |
-      login_cmd_valid | param_rd_valid | seq_inc_valid | seq_dec_valid |
-      unit_clock_enable[UNIT_TRACKER];
+      login_cmd_valid | param_rd_valid | seq_inc_valid | seq_dec_valid | seq_query_valid;
   assign unit_clock_enable[UNIT_LOOKUP] = rst | unit_busy[UNIT_LOOKUP] | login_op_valid |
       commit_valid | delete_valid | free_valid;
   assign unit_clock_enable[UNIT_TRACKER] = rst | unit_busy[UNIT_TRACKER] | lookup_op_valid |
@@ -518,8 +518,11 @@ module cfx_top #(
       .m_param_rd_data  (param_rd_data),
       .s_seq_inc_valid  (seq_inc_valid),
       .s_seq_inc_slot   (seq_inc_slot),
+      .s_seq_inc_gen    (seq_inc_gen),
       .s_seq_dec_valid  (seq_dec_valid),
       .s_seq_dec_slot   (seq_dec_slot),
+      .s_seq_dec_gen    (seq_dec_gen),
+      .s_seq_query_valid(seq_query_valid),
       .s_seq_query_slot (seq_query_slot),
       .m_seq_query_count(seq_query_count),
       .m_stale_valid    (stale_valid),
@@ -580,8 +583,11 @@ module cfx_top #(
       .s_param_rd_data     (param_rd_data),
       .m_seq_inc_valid     (seq_inc_valid),
       .m_seq_inc_slot      (seq_inc_slot),
+      .m_seq_inc_gen       (seq_inc_gen),
       .m_seq_dec_valid     (seq_dec_valid),
       .m_seq_dec_slot      (seq_dec_slot),
+      .m_seq_dec_gen       (seq_dec_gen),
+      .m_seq_query_valid   (seq_query_valid),
       .m_seq_query_slot    (seq_query_slot),
       .s_seq_query_count   (seq_query_count),
       .m_commit_valid      (commit_valid),

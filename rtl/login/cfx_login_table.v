@@ -40,8 +40,11 @@ module cfx_login_table #(
     output wire [`CFX_LOGIN_PARAM_W-1:0] m_param_rd_data,
     input  wire                          s_seq_inc_valid,
     input  wire [       `CFX_SLOT_W-1:0] s_seq_inc_slot,
+    input  wire [        `CFX_GEN_W-1:0] s_seq_inc_gen,
     input  wire                          s_seq_dec_valid,
     input  wire [       `CFX_SLOT_W-1:0] s_seq_dec_slot,
+    input  wire [        `CFX_GEN_W-1:0] s_seq_dec_gen,
+    input  wire                          s_seq_query_valid,
     input  wire [       `CFX_SLOT_W-1:0] s_seq_query_slot,
     output wire [                   7:0] m_seq_query_count,
     output wire                          m_stale_valid,
@@ -359,10 +362,16 @@ module cfx_login_table #(
       .rst              (rst),
       .s_seq_inc_valid  (s_seq_inc_valid),
       .s_seq_inc_slot   (s_seq_inc_slot),
+      .s_seq_inc_gen    (s_seq_inc_gen),
       .s_seq_dec_valid  (s_seq_dec_valid),
       .s_seq_dec_slot   (s_seq_dec_slot),
+      .s_seq_dec_gen    (s_seq_dec_gen),
+      .s_seq_query_valid(s_seq_query_valid),
       .s_seq_query_slot (s_seq_query_slot),
-      .m_seq_query_count(m_seq_query_count)
+      .m_seq_query_count(m_seq_query_count),
+      .s_clear_valid    (live_update),
+      .s_clear_slot     (s_cmd_slot[LOGIN_LOG2-1:0]),
+      .live_gen         (live_gen)
   );
 
   // ---- Registers ------------------------------------------------------------

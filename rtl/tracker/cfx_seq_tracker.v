@@ -29,8 +29,11 @@ module cfx_seq_tracker #(
     input  wire [`CFX_LOGIN_PARAM_W-1:0] s_param_rd_data,
     output wire                          m_seq_inc_valid,
     output wire [       `CFX_SLOT_W-1:0] m_seq_inc_slot,
+    output wire [        `CFX_GEN_W-1:0] m_seq_inc_gen,
     output wire                          m_seq_dec_valid,
     output wire [       `CFX_SLOT_W-1:0] m_seq_dec_slot,
+    output wire [        `CFX_GEN_W-1:0] m_seq_dec_gen,
+    output wire                          m_seq_query_valid,
     output wire [       `CFX_SLOT_W-1:0] m_seq_query_slot,
     input  wire [                   7:0] s_seq_query_count,
     // exchange lookup
@@ -264,6 +267,7 @@ module cfx_seq_tracker #(
   wire [  SSB_ROW_W-1:0] w_ssb_row;
   wire                   w_inc_valid;
   wire [`CFX_SLOT_W-1:0] w_login_slot;
+  wire [ `CFX_GEN_W-1:0] w_login_gen;
   wire [            1:0] w_dec_count;
   wire [           15:0] w_frame;
   wire                   advance;
@@ -476,6 +480,7 @@ module cfx_seq_tracker #(
       .w_ssb_row         (w_ssb_row),
       .w_inc_valid       (w_inc_valid),
       .w_login_slot      (w_login_slot),
+      .w_login_gen       (w_login_gen),
       .w_dec_count       (w_dec_count),
       .esb_wb_valid_reg  (esb_wb_valid_reg),
       .esb_wb_index_reg  (esb_wb_index_reg),
@@ -545,6 +550,7 @@ module cfx_seq_tracker #(
   wire                                   dec_inc_valid;
   wire [                            1:0] dec_dec_count;
   wire [                `CFX_SLOT_W-1:0] dec_login_slot;
+  wire [                 `CFX_GEN_W-1:0] dec_login_gen;
   wire [                            1:0] dec_push_count;
   wire [                 `CFX_SSB_W-1:0] dec_push_index0;
   wire [                 `CFX_SSB_W-1:0] dec_push_index1;
@@ -630,6 +636,7 @@ module cfx_seq_tracker #(
       .inc_valid         (dec_inc_valid),
       .dec_count         (dec_dec_count),
       .login_slot        (dec_login_slot),
+      .login_gen         (dec_login_gen),
       .push_count        (dec_push_count),
       .push_index0       (dec_push_index0),
       .push_index1       (dec_push_index1),
@@ -724,6 +731,7 @@ module cfx_seq_tracker #(
       .inc_valid      (dec_inc_valid),
       .dec_count      (dec_dec_count),
       .login_slot     (dec_login_slot),
+      .login_gen      (dec_login_gen),
       .push_count     (dec_push_count),
       .push_index0    (dec_push_index0),
       .push_index1    (dec_push_index1),
@@ -750,6 +758,7 @@ module cfx_seq_tracker #(
       .w_ssb_row      (w_ssb_row),
       .w_inc_valid    (w_inc_valid),
       .w_login_slot   (w_login_slot),
+      .w_login_gen    (w_login_gen),
       .w_dec_count    (w_dec_count),
       .w_frame        (w_frame),
       .free_push_valid(free_push_valid),
@@ -772,8 +781,10 @@ module cfx_seq_tracker #(
       .m_free_esb     (m_free_esb),
       .m_seq_inc_valid(m_seq_inc_valid),
       .m_seq_inc_slot (m_seq_inc_slot),
+      .m_seq_inc_gen  (m_seq_inc_gen),
       .m_seq_dec_valid(m_seq_dec_valid),
       .m_seq_dec_slot (m_seq_dec_slot),
+      .m_seq_dec_gen  (m_seq_dec_gen),
       .m_drop_valid   (m_drop_valid),
       .m_drop_reason  (m_drop_reason),
       .m_accept_valid (m_accept_valid),
@@ -796,6 +807,10 @@ module cfx_seq_tracker #(
   assign d_stall = d_valid_reg && d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER &&
                    !free_available && (free_count != 0);
   assign free_pop = d_valid_reg && advance && dec_ssb_pop && free_available;
+
+  // Only a header pass uses the login's count, and the login table is
+  // clocked for the query only then.
+  assign m_seq_query_valid = s_valid_reg && s_op_reg[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER;
   assign m_uns_reserve_valid = d_valid_reg && advance && dec_uns_probe;
 
   // ---- Monitor ------------------------------------------------------------------------------------------

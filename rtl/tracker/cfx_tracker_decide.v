@@ -73,6 +73,7 @@ module cfx_tracker_decide #(
     output reg                                    inc_valid,
     output reg  [                            1:0] dec_count,
     output reg  [                `CFX_SLOT_W-1:0] login_slot,
+    output wire [                 `CFX_GEN_W-1:0] login_gen,
     output reg  [                            1:0] push_count,
     output reg  [                 `CFX_SSB_W-1:0] push_index0,
     output reg  [                 `CFX_SSB_W-1:0] push_index1,
@@ -299,6 +300,10 @@ module cfx_tracker_decide #(
   assign check_second_valid = op_kind == `CFX_TOP_TIMER && !op_second_pass && timer_second_valid;
 
   // ---- Result of the operation -----------------------------------------------------------
+  // Counter updates carry the generation of the exchange's login, so the
+  // login table drops those of a login that is gone.
+  assign login_gen = (op_kind == `CFX_TOP_RX_END) ? held_esb[`CFX_ESB_GEN] : esb_row[`CFX_ESB_GEN];
+
   always @(*) begin
     plan            = {`CFX_PLAN_W{1'b0}};
     ssb_pop         = 1'b0;

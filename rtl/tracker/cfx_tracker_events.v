@@ -27,6 +27,7 @@ module cfx_tracker_events #(
     input  wire                                   inc_valid,
     input  wire [                            1:0] dec_count,
     input  wire [                `CFX_SLOT_W-1:0] login_slot,
+    input  wire [                 `CFX_GEN_W-1:0] login_gen,
     input  wire [                            1:0] push_count,
     input  wire [                 `CFX_SSB_W-1:0] push_index0,
     input  wire [                 `CFX_SSB_W-1:0] push_index1,
@@ -55,6 +56,7 @@ module cfx_tracker_events #(
     output reg  [             `CFX_SSB_ROW_W-1:0] w_ssb_row,
     output reg                                    w_inc_valid,
     output reg  [                `CFX_SLOT_W-1:0] w_login_slot,
+    output reg  [                 `CFX_GEN_W-1:0] w_login_gen,
     output wire [                            1:0] w_dec_count,
     output reg  [                           15:0] w_frame,
     // free list and background queue
@@ -79,8 +81,10 @@ module cfx_tracker_events #(
     output wire [                 `CFX_ESB_W-1:0] m_free_esb,
     output wire                                   m_seq_inc_valid,
     output wire [                `CFX_SLOT_W-1:0] m_seq_inc_slot,
+    output wire [                 `CFX_GEN_W-1:0] m_seq_inc_gen,
     output wire                                   m_seq_dec_valid,
     output wire [                `CFX_SLOT_W-1:0] m_seq_dec_slot,
+    output wire [                 `CFX_GEN_W-1:0] m_seq_dec_gen,
     output wire                                   m_drop_valid,
     output reg  [                `CFX_DROP_W-1:0] m_drop_reason,
     output wire                                   m_accept_valid,
@@ -197,9 +201,11 @@ module cfx_tracker_events #(
   assign m_free_esb = w_esb_index;
   assign m_seq_inc_valid = w_valid && w_first && w_inc_valid;
   assign m_seq_inc_slot = w_login_slot;
+  assign m_seq_inc_gen = w_login_gen;
   assign m_seq_dec_valid = w_valid && (dec_count_reg != 2'd0);
   assign w_dec_count = dec_count_reg;
   assign m_seq_dec_slot = w_login_slot;
+  assign m_seq_dec_gen = w_login_gen;
   assign m_drop_valid = w_valid && w_first && drop_valid_reg;
   assign m_accept_valid = w_valid && w_first && accept_valid_reg;
   assign bg_valid = w_valid && terminate_reg;
@@ -250,6 +256,7 @@ module cfx_tracker_events #(
           w_inc_valid      <= inc_valid;
           dec_count_reg    <= dec_count;
           w_login_slot     <= login_slot;
+          w_login_gen      <= login_gen;
           push_count_reg   <= push_count;
           push_index0_reg  <= push_index0;
           push_index1_reg  <= push_index1;

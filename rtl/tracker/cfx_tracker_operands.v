@@ -68,6 +68,7 @@ module cfx_tracker_operands #(
     input  wire [    `CFX_SSB_ROW_W-1:0] w_ssb_row,
     input  wire                          w_inc_valid,
     input  wire [       `CFX_SLOT_W-1:0] w_login_slot,
+    input  wire [        `CFX_GEN_W-1:0] w_login_gen,
     input  wire [                   1:0] w_dec_count,
     input  wire                          esb_wb_valid_reg,
     input  wire [        `CFX_ESB_W-1:0] esb_wb_index_reg,
@@ -309,18 +310,22 @@ module cfx_tracker_operands #(
   end
 
   wire [`CFX_SLOT_W-1:0] d_query_slot;
+  wire [ `CFX_GEN_W-1:0] d_query_gen;
   wire [ `CFX_LKL_W-1:0] d_login;
 
   assign d_login = d_op_reg[`CFX_OPR_LOGIN];
   assign d_query_slot = d_op_reg[`CFX_OPR_READS_LOGIN] ? d_login[`CFX_LKL_SLOT] : d_esb[`CFX_ESB_SLOT];
+  assign d_query_gen = d_op_reg[`CFX_OPR_READS_LOGIN] ? d_login[`CFX_LKL_GEN] : d_esb[`CFX_ESB_GEN];
 
   // The operation now in W presents its counter updates from this cycle on,
-  // so the query of the cycle before missed all of them.
+  // so the query of the cycle before missed all of them. The login table
+  // drops the updates of another generation, and so does the correction.
   wire       w_same_slot;
   wire [7:0] w_count_up;
   wire [7:0] w_count_down;
 
-  assign w_same_slot = w_valid && w_first && w_login_slot == d_query_slot;
+  assign w_same_slot = w_valid && w_first && w_login_slot == d_query_slot &&
+                       w_login_gen == d_query_gen;
   assign w_count_up = {7'd0, w_same_slot && w_inc_valid};
   assign w_count_down = w_same_slot ? {6'd0, w_dec_count} : 8'd0;
   assign d_count = d_first_reg ? s_seq_query_count + w_count_up - w_count_down : d_count_reg;

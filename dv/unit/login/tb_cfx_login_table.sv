@@ -68,8 +68,10 @@ module tb_cfx_login_table #(
   logic [           63:0] m_param_rd_data;
   logic                   s_seq_inc_valid;
   logic [`CFX_SLOT_W-1:0] s_seq_inc_slot;
+  logic [ `CFX_GEN_W-1:0] s_seq_inc_gen;
   logic                   s_seq_dec_valid;
   logic [`CFX_SLOT_W-1:0] s_seq_dec_slot;
+  logic [ `CFX_GEN_W-1:0] s_seq_dec_gen;
   logic [`CFX_SLOT_W-1:0] s_seq_query_slot;
   logic [            7:0] m_seq_query_count;
   logic                   m_stale_valid;
@@ -80,9 +82,7 @@ module tb_cfx_login_table #(
   logic                   query_valid;
   logic                   unit_clk;
 
-  // The unit runs on a gated clock enabled as the top enables it. The counter
-  // query has no valid of its own, so the query strobe of the testbench
-  // stands in for the wake the sequence tracker must give.
+  // The unit runs on a gated clock enabled as the top enables it.
 `ifdef CFX_ASAP7
   // The clock gate cell has no simulation model, so the macro view of the
   // RAMs runs on the free clock.
@@ -124,8 +124,11 @@ module tb_cfx_login_table #(
       .m_param_rd_data  (m_param_rd_data),
       .s_seq_inc_valid  (s_seq_inc_valid),
       .s_seq_inc_slot   (s_seq_inc_slot),
+      .s_seq_inc_gen    (s_seq_inc_gen),
       .s_seq_dec_valid  (s_seq_dec_valid),
       .s_seq_dec_slot   (s_seq_dec_slot),
+      .s_seq_dec_gen    (s_seq_dec_gen),
+      .s_seq_query_valid(query_valid),
       .s_seq_query_slot (s_seq_query_slot),
       .m_seq_query_count(m_seq_query_count),
       .m_stale_valid    (m_stale_valid),
@@ -463,19 +466,26 @@ module tb_cfx_login_table #(
   // Parameter reads, counter updates and queries, as the sequence tracker
   // makes them. Called by the scoreboard after it has applied this cycle's
   // updates, so the counters are never driven past 0 or 255.
+  // Updates carry the slot's generation, and one in ten the generation
+  // before it, as a release of an old login's sequence does. Half of them go
+  // to the first 16 slots, so that login updates meet counts above zero.
   task automatic drive_tracker(bit active);
-    int inc_slot = $urandom_range(LOGINS - 1);
-    int dec_slot = $urandom_range(LOGINS - 1);
+    int inc_slot = ($urandom_range(1) != 0) ? $urandom_range(15) : $urandom_range(LOGINS - 1);
+    int dec_slot = ($urandom_range(1) != 0) ? $urandom_range(15) : $urandom_range(LOGINS - 1);
     bit do_inc = active && $urandom_range(99) < counter_percent;
     bit do_dec = active && $urandom_range(99) < counter_percent;
-    if (!(do_inc && do_dec && inc_slot == dec_slot)) begin
-      if (do_inc && seq_count[inc_slot] == 255) begin
+    bit inc_stale = $urandom_range(9) == 0;
+    bit dec_stale = $urandom_range(9) == 0;
+    if (!(do_inc && do_dec && inc_slot == dec_slot && !inc_stale && !dec_stale)) begin
+      if (do_inc && !inc_stale && seq_count[inc_slot] == 255) begin
         do_inc = 1'b0;
       end
-      if (do_dec && seq_count[dec_slot] == 0) begin
+      if (do_dec && !dec_stale && seq_count[dec_slot] == 0) begin
         do_dec = 1'b0;
       end
     end
+    s_seq_inc_gen    <= 4'(slot_gen[inc_slot] - (inc_stale ? 1 : 0));
+    s_seq_dec_gen    <= 4'(slot_gen[dec_slot] - (dec_stale ? 1 : 0));
     s_param_rd_valid <= active && $urandom_range(99) < param_percent;
     s_param_rd_slot  <= 9'($urandom_range(LOGINS - 1));
     s_seq_inc_valid  <= do_inc;
@@ -533,6 +543,8 @@ module tb_cfx_login_table #(
   int                                expected_query;
   int                                params_checked;
   int                                queries_checked;
+  int                                stale_dropped;
+  int                                nonzero_clears;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -604,6 +616,25 @@ module tb_cfx_login_table #(
         expected_param = slot_active[slot];
       end
 
+      // Counters, against the generations before this cycle's command. An
+      // update of another generation is dropped.
+      begin
+        bit inc_hit;
+        bit dec_hit;
+        inc_hit = s_seq_inc_valid && 4'(slot_gen[s_seq_inc_slot]) == s_seq_inc_gen;
+        dec_hit = s_seq_dec_valid && 4'(slot_gen[s_seq_dec_slot]) == s_seq_dec_gen;
+        if (s_seq_inc_valid && !inc_hit) stale_dropped++;
+        if (s_seq_dec_valid && !dec_hit) stale_dropped++;
+        if (!(inc_hit && dec_hit && s_seq_inc_slot == s_seq_dec_slot)) begin
+          if (inc_hit) begin
+            seq_count[s_seq_inc_slot]++;
+          end
+          if (dec_hit) begin
+            seq_count[s_seq_dec_slot]--;
+          end
+        end
+      end
+
       // A command accepted this cycle reports done in the next one, except a
       // re-login or remove, which starts a reclaim pass and reports done in
       // the cycle after the pass ends. One command runs at a time.
@@ -614,6 +645,11 @@ module tb_cfx_login_table #(
           errors++;
         end
         expect_error = model_command(s_cmd_op, int'(s_cmd_slot), s_cmd_s_id, s_cmd_param);
+        // every install, re-login and remove clears the slot's count
+        if (expect_error == `CFX_LOGIN_ERR_NONE && s_cmd_op != `CFX_LOGIN_OP_STAGE) begin
+          if (seq_count[int'(s_cmd_slot)] != 0) nonzero_clears++;
+          seq_count[int'(s_cmd_slot)] = 0;
+        end
         errors_by_code[expect_error]++;
         ops_done[s_cmd_op]++;
         if (expect_error == `CFX_LOGIN_ERR_NONE &&
@@ -642,15 +678,6 @@ module tb_cfx_login_table #(
         end
       end
 
-      // Counters
-      if (!(s_seq_inc_valid && s_seq_dec_valid && s_seq_inc_slot == s_seq_dec_slot)) begin
-        if (s_seq_inc_valid) begin
-          seq_count[s_seq_inc_slot]++;
-        end
-        if (s_seq_dec_valid) begin
-          seq_count[s_seq_dec_slot]--;
-        end
-      end
       if (query_valid) begin
         expect_query   = 1'b1;
         expected_query = seq_count[s_seq_query_slot];
@@ -1054,6 +1081,12 @@ module tb_cfx_login_table #(
     phase_resets();
     phase_random(500);
 
+    $display("INFO tb_cfx_login_table: counter updates of an old generation %0d, counts cleared above zero %0d",
+             stale_dropped, nonzero_clears);
+    if (stale_dropped == 0 || nonzero_clears == 0) begin
+      $display("FAIL tb_cfx_login_table: the counters never met an old generation or a login update");
+      errors++;
+    end
     for (int code = 0; code <= `CFX_LOGIN_ERR_NOT_VALID; code++) begin
       if (errors_by_code[code] == 0) begin
         $display("FAIL tb_cfx_login_table: error code %0d never seen", code);
@@ -1102,9 +1135,9 @@ bind cfx_login_table cfx_login_table_checker #(
     .pass_wait       (cmd.state_reg == 4'd8),
     .s_param_rd_valid(s_param_rd_valid),
     .s_param_rd_slot (s_param_rd_slot),
-    .s_seq_inc_valid (s_seq_inc_valid),
+    .s_seq_inc_valid (seq_count.inc_hit),
     .s_seq_inc_slot  (s_seq_inc_slot),
-    .s_seq_dec_valid (s_seq_dec_valid),
+    .s_seq_dec_valid (seq_count.dec_hit),
     .s_seq_dec_slot  (s_seq_dec_slot),
     .seq_counts      (seq_count.count_reg),
     .init_done       (init_done),

@@ -45,8 +45,11 @@ module tb_cfx_seq_tracker
   logic  [`CFX_LOGIN_PARAM_W-1:0] s_param_rd_data;
   logic                           m_seq_inc_valid;
   logic  [       `CFX_SLOT_W-1:0] m_seq_inc_slot;
+  logic  [        `CFX_GEN_W-1:0] m_seq_inc_gen;
   logic                           m_seq_dec_valid;
   logic  [       `CFX_SLOT_W-1:0] m_seq_dec_slot;
+  logic  [        `CFX_GEN_W-1:0] m_seq_dec_gen;
+  logic                           m_seq_query_valid;
   logic  [       `CFX_SLOT_W-1:0] m_seq_query_slot;
   logic  [                   7:0] s_seq_query_count;
   logic                           m_commit_valid;
@@ -145,8 +148,11 @@ logic                           busy;
       .s_param_rd_data    (s_param_rd_data),
       .m_seq_inc_valid    (m_seq_inc_valid),
       .m_seq_inc_slot     (m_seq_inc_slot),
+      .m_seq_inc_gen      (m_seq_inc_gen),
       .m_seq_dec_valid    (m_seq_dec_valid),
       .m_seq_dec_slot     (m_seq_dec_slot),
+      .m_seq_dec_gen      (m_seq_dec_gen),
+      .m_seq_query_valid  (m_seq_query_valid),
       .m_seq_query_slot   (m_seq_query_slot),
       .s_seq_query_count  (s_seq_query_count),
       .m_commit_valid     (m_commit_valid),

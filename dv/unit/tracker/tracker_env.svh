@@ -92,11 +92,14 @@ ref_expect_t ref_done[$];
 int ref_open_esb;
 int ref_mismatches;
 
+// Every login update clears the slot's open-sequence count as its generation
+// advances, so the sequences of the old login no longer count.
 function automatic void install_login(int slot, bit [23:0] s_id, bit [63:0] param);
   if (use_ref)
     void'(ref_dpi_login_command(login_valid[slot] ? 2 : 0, slot, int'(s_id), longint'(param)));
   login_valid[slot] = 1'b1;
   login_gen[slot]   = login_gen[slot] + 4'd1;
+  seq_count[slot]   = 0;
   login_s_id[slot]  = s_id;
   login_param[slot] = param;
 endfunction
@@ -104,6 +107,7 @@ endfunction
 function automatic void remove_login(int slot);
   login_valid[slot] = 1'b0;
   login_gen[slot]   = login_gen[slot] + 4'd1;
+  seq_count[slot]   = 0;
 endfunction
 
 function automatic bit [`CFX_LKL_W-1:0] login_lookup(bit [23:0] s_id);
@@ -121,7 +125,10 @@ function automatic bit [`CFX_LKL_W-1:0] login_lookup(bit [23:0] s_id);
   return r;
 endfunction
 
-// login RAM read and sequence counters
+// login RAM read and sequence counters; an update of another generation
+// than the slot's current one is dropped, and the query result is held
+// while the query is not valid
+int stale_updates;
 always @(posedge clk) begin
   if (m_param_rd_valid) s_param_rd_data <= login_param[int'(m_param_rd_slot)];
   else s_param_rd_data <= 64'hDEAD_BEEF_DEAD_BEEF;
@@ -134,10 +141,16 @@ always @(posedge clk) begin
   end else begin
     if (m_seq_inc_valid) begin
       if (int'(m_seq_inc_slot) >= LOGINS) fail("sequence increment slot out of range");
-      else seq_count[int'(m_seq_inc_slot)]++;
+      else if (m_seq_inc_gen != login_gen[int'(m_seq_inc_slot)]) stale_updates++;
+      else begin
+        seq_count[int'(m_seq_inc_slot)]++;
+        if (seq_count[int'(m_seq_inc_slot)] > 255)
+          fail($sformatf("login %0d sequence count above 255", m_seq_inc_slot));
+      end
     end
     if (m_seq_dec_valid) begin
       if (int'(m_seq_dec_slot) >= LOGINS) fail("sequence decrement slot out of range");
+      else if (m_seq_dec_gen != login_gen[int'(m_seq_dec_slot)]) stale_updates++;
       else begin
         seq_count[int'(m_seq_dec_slot)]--;
         if (seq_count[int'(m_seq_dec_slot)] < 0)
@@ -145,7 +158,8 @@ always @(posedge clk) begin
       end
     end
   end
-  s_seq_query_count <= (int'(m_seq_query_slot) < LOGINS) ? 8'(seq_count[int'(m_seq_query_slot)]) : 8'hFF;
+  if (m_seq_query_valid)
+    s_seq_query_count <= (int'(m_seq_query_slot) < LOGINS) ? 8'(seq_count[int'(m_seq_query_slot)]) : 8'hFF;
 end
 
 // ---- Exchange lookup model -------------------------------------------------------------

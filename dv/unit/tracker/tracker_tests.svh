@@ -1640,6 +1640,58 @@ task automatic test_reclaim_window(bit stale);
   timer_end();
 endtask
 
+// A re-login leaves the old login's open sequence out of the count at once.
+// With CONCURRENT_SEQ 1 a sequence of the new login opens while the old
+// exchange still holds one, and the termination of the old exchange, issued
+// `offset` cycles ahead of the opening frame, releases nothing of the new
+// login's count.
+task automatic test_relogin_count(int offset);
+  int old_esb;
+  int new_esb;
+  int ssb;
+  int n[2];
+  int opener;
+  bit [`CFX_PLOP_W-1:0] p;
+  begin_test($sformatf("count across a re-login, offset %0d", offset));
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 1, 2, 7, 1'b0, 1'b0, E_D_TOV));
+  open_exchange(old_esb, 16'h2700, `CFX_POLICY_PROCESS);
+  open_two_frames(old_esb, 16'h2700, 2, ssb);
+  if (seq_count[SLOT_A] != 1) fail($sformatf("login count %0d, expected 1", seq_count[SLOT_A]));
+
+  install_login(SLOT_A, SID_A, make_param(2112, 1, 2, 7, 1'b0, 1'b0, E_D_TOV));
+  open_exchange(new_esb, 16'h2701, `CFX_POLICY_PROCESS);
+
+  term_queue.push_back(old_esb);
+  repeat (offset) @(negedge clk);
+  opener = send(seq_frame(SID_A, 16'h2701, new_esb, 8'd2, 0, 0, 1, 0));
+  wait_idle();
+  void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_TERMINATED));
+  void'(take_plop(`CFX_PL_FRAME, ANY, opener));
+  p = take_plop(`CFX_PL_VERDICT, ANY, opener);
+  if (!p[`CFX_PLOP_WRITE]) fail("the first frame of the new login's sequence was not written");
+  expect_outcome(0);
+  expect_delete(old_esb);
+  expect_quiet();
+  if (seq_count[SLOT_A] != 1) fail($sformatf("login count %0d, expected 1", seq_count[SLOT_A]));
+
+  n[0] = send(seq_frame(SID_A, 16'h2701, new_esb, 8'd2, 1, 1, 0, 1));
+  wait_idle();
+  expect_frame(n[0], `CFX_DEST_DATA, ANY, new_esb, 64);
+  expect_verdict(n[0], 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 1, 128, F_LOSS, 0, new_esb));
+  expect_outcome(0);
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login count %0d, expected 0", seq_count[SLOT_A]));
+  close_exchange(old_esb, 1'b1);
+  close_exchange(new_esb);
+  wheel_log.delete();
+  wheel_bits.delete();
+  map_log.delete();
+  manual_time = 1'b0;
+  end_test();
+endtask
+
 // end passes that park a sequence
 int parks;
 always @(posedge clk)
@@ -1881,6 +1933,7 @@ initial begin
     test_reclaim();
     test_reclaim_window(1'b1);
     test_reclaim_window(1'b0);
+    for (int offset = 0; offset <= 6; offset++) test_relogin_count(offset);
   end
   if (only == "all" || only == "transmit") begin
     run_tx_tests();
