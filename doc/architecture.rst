@@ -361,6 +361,13 @@ exchange a tag replacement terminated while its login is live is counted
 ``ABORTING``. A close keeps the login slot and generation in the row, so the
 login check also holds after a close.
 
+A timeout and a close end an open sequence in the same way. The
+``LOSS`` entry (reason 4) gives the sequence's next expected SEQ_CNT as its
+first and last SEQ_CNT, and the policy's result follows it. Under Discard
+Sequence a timeout writes the ``LOSS`` entry also for a sequence that is
+already discarding, and a close of such a sequence writes only
+``SEQ_DISCARDED``.
+
 The wheel slot of an open sequence is kept in its sequence place of the ESB,
 in the bits that hold the next SEQ_CNT of an ended sequence, so that a
 decision that releases both sequences of an exchange knows both slots. The

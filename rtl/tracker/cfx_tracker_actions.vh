@@ -160,6 +160,9 @@
   // A close or a timeout that finds the open sequence of one slot, whose SSB
   // is the operand, reports its loss and applies the policy. The slot keeps
   // the ended record with the sequence's next SEQ_CNT and the given cause.
+  // Under Discard Sequence a close of a discarding sequence reports no loss,
+  // but its timeout does, because that entry also covers the SEQ_CNTs up to
+  // the next flagged frame, which are not reported again.
   task automatic close_with_loss;
     input which;
     input [1:0] cause;
@@ -167,7 +170,8 @@
     begin
       slot_record = which ? esb[`CFX_ESB_SLOT1] : esb[`CFX_ESB_SLOT0];
       lost_ssb    = ssb_row;
-      if (!(policy == `CFX_POLICY_DISCARD_SEQ && lost_ssb[`CFX_SSB_DISCARDING]))
+      if (!(policy == `CFX_POLICY_DISCARD_SEQ && lost_ssb[`CFX_SSB_DISCARDING]) ||
+          cause == `CFX_END_TIMEOUT)
         put(`CFX_REC_LOSS, loss_entry(
             entry_base,
             `CFX_LOSS_TIMEOUT,

@@ -1692,6 +1692,58 @@ task automatic test_relogin_count(int offset);
   end_test();
 endtask
 
+// Discard Sequence: a sequence that is discarding after a gap still reports
+// its timeout, from its next expected SEQ_CNT, then its discard.
+task automatic test_timeout_discarding();
+  int esb;
+  int ssb;
+  int n;
+  bit [`CFX_PLOP_W-1:0] p;
+  bit [255:0] e;
+  timer_begin("timeout of a discarding sequence", `CFX_POLICY_DISCARD_SEQ, esb, 16'h2800);
+  open_two_frames(esb, 16'h2800, 2, ssb);
+
+  // SEQ_CNT 2 is lost; the frame after it reveals the gap and is dropped
+  n = send(seq_frame(SID_A, 16'h2800, esb, 8'd2, 3, 3, 0, 0));
+  wait_idle();
+  void'(take_plop(`CFX_PL_FRAME, ANY, n));
+  p = take_plop(`CFX_PL_EVENT, `CFX_CPL_LOSS);
+  e = p[`CFX_PLOP_EVENT];
+  if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_FIRST] != 16'd2 ||
+      e[`CFX_CPL_SEQ_CNT_LAST] != 16'd2)
+    fail($sformatf("gap LOSS reason %0d range %0d..%0d, expected 1, 2..2", e[`CFX_CPL_REASON],
+                   e[`CFX_CPL_SEQ_CNT_FIRST], e[`CFX_CPL_SEQ_CNT_LAST]));
+  p = take_plop(`CFX_PL_VERDICT, ANY, n);
+  if (p[`CFX_PLOP_WRITE]) fail("frame of a discarding sequence written");
+  expect_outcome(`CFX_DROP_DISCARD);
+  expect_no_wheel();
+  expect_quiet();
+
+  // the timeout reports the SEQ_CNTs from the next expected one, then the
+  // discard
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_TIMEOUT, 2, 4, 4, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, 2, ANY, ANY, ANY, 0, 0, esb));
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+  expect_no_wheel();
+  expect_quiet();
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+
+  // the next sequence is delivered normally
+  n = send(seq_frame(SID_A, 16'h2800, esb, 8'd3, 0, 4, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 256);
+  expect_verdict(n, 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 0, 0, 64, F_LOSS, 0, esb));
+  expect_outcome(0);
+  expect_no_wheel();
+  close_exchange(esb);
+  expect_map(1'b0, esb, SLOT_A);
+  timer_end();
+endtask
+
 // end passes that park a sequence
 int parks;
 always @(posedge clk)
@@ -1922,6 +1974,7 @@ initial begin
   if (only == "all" || only == "timer" || only == "full") begin
     for (int p = 0; p < 3; p++) test_timeout(p);
     test_timeout_held();
+    test_timeout_discarding();
     // from both passes inside the frame's window to both after its end pass
     for (int offset = -9; offset <= 2; offset++) test_timeout_window(offset);
     $display("  checks against the last frame: %0d found it in its window, %0d after its end pass",
