@@ -345,6 +345,20 @@ entry counts every frame received. One timer check at a time is
 between its passes, and its second pass is issued once its first pass has left
 D with the exchange found in the SSB.
 
+A middle frame writes only its SSB, so the ESB value falls behind the
+sequence that leads. The leading sequence keeps the ESB value that its last
+frame ahead of it found (``CFX_SSB_ANCHOR``, bits 165:150 of the 166-bit SSB
+row). A frame that also writes the ESB sets the anchor to its own SEQ_CNT.
+While the ESB value still equals the anchor, the highest SEQ_CNT is the
+sequence's expected SEQ_CNT less one, so a sequence that runs on for more
+than half the counter range past a value that another event left in the ESB
+is never compared with it directly. A parked sequence's anchor is
+``PARK_EXPECTED - 1``. An open sequence that Discard Exchange closes without
+reading its SSB (the other open sequence of a frame or of a timeout that
+discards the exchange) leaves its SEQ_CNTs after the last ESB write out of
+the highest SEQ_CNT, because reading that row would be a fourth context
+access of the frame.
+
 A header pass waits at issue while the end pass of the frame before it, which
 moves the sequence pointers of the same exchange, is in E, S or D. A header
 pass or a host command of an exchange also waits while the second pass of a
@@ -976,7 +990,8 @@ The read network rebuilds the SSB row of a parked sequence at stage S from the
 ESB as it is in that cycle, and again at stage D when the write leaving W
 changes that ESB. The rebuilt row has the valid bit set, the SEQ_ID of the
 slot, the ESB index of the operation, the first SEQ_CNT from ``EXPECTED`` and
-``FIRST_BACK``, and every other field from the record of the same name. The
+``FIRST_BACK``, the anchor ``EXPECTED - 1``, and every other field from the
+record of the same name. The
 decision modules see the rebuilt row as the operand SSB, so a parked sequence
 needs no case of its own in them beyond the park and the move into the row.
 

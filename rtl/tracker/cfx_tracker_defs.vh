@@ -113,7 +113,8 @@
 `define CFX_SSB_TIME            147:132
 `define CFX_SSB_OFFSET_UNKNOWN  148
 `define CFX_SSB_LEADS           149
-`define CFX_SSB_ROW_W           150
+`define CFX_SSB_ANCHOR          165:150
+`define CFX_SSB_ROW_W           166
 
 // ---- Timer wheel ---------------------------------------------------------------
 // Arm or disarm request to the wheel; slot widths are in cfx_defs.vh

@@ -400,6 +400,9 @@ module cfx_tracker_end (
             if (!behind(seq_cnt, ssb[`CFX_SSB_EXPECTED])) ssb[`CFX_SSB_EXPECTED] = seq_cnt + 16'd1;
             ssb[`CFX_SSB_TIME] = timer_now;
             ssb[`CFX_SSB_LEADS] = ssb[`CFX_SSB_LEADS] || ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
+            if (held_plan[`CFX_PLAN_PARKED]) ssb[`CFX_SSB_ANCHOR] = seq_cnt;
+            else if (ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]))
+              ssb[`CFX_SSB_ANCHOR] = esb[`CFX_ESB_HIGH_SEQ_CNT];
             if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             if (flags[`CFX_FLAG_END_SEQ]) begin
               // the discarding sequence ends here and is reported
@@ -494,6 +497,13 @@ module cfx_tracker_end (
             // counter range is followed as each frame arrives.
             ssb[`CFX_SSB_LEADS] = keep || ssb[`CFX_SSB_LEADS] ||
                 ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
+            // The anchor is the exchange's value that the chain is ahead of:
+            // this frame's own SEQ_CNT when the frame writes the ESB, else the
+            // value it passed, which a middle frame leaves in the ESB.
+            if (held_plan[`CFX_PLAN_NEW_SEQ] || held_plan[`CFX_PLAN_PARKED])
+              ssb[`CFX_SSB_ANCHOR] = seq_cnt;
+            else if (ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]))
+              ssb[`CFX_SSB_ANCHOR] = esb[`CFX_ESB_HIGH_SEQ_CNT];
             if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             if (!write && reason == `CFX_DROP_NONE) reason = `CFX_DROP_DISCARD;
 

@@ -32,15 +32,17 @@
     end
   endfunction
 
-  // The exchange's highest SEQ_CNT with that of an open sequence. A sequence
-  // that took the lead at its first frame, with nothing passing it since,
-  // is followed along its own chain of SEQ_CNTs.
+  // The exchange's highest SEQ_CNT with that of an open sequence. A leading
+  // sequence keeps the highest value its last frame was ahead of (its
+  // anchor). While the exchange's value is still that one, the sequence is
+  // followed along its own chain of SEQ_CNTs, so a chain longer than half the
+  // counter range is never compared directly.
   function automatic [15:0] highest_with;
     input [15:0] high;
     input [`CFX_SSB_ROW_W-1:0] row;
     begin
       if (!row[`CFX_SSB_LEADS]) highest_with = high;
-      else if (high == row[`CFX_SSB_FIRST]) highest_with = row[`CFX_SSB_EXPECTED] - 16'd1;
+      else if (high == row[`CFX_SSB_ANCHOR]) highest_with = row[`CFX_SSB_EXPECTED] - 16'd1;
       else highest_with = later(high, row[`CFX_SSB_EXPECTED] - 16'd1);
     end
   endfunction

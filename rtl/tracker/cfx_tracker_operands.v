@@ -202,6 +202,7 @@ module cfx_tracker_operands #(
       parked_row[`CFX_SSB_TIME] = row[`CFX_ESB_PARK_TIME];
       parked_row[`CFX_SSB_OFFSET_UNKNOWN] = row[`CFX_ESB_PARK_OFFSET_UNKNOWN];
       parked_row[`CFX_SSB_LEADS] = row[`CFX_ESB_PARK_LEADS];
+      parked_row[`CFX_SSB_ANCHOR] = row[`CFX_ESB_PARK_EXPECTED] - 16'd1;
     end
   endfunction
 

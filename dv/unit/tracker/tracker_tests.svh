@@ -1744,6 +1744,65 @@ task automatic test_timeout_discarding();
   timer_end();
 endtask
 
+// Highest SEQ_CNT of ABORTED: sequence A leads from its second frame, B then
+// moves the exchange's value by ending, and A runs on for more than half the
+// counter range past it with middle frames only.
+task automatic test_highest_wrap();
+  int esb;
+  int n;
+  int last;
+  frame_t f;
+  bit [`CFX_PLOP_W-1:0] p;
+  bit [255:0] e;
+  begin_test("highest SEQ_CNT over half the counter range");
+  install_login(SLOT_A, SID_A, make_param());
+  open_exchange(esb, 16'h710, `CFX_POLICY_PROCESS);
+  rx_gap_percent = 0;
+  plop_ready_percent = 100;
+  last = 33000;
+  for (int i = 0; i <= last; i++) begin
+    if (i == 2) begin
+      for (int k = 0; k < 6; k++) begin
+        f = seq_frame(SID_A, 16'h710, esb, 8'd3, k, 0, k == 0, k == 5, 0);
+        f.rel_off = 1'b0;
+        void'(send(f));
+      end
+    end
+    f = seq_frame(SID_A, 16'h710, esb, 8'd2, i, 0, i == 0, 1'b0, 0);
+    f.rel_off = 1'b0;
+    n = send(f);
+    if (rx_queue.size() > 64) while (rx_queue.size() > 8) @(posedge clk);
+    if (plop_log.size() > 64 || i == last) begin
+      if (i == last) wait_idle();
+      while (plop_log.size() > 0) begin
+        p = plop_log.pop_front();
+        e = p[`CFX_PLOP_EVENT];
+        if (p[`CFX_PLOP_KIND] == `CFX_PL_VERDICT && !p[`CFX_PLOP_WRITE]) fail("frame rejected");
+        if (p[`CFX_PLOP_KIND] == `CFX_PL_EVENT && e[`CFX_CPL_TYPE] != `CFX_CPL_SEQ_DELIVERED)
+          fail($sformatf("event %0h", e[`CFX_CPL_TYPE]));
+      end
+      while (drop_log.size() > 0) if (drop_log.pop_front() != 0) fail("frame dropped");
+    end
+  end
+  wheel_log.delete();
+
+  host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'h7100);
+  wait_idle();
+  p = take_plop(`CFX_PL_EVENT, `CFX_CPL_ABORTED);
+  e = p[`CFX_PLOP_EVENT];
+  if (e[`CFX_CPL_SEQ_CNT_LAST] != 16'(last))
+    fail($sformatf("ABORTED highest SEQ_CNT %0d, expected %0d", e[`CFX_CPL_SEQ_CNT_LAST], last));
+  void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_COMMAND_DONE));
+  expect_delete(esb);
+  expect_quiet();
+  close_exchange(esb, 1'b1);
+  wheel_log.delete();
+  wheel_bits.delete();
+  rx_gap_percent = 20;
+  plop_ready_percent = 70;
+  end_test();
+endtask
+
 // end passes that park a sequence
 int parks;
 always @(posedge clk)
@@ -1992,7 +2051,10 @@ initial begin
     run_tx_tests();
     $display("  longest wait of a transmit request: %0d cycles", tx_wait_max);
   end
-  if (only == "all" || only == "wrap") test_seqcnt_wrap();
+  if (only == "all" || only == "wrap") begin
+    test_seqcnt_wrap();
+    test_highest_wrap();
+  end
   if (only == "all" || only == "random") begin
     test_random(3000, 1'b0);
     test_random(3000, 1'b1);
