@@ -201,14 +201,14 @@ frame without payload carries its CRC flag on the header transfer.
      - in/in/out
      - 1, 9, 64
      - login RAM read for the sequence tracker, always accepted, data the next cycle
-   * - ``s_seq_inc_valid``, ``s_seq_inc_slot``, ``s_seq_dec_valid``, ``s_seq_dec_slot``
+   * - ``s_seq_inc_valid``, ``s_seq_inc_slot``, ``s_seq_inc_gen``, ``s_seq_dec_valid``, ``s_seq_dec_slot``, ``s_seq_dec_gen``
      - in
-     - 1, 9, 1, 9
-     - open-sequence counter updates (both may occur in one cycle)
-   * - ``s_seq_query_slot``, ``m_seq_query_count``
-     - in/out
-     - 9, 8
-     - counter read, data the next cycle, updates of that cycle included
+     - 1, 9, 4, 1, 9, 4
+     - open-sequence counter updates with the generation of the exchange's login (both may occur in one cycle)
+   * - ``s_seq_query_valid``, ``s_seq_query_slot``, ``m_seq_query_count``
+     - in/in/out
+     - 1, 9, 8
+     - counter read, data the next cycle, updates of that cycle included; the result is held while the valid is low
    * - ``m_stale_valid``, ``m_stale_slot``
      - out
      - 1, 9
@@ -227,6 +227,15 @@ its current generation when the S_ID is installed (``HIT``), or the drop reason
 ``NO_LOGIN``. Other records pass with a zero result. A login command is
 accepted only in a cycle when no header pass is in the index stage, and takes
 effect for every header pass that enters the index stage after it.
+
+Each slot has an 8-bit count of the open sequences of its current login. A
+counter update counts only when its generation equals the slot's current
+one. Every install, re-login and remove clears the count in the cycle its
+generation advances, ahead of any update of that cycle. The sequences of the
+old login therefore leave the count when the command is accepted, and their
+later increments and decrements are dropped, so the count never goes below
+zero. The login table is clocked for a query only while
+``s_seq_query_valid`` is set.
 
 3.3 Exchange lookup
 -------------------
@@ -370,12 +379,42 @@ entry counts every frame received. One timer check at a time is
 between its passes, and its second pass is issued once its first pass has left
 D with the exchange found in the SSB.
 
+A middle frame writes only its SSB, so the ESB value falls behind the
+sequence that leads. The leading sequence keeps the ESB value that its last
+frame ahead of it found (``CFX_SSB_ANCHOR``, bits 165:150 of the 166-bit SSB
+row). A frame that also writes the ESB sets the anchor to its own SEQ_CNT.
+While the ESB value still equals the anchor, the highest SEQ_CNT is the
+sequence's expected SEQ_CNT less one, so a sequence that runs on for more
+than half the counter range past a value that another event left in the ESB
+is never compared with it directly. A parked sequence's anchor is
+``PARK_EXPECTED - 1``. An open sequence that Discard Exchange closes without
+reading its SSB (the other open sequence of a frame or of a timeout that
+discards the exchange) leaves its SEQ_CNTs after the last ESB write out of
+the highest SEQ_CNT, because reading that row would be a fourth context
+access of the frame.
+
 A header pass waits at issue while the end pass of the frame before it, which
 moves the sequence pointers of the same exchange, is in E, S or D. A header
 pass or a host command of an exchange also waits while the second pass of a
 check of that exchange is in E, S or D, because a timeout ends a sequence
 without writing its SSB, so the refresh of a later operation's operands could
 not bring the row of the sequence that becomes the youngest.
+
+The end pass checks its exchange again before it decides, in the order of
+the drop precedence: a stale login (``NO_LOGIN``), a freed index
+(``RX_ID``), an aborting or terminated exchange (``ABORTING``) and a
+discarding or ended one (``DISCARD``). A frame whose exchange a reclaim visit
+terminated in its window is therefore counted ``NO_LOGIN``, and one whose
+exchange a tag replacement terminated while its login is live is counted
+``ABORTING``. A close keeps the login slot and generation in the row, so the
+login check also holds after a close.
+
+A timeout and a close end an open sequence in the same way. The
+``LOSS`` entry (reason 4) gives the sequence's next expected SEQ_CNT as its
+first and last SEQ_CNT, and the policy's result follows it. Under Discard
+Sequence a timeout writes the ``LOSS`` entry also for a sequence that is
+already discarding, and a close of such a sequence writes only
+``SEQ_DISCARDED``.
 
 The wheel slot of an open sequence is kept in its sequence place of the ESB,
 in the bits that hold the next SEQ_CNT of an ended sequence, so that a
@@ -688,10 +727,10 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out/out/in
      - 1, 9, 64
      - login RAM read
-   * - ``m_seq_inc_*``, ``m_seq_dec_*``, ``m_seq_query_slot``, ``s_seq_query_count``
+   * - ``m_seq_inc_*``, ``m_seq_dec_*``, ``m_seq_query_valid``, ``m_seq_query_slot``, ``s_seq_query_count``
      - 
      - 
-     - per-login open-sequence counters
+     - per-login open-sequence counters; updates carry the generation of the exchange's login, and the query is valid while a header pass is in S
    * - ``m_commit_*``, ``m_delete_*``, ``m_free_*``, ``m_end_valid``, ``m_end_frame``, ``m_update_ready``
      - out/in
      - 
@@ -732,10 +771,6 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out
      - 
      - to the placement engine
-   * - ``m_seq_query_slot``
-     - out
-     - 9
-     - the per-login counter query has no valid, so the login table is clocked whenever the tracker is
    * - ``m_drop_valid``, ``m_drop_reason``, ``m_accept_valid``
      - out
      - 1, 4, 1
@@ -1089,7 +1124,8 @@ The read network rebuilds the SSB row of a parked sequence at stage S from the
 ESB as it is in that cycle, and again at stage D when the write leaving W
 changes that ESB. The rebuilt row has the valid bit set, the SEQ_ID of the
 slot, the ESB index of the operation, the first SEQ_CNT from ``EXPECTED`` and
-``FIRST_BACK``, and every other field from the record of the same name. The
+``FIRST_BACK``, the anchor ``EXPECTED - 1``, and every other field from the
+record of the same name. The
 decision modules see the rebuilt row as the operand SSB, so a parked sequence
 needs no case of its own in them beyond the park and the move into the row.
 

@@ -1556,6 +1556,253 @@ task automatic test_reclaim();
   timer_end();
 endtask
 
+// Removes the first placement record of a kind (and completion type for an
+// event) from the log, wherever it is; the order of a termination against
+// the records of a frame in its window is not fixed.
+function automatic bit [`CFX_PLOP_W-1:0] take_plop(int kind, int cpl_type = ANY, int handle = ANY);
+  bit [255:0] e;
+  checks++;
+  foreach (plop_log[i]) begin
+    e = plop_log[i][`CFX_PLOP_EVENT];
+    if (plop_log[i][`CFX_PLOP_KIND] == 2'(kind) &&
+        (cpl_type == ANY || e[`CFX_CPL_TYPE] == 8'(cpl_type)) &&
+        (handle == ANY || plop_log[i][`CFX_PLOP_HANDLE] == 9'(handle))) begin
+      take_plop = plop_log[i];
+      plop_log.delete(i);
+      return take_plop;
+    end
+  end
+  fail($sformatf("missing placement record kind %0d type %0h handle %0d", kind, cpl_type, handle));
+  return '0;
+endfunction
+
+// A frame between its passes when its exchange is terminated: counted
+// NO_LOGIN when a reclaim visit terminated it for a stale login, ABORTING
+// when a tag replacement terminated it with its login live.
+task automatic test_reclaim_window(bit stale);
+  int esb;
+  int ssb;
+  int n;
+  int opener;
+  int new_esb;
+  frame_t f;
+  frame_t g;
+  bit [`CFX_PLOP_W-1:0] verdict;
+  timer_begin(stale ? "reclaim visit in a frame's window" : "tag replacement in a frame's window",
+              `CFX_POLICY_PROCESS, esb, 16'h2600);
+  open_two_frames(esb, 16'h2600, 2, ssb);
+
+  f = seq_frame(SID_A, 16'h2600, esb, 8'd2, 2, 2, 0, 0);
+  f.window = 80;
+  if (stale) begin
+    n = send(f);
+    while (rx_queue.size() > 1) @(posedge clk);
+    repeat (12) @(posedge clk);
+    remove_login(SLOT_A);
+    term_queue.push_back(esb);
+  end else begin
+    // a first-sequence frame of the same key replaces the tag of the live
+    // exchange, and the frame follows it at once
+    g = command_frame(SID_A, 16'h2600, 8'd7);
+    replace_key = {SID_A, 16'h2600};
+    replace_armed = 1'b1;
+    opener = send(g);
+    n = send(f);
+  end
+  wait_idle();
+
+  if (!stale) begin
+    new_esb = esb_of(SID_A, 16'h2600);
+    void'(take_plop(`CFX_PL_FRAME, ANY, opener));
+    void'(take_plop(`CFX_PL_VERDICT, ANY, opener));
+    void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_NEW_EXCHANGE));
+    void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_SEQ_DELIVERED));
+    expect_outcome(0);
+    expect_commit(1'b1);
+    expect_map(1'b1, new_esb, SLOT_A);
+  end
+  void'(take_plop(`CFX_PL_FRAME, ANY, n));
+  void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_TERMINATED));
+  verdict = take_plop(`CFX_PL_VERDICT, ANY, n);
+  if (verdict[`CFX_PLOP_WRITE]) fail("frame of a terminated exchange written");
+  expect_outcome(stale ? `CFX_DROP_NO_LOGIN : `CFX_DROP_ABORTING);
+  if (stale) expect_delete(esb);
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+  expect_no_wheel();
+  expect_quiet();
+
+  close_exchange(esb, 1'b1);
+  expect_map(1'b0, esb, SLOT_A);
+  if (!stale) begin
+    close_exchange(new_esb);
+    expect_map(1'b0, new_esb, SLOT_A);
+  end
+  timer_end();
+endtask
+
+// A re-login leaves the old login's open sequence out of the count at once.
+// With CONCURRENT_SEQ 1 a sequence of the new login opens while the old
+// exchange still holds one, and the termination of the old exchange, issued
+// `offset` cycles ahead of the opening frame, releases nothing of the new
+// login's count.
+task automatic test_relogin_count(int offset);
+  int old_esb;
+  int new_esb;
+  int ssb;
+  int n[2];
+  int opener;
+  bit [`CFX_PLOP_W-1:0] p;
+  begin_test($sformatf("count across a re-login, offset %0d", offset));
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 1, 2, 7, 1'b0, 1'b0, E_D_TOV));
+  open_exchange(old_esb, 16'h2700, `CFX_POLICY_PROCESS);
+  open_two_frames(old_esb, 16'h2700, 2, ssb);
+  if (seq_count[SLOT_A] != 1) fail($sformatf("login count %0d, expected 1", seq_count[SLOT_A]));
+
+  install_login(SLOT_A, SID_A, make_param(2112, 1, 2, 7, 1'b0, 1'b0, E_D_TOV));
+  open_exchange(new_esb, 16'h2701, `CFX_POLICY_PROCESS);
+
+  term_queue.push_back(old_esb);
+  repeat (offset) @(negedge clk);
+  opener = send(seq_frame(SID_A, 16'h2701, new_esb, 8'd2, 0, 0, 1, 0));
+  wait_idle();
+  void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_TERMINATED));
+  void'(take_plop(`CFX_PL_FRAME, ANY, opener));
+  p = take_plop(`CFX_PL_VERDICT, ANY, opener);
+  if (!p[`CFX_PLOP_WRITE]) fail("the first frame of the new login's sequence was not written");
+  expect_outcome(0);
+  expect_delete(old_esb);
+  expect_quiet();
+  if (seq_count[SLOT_A] != 1) fail($sformatf("login count %0d, expected 1", seq_count[SLOT_A]));
+
+  n[0] = send(seq_frame(SID_A, 16'h2701, new_esb, 8'd2, 1, 1, 0, 1));
+  wait_idle();
+  expect_frame(n[0], `CFX_DEST_DATA, ANY, new_esb, 64);
+  expect_verdict(n[0], 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 1, 128, F_LOSS, 0, new_esb));
+  expect_outcome(0);
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login count %0d, expected 0", seq_count[SLOT_A]));
+  close_exchange(old_esb, 1'b1);
+  close_exchange(new_esb);
+  wheel_log.delete();
+  wheel_bits.delete();
+  map_log.delete();
+  manual_time = 1'b0;
+  end_test();
+endtask
+
+// Discard Sequence: a sequence that is discarding after a gap still reports
+// its timeout, from its next expected SEQ_CNT, then its discard.
+task automatic test_timeout_discarding();
+  int esb;
+  int ssb;
+  int n;
+  bit [`CFX_PLOP_W-1:0] p;
+  bit [255:0] e;
+  timer_begin("timeout of a discarding sequence", `CFX_POLICY_DISCARD_SEQ, esb, 16'h2800);
+  open_two_frames(esb, 16'h2800, 2, ssb);
+
+  // SEQ_CNT 2 is lost; the frame after it reveals the gap and is dropped
+  n = send(seq_frame(SID_A, 16'h2800, esb, 8'd2, 3, 3, 0, 0));
+  wait_idle();
+  void'(take_plop(`CFX_PL_FRAME, ANY, n));
+  p = take_plop(`CFX_PL_EVENT, `CFX_CPL_LOSS);
+  e = p[`CFX_PLOP_EVENT];
+  if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_CNT_FIRST] != 16'd2 ||
+      e[`CFX_CPL_SEQ_CNT_LAST] != 16'd2)
+    fail($sformatf("gap LOSS reason %0d range %0d..%0d, expected 1, 2..2", e[`CFX_CPL_REASON],
+                   e[`CFX_CPL_SEQ_CNT_FIRST], e[`CFX_CPL_SEQ_CNT_LAST]));
+  p = take_plop(`CFX_PL_VERDICT, ANY, n);
+  if (p[`CFX_PLOP_WRITE]) fail("frame of a discarding sequence written");
+  expect_outcome(`CFX_DROP_DISCARD);
+  expect_no_wheel();
+  expect_quiet();
+
+  // the timeout reports the SEQ_CNTs from the next expected one, then the
+  // discard
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_TIMEOUT, 2, 4, 4, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, 2, ANY, ANY, ANY, 0, 0, esb));
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+  expect_no_wheel();
+  expect_quiet();
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+
+  // the next sequence is delivered normally
+  n = send(seq_frame(SID_A, 16'h2800, esb, 8'd3, 0, 4, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 256);
+  expect_verdict(n, 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 0, 0, 64, F_LOSS, 0, esb));
+  expect_outcome(0);
+  expect_no_wheel();
+  close_exchange(esb);
+  expect_map(1'b0, esb, SLOT_A);
+  timer_end();
+endtask
+
+// Highest SEQ_CNT of ABORTED: sequence A leads from its second frame, B then
+// moves the exchange's value by ending, and A runs on for more than half the
+// counter range past it with middle frames only.
+task automatic test_highest_wrap();
+  int esb;
+  int n;
+  int last;
+  frame_t f;
+  bit [`CFX_PLOP_W-1:0] p;
+  bit [255:0] e;
+  begin_test("highest SEQ_CNT over half the counter range");
+  install_login(SLOT_A, SID_A, make_param());
+  open_exchange(esb, 16'h710, `CFX_POLICY_PROCESS);
+  rx_gap_percent = 0;
+  plop_ready_percent = 100;
+  last = 33000;
+  for (int i = 0; i <= last; i++) begin
+    if (i == 2) begin
+      for (int k = 0; k < 6; k++) begin
+        f = seq_frame(SID_A, 16'h710, esb, 8'd3, k, 0, k == 0, k == 5, 0);
+        f.rel_off = 1'b0;
+        void'(send(f));
+      end
+    end
+    f = seq_frame(SID_A, 16'h710, esb, 8'd2, i, 0, i == 0, 1'b0, 0);
+    f.rel_off = 1'b0;
+    n = send(f);
+    if (rx_queue.size() > 64) while (rx_queue.size() > 8) @(posedge clk);
+    if (plop_log.size() > 64 || i == last) begin
+      if (i == last) wait_idle();
+      while (plop_log.size() > 0) begin
+        p = plop_log.pop_front();
+        e = p[`CFX_PLOP_EVENT];
+        if (p[`CFX_PLOP_KIND] == `CFX_PL_VERDICT && !p[`CFX_PLOP_WRITE]) fail("frame rejected");
+        if (p[`CFX_PLOP_KIND] == `CFX_PL_EVENT && e[`CFX_CPL_TYPE] != `CFX_CPL_SEQ_DELIVERED)
+          fail($sformatf("event %0h", e[`CFX_CPL_TYPE]));
+      end
+      while (drop_log.size() > 0) if (drop_log.pop_front() != 0) fail("frame dropped");
+    end
+  end
+  wheel_log.delete();
+
+  host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'h7100);
+  wait_idle();
+  p = take_plop(`CFX_PL_EVENT, `CFX_CPL_ABORTED);
+  e = p[`CFX_PLOP_EVENT];
+  if (e[`CFX_CPL_SEQ_CNT_LAST] != 16'(last))
+    fail($sformatf("ABORTED highest SEQ_CNT %0d, expected %0d", e[`CFX_CPL_SEQ_CNT_LAST], last));
+  void'(take_plop(`CFX_PL_EVENT, `CFX_CPL_COMMAND_DONE));
+  expect_delete(esb);
+  expect_quiet();
+  close_exchange(esb, 1'b1);
+  wheel_log.delete();
+  wheel_bits.delete();
+  rx_gap_percent = 20;
+  plop_ready_percent = 70;
+  end_test();
+endtask
+
 // end passes that park a sequence
 int parks;
 always @(posedge clk)
@@ -1786,6 +2033,7 @@ initial begin
   if (only == "all" || only == "timer" || only == "full") begin
     for (int p = 0; p < 3; p++) test_timeout(p);
     test_timeout_held();
+    test_timeout_discarding();
     // from both passes inside the frame's window to both after its end pass
     for (int offset = -9; offset <= 2; offset++) test_timeout_window(offset);
     $display("  checks against the last frame: %0d found it in its window, %0d after its end pass",
@@ -1795,12 +2043,18 @@ initial begin
     for (int offset = 0; offset <= 10; offset++) test_timeout_charge(offset);
     test_timeout_ci();
     test_reclaim();
+    test_reclaim_window(1'b1);
+    test_reclaim_window(1'b0);
+    for (int offset = 0; offset <= 6; offset++) test_relogin_count(offset);
   end
   if (only == "all" || only == "transmit") begin
     run_tx_tests();
     $display("  longest wait of a transmit request: %0d cycles", tx_wait_max);
   end
-  if (only == "all" || only == "wrap") test_seqcnt_wrap();
+  if (only == "all" || only == "wrap") begin
+    test_seqcnt_wrap();
+    test_highest_wrap();
+  end
   if (only == "all" || only == "random") begin
     test_random(3000, 1'b0);
     test_random(3000, 1'b1);
