@@ -250,7 +250,7 @@ reclaim must be renamed there too.
      - a commit, delete, free or end pass report held by the sequence tracker
    * - ``c_two_returns_after_return``
      - exchange lookup
-     - two ESB indices returned to the free list in the cycle after a return, the most its staging takes
+     - two ESB indices returned to the free list in one cycle, right after another return
    * - ``c_write_bursts_in_flight``
      - placement
      - 32 data write bursts in flight
