@@ -360,14 +360,20 @@ statement, and excluding it also removes the lines that the statement spans.
 2.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` on the RTL before the
-parked opening, the transmit operations of the sequence tracker and the
-transmit sequencer joined it, and the run has not been repeated since. All
-178 tests of that time ran, 18 of them on the expected-failure lists, and
-every test left its data. The run took
-25 minutes from an empty compiler cache and 9 minutes with a filled one, with
-two model builds of two compiler jobs each on a machine shared with other
-work.
+The figures below were measured with ``make coverage`` on the RTL of this
+release before its last changes: the command intake, the late arms of the
+timer wheel, the hold of key lookups behind a close, and the sequence
+tracker's changes to the drop precedence, the login counters, the timeout of a
+discarding sequence and the highest SEQ_CNT. The run has not been repeated
+since. All 250 tests of that time ran, 9 of them on the expected-failure
+lists, and every test left its data. The run took 36 minutes with three jobs
+on a machine shared with other work.
+
+The target failed in that run on two checks that are not figures: the
+transmit sequencer's top file had no exclusion, and the cover point
+``c_two_returns_after_return`` was missing from the plan. Both were added to
+the exclusion list and to section 1.3 afterwards, and the target was not run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -388,25 +394,25 @@ work.
      - 18
      - 100.00%
    * - host
-     - 429
-     - 100.00%
-     - 145
-     - 100.00%
+     - 445
+     - 99.78%
+     - 150
+     - 99.33%
    * - login
      - 289
      - 99.65%
      - 81
      - 98.77%
    * - lookup
-     - 482
-     - 99.59%
-     - 150
+     - 476
+     - 99.58%
+     - 146
      - 100.00%
    * - place
-     - 585
+     - 625
      - 100.00%
-     - 269
-     - 99.63%
+     - 279
+     - 99.64%
    * - reclaim
      - 129
      - 100.00%
@@ -423,19 +429,23 @@ work.
      - 34
      - 100.00%
    * - tracker
-     - 1,423
-     - 99.30%
-     - 377
-     - 97.61%
+     - 1,702
+     - 99.41%
+     - 481
+     - 98.13%
+   * - tx
+     - 702
+     - 100.00%
+     - 206
+     - 100.00%
    * - total
-     - 3,652
-     - 99.64%
-     - 1,192
-     - 99.08%
+     - 4,683
+     - 99.70%
+     - 1,513
+     - 99.21%
 
-Every cover point of section 1.3 was reached. ``c_reclaim_meets_frame`` is
-reached only by ``top_reclaim_window``, which is on the expected-failure list.
-The points that no test reaches are listed below.
+Every cover point of section 1.3 was reached. The points that no test reaches
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +453,8 @@ The points that no test reaches are listed below.
 
    * - Unit
      - Unreached points
+   * - host
+     - the default of the command executor's state case
    * - login
      - a remove whose S_ID is in neither a way nor the CAM
    * - lookup
@@ -454,18 +466,20 @@ The points that no test reaches are listed below.
      - a held SSB refreshed by a write of the decide stage, the release of
        a reserved SSB when a loss discards the exchange and a second release
        in the same end pass, a frame of a discarding sequence behind its
-       expected SEQ_CNT, a timer check that needs no second pass, and a
-       receive streak held at its limit while another source waits, which
-       the issue choice rules out
+       expected SEQ_CNT, one arm of the write stage's hold of a lookup
+       update, a timer check that needs no second pass, and a receive streak
+       held at its limit while another source waits, which the issue choice
+       rules out
 
-Four exclusions apply. The top level and the placement engine top hold only
-instances and continuous assignments, the macro wrapper only a generate
-choice of one instance, and the macro shape of the RAM tiles is chosen by
-constant functions that run during elaboration.
+Five exclusions apply. The top level, the placement engine top and the
+transmit sequencer top hold only instances and continuous assignments, the
+macro wrapper only a generate choice of one instance, and the macro shape of
+the RAM tiles is chosen by constant functions that run during elaboration.
 
 Points reached only while the random initial state settles before reset are
-counted too. A run of the unit tests with zero initial values reached 4 lines
-and 2 branches fewer, two of them case defaults of state machines.
+counted too. A run of the unit tests with zero initial values, made on older
+RTL, reached 4 lines and 2 branches fewer, two of them case defaults of state
+machines.
 
 3 Checks
 ========
