@@ -224,3 +224,12 @@ TX2_TESTS := tx_rate_short tx_abort_terminate timeout_bound lookup_stall_delete 
 TESTS += $(addprefix top_,$(TX2_TESTS))
 
 $(foreach t,$(TX2_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+
+# ---- Discarding exchanges and write error results ------------------------------
+# The highest SEQ_CNT of ABORTED after frames of a discarding exchange, in
+# both SEQ_CNT modes, by ABTS and by ABORT_EXCHANGE
+MORE_TESTS := aborted_discarding
+
+TESTS += $(addprefix top_,$(MORE_TESTS))
+
+$(foreach t,$(MORE_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))

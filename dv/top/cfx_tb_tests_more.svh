@@ -1,0 +1,187 @@
+// ============================================================================
+// cfx_tb_tests_more.svh : highest SEQ_CNT of a discarding exchange
+// ============================================================================
+
+class MoreTests;
+  // ---- Helpers ------------------------------------------------------------------------------
+  static function Frame frame(Env env, Xchg x, int seq_id, int cnt, longint offset, int length,
+                              bit end_seq, bit sof);
+    return env.data(x, 8'(seq_id), 16'(cnt), offset, length, end_seq, sof);
+  endfunction
+
+  static function string how(bit by_command);
+    if (by_command) return "ABORT_EXCHANGE";
+    return "ABTS";
+  endfunction
+
+  static function int count_entries(Env env, int kind, int rx_id);
+    int count = 0;
+    foreach (env.host.completions[i])
+    if (env.host.completions[i][`CFX_CPL_TYPE] == kind &&
+        env.host.completions[i][`CFX_CPL_RX_ID] == rx_id)
+      count++;
+    return count;
+  endfunction
+
+  // Frames of one SEQ_ID, SEQ_CNT first to last, all dropped for the reason
+  static task run_frames(Env env, Xchg x, int seq_id, int first, int last, longint offset, bit sof,
+                         int reason, string what);
+    for (int cnt = first; cnt <= last; cnt++) begin
+      Frame f = frame(
+          env, x, seq_id, 16'(cnt), offset + 256 * (cnt - first), 256, 0, sof && cnt == first
+      );
+      TestLib::expect_frame(env, f, reason, $sformatf("%s, SEQ_CNT %04h", what, 16'(cnt)));
+    end
+  endtask
+
+  // ABTS or ABORT_EXCHANGE, then frames of higher SEQ_CNT while aborting. The
+  // scoreboard compares ABORTED with the model, and highest is worked out by
+  // hand from the frames counted before the discard.
+  static task abort_and_check(Env env, Xchg x, bit by_command, int seq_id, int cnt, int highest,
+                              string what);
+    int result;
+    int index;
+    int count;
+    if (by_command) begin
+      env.exchange_command(`CFX_CMD_ABORT_EXCHANGE, x, result);
+      env.check(result == 0, $sformatf("%s: ABORT_EXCHANGE failed with reason %0d", what, result));
+    end else begin
+      TestLib::expect_frame(env, TestLib::abts(env, x), 0, $sformatf("%s: ABTS", what));
+    end
+    run_frames(env, x, seq_id, cnt, cnt + 3, 32'h0008_0000, 1'b0, `CFX_DROP_ABORTING, $sformatf(
+               "%s: frame after the abort", what));
+    env.wait_quiet();
+
+    index = -1;
+    foreach (env.host.completions[i])
+      if (env.host.completions[i][`CFX_CPL_TYPE] == `CFX_CPL_ABORTED &&
+        env.host.completions[i][`CFX_CPL_RX_ID] == x.rx_id)
+        index = i;
+    count = count_entries(env, `CFX_CPL_ABORTED, x.rx_id);
+    env.check(count == 1, $sformatf("%s: %0d ABORTED entries, expected 1", what, count));
+    if (index >= 0) begin
+      bit [15:0] seen = env.host.completions[index][`CFX_CPL_SEQ_CNT_LAST];
+      $display("RESULT aborted_discarding %s: highest SEQ_CNT %04h, expected %04h", what, seen,
+               16'(highest));
+      env.check(seen == 16'(highest), $sformatf(
+                "%s: ABORTED gives highest SEQ_CNT %04h, the frames counted before the discard end at %04h",
+                what,
+                seen,
+                16'(highest)
+                ));
+    end
+    env.close_exchange(x);
+  endtask
+
+  // ---- Normal mode --------------------------------------------------------------------------
+  // Sequence 1 is open at SEQ_CNT 10 when sequence 2 loses SEQ_CNT 2, so the
+  // exchange discards with 10 as its highest. Later frames of both open
+  // sequences and of new SEQ_IDs run past it.
+  static task normal_two_open(Env env, Login l, bit [15:0] ox_id, bit by_command);
+    Xchg   x;
+    string what = {"normal mode, two open sequences, ", how(by_command)};
+    TestLib::open_posted(env, l, ox_id, POLICY_DISCARD_EXCH, 1 << 20, x);
+    env.wait_quiet();
+    run_frames(env, x, 1, 0, 10, 0, 1'b1, 0, "sequence 1 open");
+    run_frames(env, x, 2, 0, 1, 32'h0004_0000, 1'b1, 0, "sequence 2 open");
+    TestLib::expect_frame(env, frame(env, x, 2, 3, 32'h0004_0200, 256, 0, 0), `CFX_DROP_DISCARD,
+                          "sequence 2 after its gap");
+    run_frames(env, x, 1, 11, 20, 256 * 11, 1'b0, `CFX_DROP_DISCARD,
+               "sequence 1, open at the discard");
+    run_frames(env, x, 2, 4, 6, 32'h0004_0300, 1'b0, `CFX_DROP_DISCARD,
+               "sequence 2, open at the discard");
+    run_frames(env, x, 3, 0, 24, 32'h0006_0000, 1'b1, `CFX_DROP_DISCARD, "new SEQ_ID 3");
+    TestLib::expect_frame(env, frame(env, x, 4, 0, 32'h0007_0000, 256, 1, 1), `CFX_DROP_DISCARD,
+                          "new SEQ_ID 4, single frame");
+    run_frames(env, x, 5, 30, 33, 32'h0007_4000, 1'b0, `CFX_DROP_DISCARD,
+               "new SEQ_ID 5 without its first frames");
+    env.wait_quiet();
+    abort_and_check(env, x, by_command, 1, 40, 10, what);
+  endtask
+
+  // A rejected frame is counted: its SEQ_CNT 5 discards the exchange
+  static task normal_rejected(Env env, Login l, bit [15:0] ox_id, bit by_command);
+    Xchg   x;
+    string what = {"normal mode, rejected frame, ", how(by_command)};
+    TestLib::open_posted(env, l, ox_id, POLICY_DISCARD_EXCH, 1 << 20, x);
+    env.wait_quiet();
+    run_frames(env, x, 1, 0, 4, 0, 1'b1, 0, "sequence 1 open");
+    TestLib::expect_frame(env, frame(env, x, 1, 5, 256 * 5, 512, 0, 0), `CFX_DROP_OVERSIZE,
+                          "sequence 1, frame over RX_SIZE");
+    run_frames(env, x, 1, 6, 30, 256 * 6, 1'b0, `CFX_DROP_DISCARD,
+               "sequence 1, open at the discard");
+    run_frames(env, x, 2, 0, 12, 32'h0004_0000, 1'b1, `CFX_DROP_DISCARD, "new SEQ_ID 2");
+    env.wait_quiet();
+    abort_and_check(env, x, by_command, 1, 50, 5, what);
+  endtask
+
+  // ---- Continuously increasing mode ---------------------------------------------------------
+  // The command takes SEQ_CNT 0. Sequence 1 runs from 1 to 8 and loses 9, so
+  // the frame at 10 discards the exchange and is the highest counted.
+  static task ci_gap(Env env, Login l, bit [15:0] ox_id, bit by_command);
+    Xchg   x;
+    string what = {"continuously increasing mode, gap, ", how(by_command)};
+    TestLib::open_posted(env, l, ox_id, POLICY_DISCARD_EXCH, 1 << 20, x);
+    env.wait_quiet();
+    run_frames(env, x, 1, 1, 8, 0, 1'b1, 0, "sequence 1 open");
+    TestLib::expect_frame(env, frame(env, x, 1, 10, 256 * 9, 256, 0, 0), `CFX_DROP_DISCARD,
+                          "sequence 1 after its gap");
+    run_frames(env, x, 1, 11, 16, 256 * 10, 1'b0, `CFX_DROP_DISCARD,
+               "sequence 1, open at the discard");
+    run_frames(env, x, 2, 17, 30, 32'h0004_0000, 1'b1, `CFX_DROP_DISCARD, "new SEQ_ID 2");
+    run_frames(env, x, 3, 40, 44, 32'h0006_0000, 1'b0, `CFX_DROP_DISCARD,
+               "new SEQ_ID 3 without its first frame");
+    TestLib::expect_frame(env, frame(env, x, 4, 50, 32'h0007_0000, 256, 1, 1), `CFX_DROP_DISCARD,
+                          "new SEQ_ID 4, single frame");
+    env.wait_quiet();
+    abort_and_check(env, x, by_command, 1, 60, 10, what);
+  endtask
+
+  // Two sequences of the exchange end before the third is rejected at
+  // SEQ_CNT 14, which is the highest counted
+  static task ci_rejected(Env env, Login l, bit [15:0] ox_id, bit by_command);
+    Xchg   x;
+    string what = {"continuously increasing mode, rejected frame, ", how(by_command)};
+    TestLib::open_posted(env, l, ox_id, POLICY_DISCARD_EXCH, 1 << 20, x);
+    env.wait_quiet();
+    run_frames(env, x, 1, 1, 3, 0, 1'b1, 0, "sequence 1");
+    TestLib::expect_frame(env, frame(env, x, 1, 4, 256 * 3, 256, 1, 0), 0, "sequence 1 end");
+    run_frames(env, x, 2, 5, 8, 1024, 1'b1, 0, "sequence 2");
+    TestLib::expect_frame(env, frame(env, x, 2, 9, 1024 + 256 * 4, 256, 1, 0), 0, "sequence 2 end");
+    run_frames(env, x, 3, 10, 13, 2304, 1'b1, 0, "sequence 3 open");
+    TestLib::expect_frame(env, frame(env, x, 3, 14, 2304 + 256 * 4, 512, 0, 0), `CFX_DROP_OVERSIZE,
+                          "sequence 3, frame over RX_SIZE");
+    run_frames(env, x, 3, 15, 40, 2304 + 256 * 5, 1'b0, `CFX_DROP_DISCARD,
+               "sequence 3, open at the discard");
+    run_frames(env, x, 4, 41, 47, 32'h0004_0000, 1'b1, `CFX_DROP_DISCARD, "new SEQ_ID 4");
+    env.wait_quiet();
+    abort_and_check(env, x, by_command, 3, 60, 14, what);
+  endtask
+
+  static task aborted_discarding(Env env);
+    Login normal;
+    Login ci;
+    env.start();
+    env.install(1, 24'h3E0601, env.param(.rx_size(256)), normal);
+    env.install(2, 24'h3E0602, env.param(.rx_size(256), .ci(1)), ci);
+    normal_two_open(env, normal, 16'h3A00, 1'b0);
+    normal_two_open(env, normal, 16'h3A01, 1'b1);
+    normal_rejected(env, normal, 16'h3A02, 1'b0);
+    normal_rejected(env, normal, 16'h3A03, 1'b1);
+    ci_gap(env, ci, 16'h3A10, 1'b0);
+    ci_gap(env, ci, 16'h3A11, 1'b1);
+    ci_rejected(env, ci, 16'h3A12, 1'b0);
+    ci_rejected(env, ci, 16'h3A13, 1'b1);
+    env.wait_quiet();
+    env.check_counters();
+  endtask
+
+  // ---- Dispatch -----------------------------------------------------------------------------
+  static task run(Env env, string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "aborted_discarding": aborted_discarding(env);
+      default: found = 1'b0;
+    endcase
+  endtask
+endclass
