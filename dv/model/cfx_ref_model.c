@@ -185,6 +185,7 @@ typedef struct {
   uint8_t value[REF_PAGE_BYTES];
   uint8_t count[REF_PAGE_BYTES];
   uint8_t tolerated[REF_PAGE_BYTES];
+  int16_t tolerated_seq_id[REF_PAGE_BYTES]; /* SEQ_ID + 1 of the frame */
   int exch;
 } expect_page_t;
 
@@ -192,6 +193,7 @@ typedef struct {
   ref_range_t *ranges;
   int count;
   int cap;
+  int exch;
 } range_list_t;
 
 typedef struct {
@@ -416,6 +418,7 @@ static int new_serial(void) {
         (range_list_t *)realloc(seq_ranges, seq_cap * sizeof(range_list_t));
   }
   memset(&seq_ranges[seq_serials], 0, sizeof(range_list_t));
+  seq_ranges[seq_serials].exch = NO_ID;
   return seq_serials++;
 }
 
@@ -458,7 +461,7 @@ static void expect_write(int exch_id, exch_t *e, seq_t *s, uint32_t offset,
   }
 }
 
-static void tolerate(int exch_id, exch_t *e, uint32_t offset,
+static void tolerate(int exch_id, exch_t *e, uint8_t seq_id, uint32_t offset,
                      uint32_t length) {
   uint32_t i;
   if (!e->buf_valid) return;
@@ -469,6 +472,7 @@ static void tolerate(int exch_id, exch_t *e, uint32_t offset,
     uint64_t addr = buffer_addr(e, offset + i);
     expect_page_t *page = expect_page(addr, exch_id);
     page->tolerated[addr & (REF_PAGE_BYTES - 1)] = 1;
+    page->tolerated_seq_id[addr & (REF_PAGE_BYTES - 1)] = (int16_t)(seq_id + 1);
   }
 }
 
@@ -479,6 +483,7 @@ void ref_expected_byte(uint64_t addr, ref_byte_t *out) {
   int i;
   memset(out, 0, sizeof(*out));
   out->exch = NO_ID;
+  out->tolerated_seq_id = NO_ID;
   /* a cut-through frame between its header and end pass writes as it arrives */
   if (win.open && win.cut) {
     for (i = 0; i < win_ranges.count; i++) {
@@ -486,14 +491,23 @@ void ref_expected_byte(uint64_t addr, ref_byte_t *out) {
           addr < win_ranges.ranges[i].addr + win_ranges.ranges[i].length) {
         out->tolerated = 1;
         out->exch = win.exch;
+        out->tolerated_seq_id = win.hdr.seq_id;
       }
     }
   }
   if (page == NULL) return;
   out->expected = page->count[k];
   out->tolerated |= page->tolerated[k];
+  if (page->tolerated_seq_id[k]) out->tolerated_seq_id = page->tolerated_seq_id[k] - 1;
   out->value = page->value[k];
   out->exch = page->exch - 1;
+}
+
+int ref_sequence_count(void) { return seq_serials; }
+
+int ref_sequence_exchange(int sequence) {
+  if (sequence < 0 || sequence >= seq_serials) return NO_ID;
+  return seq_ranges[sequence].exch;
 }
 
 int ref_sequence_ranges(int sequence, const ref_range_t **ranges) {
@@ -998,6 +1012,7 @@ static void release_held(int id) {
 static void discard_seq(int id, seq_t *s, int how) {
   ref_completion_t *entry = exch_entry(REF_CPL_SEQ_DISCARDED, id);
   seq_entry_fields(entry, s);
+  entry->sequence = s->serial;
   finish_seq(&exchs[id], s, how);
 }
 
@@ -1723,7 +1738,7 @@ static void apply_tolerance(const window_t *w, unsigned limit) {
   exch_t *e;
   if (!w->cut || w->exch < 0) return;
   e = &exchs[w->exch];
-  tolerate(w->exch, e, w->cut_offset, limit);
+  tolerate(w->exch, e, w->hdr.seq_id, w->cut_offset, limit);
 }
 
 static int cnt_behind(uint16_t a, uint16_t b) {
@@ -1933,6 +1948,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     s->exp_cnt = cnt;
     s->dest = w->buf_valid ? REF_DEST_DATA : REF_DEST_RING;
     s->serial = new_serial();
+    seq_ranges[s->serial].exch = id;
     s->order = ++order_serial;
     s->last_slot = NO_ID;
     s->time_low = now_cycle;

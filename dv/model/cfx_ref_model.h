@@ -268,6 +268,7 @@ typedef struct {
 typedef struct {
   int expected;  /* number of accepted writes expected */
   int tolerated; /* a rejected cut-through frame may have written it */
+  int tolerated_seq_id; /* SEQ_ID of that frame, or -1 */
   uint8_t value; /* value of the last expected write */
   int exch;      /* exchange whose buffer holds it, or -1 */
 } ref_byte_t;
@@ -371,6 +372,9 @@ int ref_next_uns_slot(ref_uns_slot_t *slot);
 int ref_pending_uns_slots(void);
 /* Expected state of one host byte. */
 void ref_expected_byte(uint64_t addr, ref_byte_t *out);
+/* Sequence serials handed out since reset, and the exchange of one. */
+int ref_sequence_count(void);
+int ref_sequence_exchange(int sequence);
 /* Host ranges placed for a sequence serial. Returns the range count. */
 int ref_sequence_ranges(int sequence, const ref_range_t **ranges);
 /* Host ranges placed for every frame of an exchange, through a callback. */

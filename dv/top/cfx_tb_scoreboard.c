@@ -41,12 +41,14 @@ enum region_kind {
 
 /* count and acked are the writes of a byte and their responses, which
  * return in order per AXI ID; error_at is the response count of the latest
- * error response. */
+ * error response, and error_mask has bit n - 1 set when response n failed
+ * (the eighth bit stands for every later one). */
 typedef struct {
   uint8_t value[REF_PAGE_BYTES];
   uint8_t count[REF_PAGE_BYTES];
   uint8_t acked[REF_PAGE_BYTES];
   uint8_t error_at[REF_PAGE_BYTES];
+  uint8_t error_mask[REF_PAGE_BYTES];
   uint8_t flags[REF_PAGE_BYTES];
 } mem_page_t;
 
@@ -107,8 +109,26 @@ static int command_cap;
 
 static uint8_t *exch_flags;
 static int exch_flags_cap;
-#define EXCH_WRITE_ERROR 0x01
 #define EXCH_LOSS_SEEN 0x02
+#define EXCH_LOOSE_ERROR 0x04
+
+/* Write errors by sequence serial. A failed write of a dropped cut-through
+ * frame is kept by the SEQ_ID of that frame (loose), because the result of
+ * its sequence need not wait for its response. */
+#define SEQ_RESULT_SEEN 0x01
+#define SEQ_RESULT_FLAG 0x02
+#define SEQ_RESULT_EARLY 0x04
+#define SEQ_LATE_FAILED 0x08
+static uint8_t *seq_state;
+static int seq_state_cap;
+
+typedef struct {
+  int exch;
+  int seq_id;
+} loose_error_t;
+static loose_error_t *loose_errors;
+static int loose_count;
+static int loose_cap;
 
 static int completions_seen;
 static int slots_seen;
@@ -252,6 +272,10 @@ void tb_sb_reset(int exch_log2, int login_log2, int max_payload, int timer,
   free(exch_flags);
   exch_flags = NULL;
   exch_flags_cap = 0;
+  free(seq_state);
+  seq_state = NULL;
+  seq_state_cap = 0;
+  loose_count = 0;
   completions_seen = 0;
   slots_seen = 0;
   race.active = 0;
@@ -284,12 +308,15 @@ void tb_sb_block_reset(int exch_log2, int login_log2, int max_payload,
   race.active = 0;
   race.drop = -1;
   memset(exch_flags, 0, (size_t)exch_flags_cap);
+  memset(seq_state, 0, (size_t)seq_state_cap);
+  loose_count = 0;
   for (i = 0; i < memory.slots; i++) {
     mem_page_t *page = (mem_page_t *)memory.pages[i];
     if (page != NULL) {
       memset(page->count, 0, sizeof(page->count));
       memset(page->acked, 0, sizeof(page->acked));
       memset(page->error_at, 0, sizeof(page->error_at));
+      memset(page->error_mask, 0, sizeof(page->error_mask));
       memset(page->flags, 0, sizeof(page->flags));
     }
   }
@@ -346,6 +373,46 @@ static uint8_t *exch_flag(int exch) {
     memset(exch_flags + old, 0, (size_t)(exch_flags_cap - old));
   }
   return &exch_flags[exch];
+}
+
+static uint8_t *seq_flag(int sequence) {
+  static uint8_t none;
+  if (sequence < 0) {
+    none = 0;
+    return &none;
+  }
+  if (sequence >= seq_state_cap) {
+    int old = seq_state_cap;
+    seq_state_cap = sequence + 4096;
+    seq_state = (uint8_t *)realloc(seq_state, (size_t)seq_state_cap);
+    memset(seq_state + old, 0, (size_t)(seq_state_cap - old));
+  }
+  return &seq_state[sequence];
+}
+
+static void loose_add(int exch, int seq_id) {
+  int i;
+  for (i = 0; i < loose_count; i++)
+    if (loose_errors[i].exch == exch && loose_errors[i].seq_id == seq_id) return;
+  if (loose_count == loose_cap) {
+    loose_cap = loose_cap ? loose_cap * 2 : 64;
+    loose_errors =
+        (loose_error_t *)realloc(loose_errors, loose_cap * sizeof(*loose_errors));
+  }
+  loose_errors[loose_count].exch = exch;
+  loose_errors[loose_count].seq_id = seq_id;
+  loose_count++;
+  *exch_flag(exch) |= EXCH_LOOSE_ERROR;
+}
+
+static int loose_of(int exch, int seq_id) {
+  int i;
+  for (i = 0; i < loose_count; i++)
+    if (loose_errors[i].exch == exch &&
+        (seq_id < 0 || loose_errors[i].seq_id == seq_id ||
+         loose_errors[i].seq_id < 0))
+      return 1;
+  return 0;
 }
 
 /* ---- Entry fields ------------------------------------------------------- */
@@ -520,9 +587,12 @@ typedef struct {
   int missing;
   int unacked;
   int errored;
+  int loose;
 } data_check_t;
 
-/* The placement is the range's own write of each byte, not the latest one */
+/* The placement is the range's own write of each byte, not the latest one.
+ * A byte that a dropped cut-through frame may also have written cannot be
+ * told apart, so its failed write is loose. */
 static void check_range(const ref_range_t *range, void *context) {
   data_check_t *check = (data_check_t *)context;
   uint32_t i;
@@ -531,31 +601,82 @@ static void check_range(const ref_range_t *range, void *context) {
     mem_page_t *page = page_find(addr);
     unsigned k = (unsigned)(addr & (REF_PAGE_BYTES - 1));
     unsigned writes = range->writes ? range->writes : 1;
+    unsigned bit = writes > 8 ? 7 : writes - 1;
     if (page == NULL || page->count[k] < writes) {
       check->missing++;
     } else {
+      ref_byte_t b;
       if (page->acked[k] < writes) check->unacked++;
-      if (page->error_at[k] == writes) check->errored++;
+      ref_expected_byte(addr, &b);
+      if (b.tolerated) {
+        if (page->error_mask[k]) check->loose++;
+      } else if ((page->error_mask[k] >> bit) & 1) {
+        check->errored++;
+      }
     }
   }
 }
 
-static void check_data_before(const pending_t *p, const char *text,
-                              int *errored) {
-  data_check_t check;
-  memset(&check, 0, sizeof(check));
-  if (p->entry.sequence >= 0) {
-    const ref_range_t *ranges;
-    int count = ref_sequence_ranges(p->entry.sequence, &ranges);
-    int i;
-    for (i = 0; i < count; i++) check_range(&ranges[i], &check);
+static void sequence_data(int sequence, data_check_t *check) {
+  const ref_range_t *ranges;
+  int count = ref_sequence_ranges(sequence, &ranges);
+  int i;
+  memset(check, 0, sizeof(*check));
+  for (i = 0; i < count; i++) check_range(&ranges[i], check);
+}
+
+/* A result written while writes of its sequence were unanswered, one of
+ * which then failed, reported nothing of it */
+static void late_failures(int exch) {
+  int q;
+  int count = ref_sequence_count();
+  for (q = 0; q < count && q < seq_state_cap; q++) {
+    uint8_t *state = &seq_state[q];
+    data_check_t check;
+    if ((*state & (SEQ_RESULT_EARLY | SEQ_RESULT_FLAG | SEQ_LATE_FAILED)) !=
+        SEQ_RESULT_EARLY)
+      continue;
+    if (exch >= 0 && ref_sequence_exchange(q) != exch) continue;
+    sequence_data(q, &check);
+    if (check.errored) {
+      *state |= SEQ_LATE_FAILED;
+      fail("the result of sequence %d (exchange %d RX_ID %d) was written "
+           "before a failed write response of its data, so it has no "
+           "WRITE_ERROR",
+           q, ref_sequence_exchange(q),
+           ref_exchange_rx_id(ref_sequence_exchange(q)));
+    }
   }
-  if (p->entry.whole_exch) ref_exchange_ranges(p->entry.exch, check_range, &check);
-  if (check.missing || check.unacked)
+}
+
+/* Failed writes of the exchange that no result has reported */
+static int unreported_errors(int exch) {
+  int q;
+  int count = ref_sequence_count();
+  for (q = 0; q < count; q++) {
+    uint8_t state;
+    data_check_t check;
+    if (ref_sequence_exchange(q) != exch) continue;
+    state = *seq_flag(q);
+    if ((state & SEQ_RESULT_SEEN) && (state & SEQ_RESULT_FLAG)) continue;
+    sequence_data(q, &check);
+    if (check.errored) return 1;
+  }
+  return 0;
+}
+
+/* SEQ_DISCARDED reports no data, so it may come before the responses of its
+ * sequence's writes; one of them that fails later is then a finding */
+static void check_data_before(const pending_t *p, const char *text,
+                              data_check_t *check) {
+  memset(check, 0, sizeof(*check));
+  if (p->entry.sequence >= 0) sequence_data(p->entry.sequence, check);
+  if (p->entry.whole_exch) ref_exchange_ranges(p->entry.exch, check_range, check);
+  if ((check->missing || check->unacked) &&
+      p->entry.bytes[0] != REF_CPL_SEQ_DISCARDED)
     fail("completion %s written before its data: %d bytes not written, %d "
          "bytes without write response",
-         text, check.missing, check.unacked);
-  *errored = check.errored;
+         text, check->missing, check->unacked);
 }
 
 static void match_completion(const uint8_t *bytes, unsigned index) {
@@ -678,7 +799,7 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
     pending_t *p = &pending[chosen];
     uint8_t expected[32];
     uint8_t care[32];
-    int errored = 0;
+    data_check_t data;
     memcpy(expected, p->entry.bytes, 32);
     memcpy(care, p->entry.care, 32);
     if (p->entry.stream == REF_STREAM_EXCH && p->entry.exch >= 0) {
@@ -688,7 +809,7 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
         put_bits(care, 32, 16, 0xFFFF);
       }
     }
-    check_data_before(p, text, &errored);
+    check_data_before(p, text, &data);
     if (p->entry.after_tag_care && !tx_done_written(p->entry.after_tag))
       fail("completion %s written before the TX_DONE of tag %08x", text,
            p->entry.after_tag);
@@ -698,11 +819,30 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
            now, (unsigned long long)p->entry.not_after);
     if (p->entry.stream == REF_STREAM_EXCH && p->entry.exch >= 0) {
       uint8_t *flags = exch_flag(p->entry.exch);
-      if (errored) *flags |= EXCH_WRITE_ERROR;
-      if (type == REF_CPL_SEQ_DELIVERED && errored) {
-        put_bits(expected, 12, 1, 1);
-      } else if (*flags & EXCH_WRITE_ERROR) {
-        put_bits(care, 12, 1, 0);
+      int written = (bytes[1] >> 4) & 1;
+      /* WRITE_ERROR exactly on the result of the sequence whose write
+       * failed, else on ABORTED or TERMINATED; loose errors allow both */
+      put_bits(expected, 12, 1, 0);
+      put_bits(care, 12, 1, 1);
+      if (type == REF_CPL_SEQ_DELIVERED || type == REF_CPL_SEQ_DISCARDED) {
+        int exch = p->entry.exch;
+        int seq_id = (int)p->entry.bytes[11];
+        uint8_t *state = seq_flag(p->entry.sequence);
+        if (data.errored)
+          put_bits(expected, 12, 1, 1);
+        else if (data.loose || loose_of(exch, seq_id))
+          put_bits(care, 12, 1, 0);
+        if (p->entry.sequence >= 0) {
+          *state |= SEQ_RESULT_SEEN;
+          if (written) *state |= SEQ_RESULT_FLAG;
+          if (data.missing || data.unacked) *state |= SEQ_RESULT_EARLY;
+        }
+      } else if (type == REF_CPL_ABORTED || type == REF_CPL_TERMINATED) {
+        late_failures(p->entry.exch);
+        if (unreported_errors(p->entry.exch))
+          put_bits(expected, 12, 1, 1);
+        else if (*flags & EXCH_LOOSE_ERROR)
+          put_bits(care, 12, 1, 0);
       }
       if (type == REF_CPL_SEQ_DELIVERED && (*flags & EXCH_LOSS_SEEN) &&
           ref_exchange_policy(p->entry.exch) == REF_POLICY_DISCARD_EXCH)
@@ -838,6 +978,7 @@ static void slot_complete(unsigned slot) {
       page->count[k] = 0;
       page->acked[k] = 0;
       page->error_at[k] = 0;
+      page->error_mask[k] = 0;
     }
   }
   uns_slot_filled[slot] = 1;
@@ -979,10 +1120,12 @@ void tb_axi_write_resp(int serial, int resp) {
     if (page->acked[k] < 255) page->acked[k]++;
     if (resp != 0) {
       ref_byte_t e;
+      unsigned n = page->acked[k] > 8 ? 8 : page->acked[k];
       page->flags[k] |= MEM_ERROR;
       page->error_at[k] = page->acked[k];
+      if (n > 0) page->error_mask[k] |= (uint8_t)(1u << (n - 1));
       ref_expected_byte(b->addrs[i], &e);
-      if (e.exch >= 0) *exch_flag(e.exch) |= EXCH_WRITE_ERROR;
+      if (e.exch >= 0 && e.tolerated) loose_add(e.exch, e.tolerated_seq_id);
     }
   }
   b->used = 0;
@@ -1103,6 +1246,7 @@ int tb_sb_final_check(void) {
     printf("  host bytes: %d never written, %d written the wrong number of "
            "times, %d wrong\n",
            check.missing, check.twice, check.wrong);
+  late_failures(-1);
   pull_expected();
   if (pending_unmatched > 0 || ref_tx_pending() > 0) {
     fail("%d expected completions never written, %d transmit commands not "
