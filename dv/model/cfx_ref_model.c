@@ -471,6 +471,7 @@ static void tolerate(int exch_id, exch_t *e, uint8_t seq_id, uint32_t offset,
   for (i = 0; i < length; i++) {
     uint64_t addr = buffer_addr(e, offset + i);
     expect_page_t *page = expect_page(addr, exch_id);
+    page->exch = exch_id + 1;
     page->tolerated[addr & (REF_PAGE_BYTES - 1)] = 1;
     page->tolerated_seq_id[addr & (REF_PAGE_BYTES - 1)] = (int16_t)(seq_id + 1);
   }
@@ -480,6 +481,7 @@ void ref_expected_byte(uint64_t addr, ref_byte_t *out) {
   expect_page_t *page =
       (expect_page_t *)ref_pagemap_find(&expect_map, addr >> REF_PAGE_SHIFT);
   unsigned k = (unsigned)(addr & (REF_PAGE_BYTES - 1));
+  int in_window = 0;
   int i;
   memset(out, 0, sizeof(*out));
   out->exch = NO_ID;
@@ -492,15 +494,17 @@ void ref_expected_byte(uint64_t addr, ref_byte_t *out) {
         out->tolerated = 1;
         out->exch = win.exch;
         out->tolerated_seq_id = win.hdr.seq_id;
+        in_window = 1;
       }
     }
   }
   if (page == NULL) return;
   out->expected = page->count[k];
   out->tolerated |= page->tolerated[k];
-  if (page->tolerated_seq_id[k]) out->tolerated_seq_id = page->tolerated_seq_id[k] - 1;
+  if (!in_window && page->tolerated_seq_id[k])
+    out->tolerated_seq_id = page->tolerated_seq_id[k] - 1;
   out->value = page->value[k];
-  out->exch = page->exch - 1;
+  if (!in_window) out->exch = page->exch - 1;
 }
 
 int ref_sequence_count(void) { return seq_serials; }

@@ -591,8 +591,8 @@ typedef struct {
 } data_check_t;
 
 /* The placement is the range's own write of each byte, not the latest one.
- * A byte that a dropped cut-through frame may also have written cannot be
- * told apart, so its failed write is loose. */
+ * A byte written more often than placed (a dropped cut-through frame wrote
+ * it too) cannot be told apart, so its failed write is loose. */
 static void check_range(const ref_range_t *range, void *context) {
   data_check_t *check = (data_check_t *)context;
   uint32_t i;
@@ -608,7 +608,7 @@ static void check_range(const ref_range_t *range, void *context) {
       ref_byte_t b;
       if (page->acked[k] < writes) check->unacked++;
       ref_expected_byte(addr, &b);
-      if (b.tolerated) {
+      if (b.tolerated && page->count[k] > (unsigned)b.expected) {
         if (page->error_mask[k]) check->loose++;
       } else if ((page->error_mask[k] >> bit) & 1) {
         check->errored++;
@@ -849,6 +849,19 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
         fail("invariant: %s delivered after a loss under Discard Exchange",
              text);
       if (type == REF_CPL_LOSS || type == REF_CPL_LIMIT) *flags |= EXCH_LOSS_SEEN;
+    }
+    if (!masked_equal(bytes, expected, care, 32) &&
+        ((bytes[1] ^ expected[1]) & care[1] & 0x10) &&
+        p->entry.stream == REF_STREAM_EXCH) {
+      int i;
+      printf("  WRITE_ERROR of exchange %d, sequence %d: %d failed placement "
+             "bytes, %d loose, %d not written, %d unanswered; loose SEQ_IDs:",
+             p->entry.exch, p->entry.sequence, data.errored, data.loose,
+             data.missing, data.unacked);
+      for (i = 0; i < loose_count; i++)
+        if (loose_errors[i].exch == p->entry.exch)
+          printf(" %d", loose_errors[i].seq_id);
+      printf("\n");
     }
     if (!masked_equal(bytes, expected, care, 32)) {
       ref_format_completion(expected, want, sizeof(want));

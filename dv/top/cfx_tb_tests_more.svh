@@ -176,11 +176,114 @@ class MoreTests;
     env.check_counters();
   endtask
 
+  // ---- Write errors on results ----------------------------------------------------------------
+  // WRITE_ERROR of the entry of this type, RX_ID and SEQ_ID (any SEQ_ID when
+  // seq_id is negative), or -1 when there is none
+  static function int write_error_of(Env env, int kind, int rx_id, int seq_id);
+    foreach (env.host.completions[i]) begin
+      bit [255:0] e = env.host.completions[i];
+      if (e[`CFX_CPL_TYPE] != kind || e[`CFX_CPL_RX_ID] != rx_id) continue;
+      if (seq_id >= 0 && e[`CFX_CPL_SEQ_ID] != seq_id) continue;
+      return int'(e[`CFX_CPL_FLAG_WRITE_ERROR]);
+    end
+    return -1;
+  endfunction
+
+  static function void expect_flag(Env env, Xchg x, int kind, int seq_id, int flag, string what);
+    int seen = write_error_of(env, kind, x.rx_id, seq_id);
+    env.check(seen == flag, $sformatf(
+              "%s: entry type %02h of SEQ_ID %0d has WRITE_ERROR %0d, expected %0d (-1: no entry)",
+              what,
+              kind,
+              seq_id,
+              seen,
+              flag
+              ));
+  endfunction
+
+  // Sequence 1 loses SEQ_CNT 4 after a failed write in SEQ_CNT 1, so its
+  // SEQ_DISCARDED carries the error and the next sequence does not
+  static task error_discard_sequence(Env env, Login l, bit [15:0] ox_id);
+    Xchg x;
+    TestLib::open_posted(env, l, ox_id, POLICY_DISCARD_SEQ, 65536, x);
+    env.wait_quiet();
+    env.mem.add_error(x.pages[0] + 256 + 17, x.pages[0] + 256 + 17, 1'b1);
+    run_frames(env, x, 1, 0, 3, 0, 1'b1, 0, "sequence 1");
+    TestLib::expect_frame(env, frame(env, x, 1, 5, 256 * 5, 256, 0, 0), `CFX_DROP_DISCARD,
+                          "sequence 1 after its gap");
+    TestLib::expect_frame(env, frame(env, x, 1, 6, 256 * 6, 256, 1, 0), `CFX_DROP_DISCARD,
+                          "sequence 1 end");
+    run_frames(env, x, 2, 0, 2, 4096, 1'b1, 0, "sequence 2");
+    TestLib::expect_frame(env, frame(env, x, 2, 3, 4096 + 768, 256, 1, 0), 0, "sequence 2 end");
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_flag(env, x, `CFX_CPL_SEQ_DISCARDED, 1, 1, "Discard Sequence, failed write");
+    expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, 2, 0, "Discard Sequence, next sequence");
+    expect_flag(env, x, `CFX_CPL_LOSS, 1, 0, "Discard Sequence, loss");
+    env.close_exchange(x);
+  endtask
+
+  // Sequence 2 completes and is held behind sequence 1, whose write failed;
+  // the gap in sequence 1 discards both
+  static task error_discard_exchange(Env env, Login l, bit [15:0] ox_id);
+    Xchg x;
+    TestLib::open_posted(env, l, ox_id, POLICY_DISCARD_EXCH, 65536, x);
+    env.wait_quiet();
+    env.mem.add_error(x.pages[0] + 40, x.pages[0] + 40, 1'b1);
+    run_frames(env, x, 1, 0, 1, 0, 1'b1, 0, "sequence 1");
+    run_frames(env, x, 2, 0, 1, 4096, 1'b1, 0, "sequence 2");
+    TestLib::expect_frame(env, frame(env, x, 2, 2, 4096 + 512, 256, 1, 0), 0,
+                          "sequence 2 end, held");
+    TestLib::expect_frame(env, frame(env, x, 1, 3, 768, 256, 0, 0), `CFX_DROP_DISCARD,
+                          "sequence 1 after its gap");
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_flag(env, x, `CFX_CPL_SEQ_DISCARDED, 1, 1, "Discard Exchange, failed write");
+    expect_flag(env, x, `CFX_CPL_SEQ_DISCARDED, 2, 0, "Discard Exchange, held sequence");
+    env.close_exchange(x);
+  endtask
+
+  // The write of an open sequence fails and an abort closes it, so ABORTED
+  // carries the error; after a delivered sequence reported it, ABORTED does not
+  static task error_abort(Env env, Login l, bit [15:0] ox_id, bit delivered);
+    Xchg   x;
+    string what = delivered ? "ABTS after the delivered sequence" : "ABTS with the sequence open";
+    TestLib::open_posted(env, l, ox_id, POLICY_PROCESS, 65536, x);
+    env.wait_quiet();
+    run_frames(env, x, 1, 0, 1, 0, 1'b1, 0, "sequence 1");
+    TestLib::expect_frame(env, frame(env, x, 1, 2, 512, 256, 1, 0), 0, "sequence 1 end");
+    env.mem.add_error(x.pages[0] + 1024 + 100, x.pages[0] + 1024 + 100, 1'b1);
+    run_frames(env, x, 2, 0, 1, 1024, 1'b1, 0, "sequence 2");
+    if (delivered)
+      TestLib::expect_frame(env, frame(env, x, 2, 2, 1536, 256, 1, 0), 0, "sequence 2 end");
+    env.wait_quiet();
+    TestLib::expect_frame(env, TestLib::abts(env, x), 0, {what, ": ABTS"});
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, 1, 0, {what, ", sequence 1"});
+    if (delivered) expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, 2, 1, {what, ", sequence 2"});
+    expect_flag(env, x, `CFX_CPL_ABORTED, -1, !delivered, what);
+    env.close_exchange(x);
+  endtask
+
+  static task write_error_results(Env env);
+    Login l;
+    env.start();
+    env.install(1, 24'h3E0701, env.param(.rx_size(256)), l);
+    error_discard_sequence(env, l, 16'h3B00);
+    error_discard_exchange(env, l, 16'h3B01);
+    error_abort(env, l, 16'h3B02, 1'b0);
+    error_abort(env, l, 16'h3B03, 1'b1);
+    env.wait_quiet();
+    env.check_counters();
+  endtask
+
   // ---- Dispatch -----------------------------------------------------------------------------
   static task run(Env env, string name, output bit found);
     found = 1'b1;
     case (name)
       "aborted_discarding": aborted_discarding(env);
+      "write_error_results": write_error_results(env);
       default: found = 1'b0;
     endcase
   endtask
