@@ -278,12 +278,52 @@ class MoreTests;
     env.check_counters();
   endtask
 
+  // Exchange A has a failed write in its open sequence 2 when exchange B of
+  // another login, with the same OX_ID, discards its own sequence 2 after a
+  // rejected frame. Only A reports the error.
+  static task write_error_exchanges(Env env);
+    Login la;
+    Login lb;
+    Xchg  a;
+    Xchg  b;
+    env.start();
+    env.install(3, 24'h3E0703, env.param(), la);
+    env.install(4, 24'h3E0704, env.param(.ci(1)), lb);
+    TestLib::open_posted(env, la, 16'h0016, POLICY_DISCARD_SEQ, 8192, a);
+    TestLib::open_posted(env, lb, 16'h0016, POLICY_DISCARD_EXCH, 2291, b);
+    env.wait_quiet();
+    env.mem.add_error(a.pages[0] + 1505 + 20, a.pages[0] + 1505 + 20, 1'b1);
+    for (int cnt = 0; cnt < 5; cnt++)
+      TestLib::expect_frame(env, frame(
+                            env, a, 1, cnt, 335 * cnt, cnt == 4 ? 165 : 335, cnt == 4, cnt == 0), 0,
+                            "exchange A, sequence 1");
+    TestLib::expect_frame(env, frame(env, a, 2, 0, 1505, 265, 0, 1), 0,
+                          "exchange A, sequence 2 first frame, failed write");
+    TestLib::expect_frame(env, frame(env, b, 1, 1, 0, 1024, 0, 1), 0, "exchange B, sequence 1");
+    TestLib::expect_frame(env, frame(env, b, 1, 2, 1024, 507, 1, 0), 0,
+                          "exchange B, sequence 1 end");
+    TestLib::expect_frame(env, frame(env, b, 2, 3, 1531, 1024, 0, 1), `CFX_DROP_OVERSIZE,
+                          "exchange B, sequence 2 past its buffer");
+    env.wait_quiet();
+    TestLib::expect_frame(env, frame(env, a, 2, 1, 1770, 265, 1, 0), 0,
+                          "exchange A, sequence 2 end");
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_flag(env, b, `CFX_CPL_SEQ_DISCARDED, 2, 0, "exchange B, sequence 2");
+    expect_flag(env, a, `CFX_CPL_SEQ_DELIVERED, 2, 1, "exchange A, sequence 2");
+    env.close_exchange(a);
+    env.close_exchange(b);
+    env.wait_quiet();
+    env.check_counters();
+  endtask
+
   // ---- Dispatch -----------------------------------------------------------------------------
   static task run(Env env, string name, output bit found);
     found = 1'b1;
     case (name)
       "aborted_discarding": aborted_discarding(env);
       "write_error_results": write_error_results(env);
+      "write_error_exchanges": write_error_exchanges(env);
       default: found = 1'b0;
     endcase
   endtask

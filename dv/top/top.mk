@@ -228,8 +228,8 @@ $(foreach t,$(TX2_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +t
 # ---- Discarding exchanges and write error results ------------------------------
 # The highest SEQ_CNT of ABORTED after frames of a discarding exchange, in
 # both SEQ_CNT modes, by ABTS and by ABORT_EXCHANGE, and WRITE_ERROR on
-# discarded, held and aborted sequences
-MORE_TESTS := aborted_discarding write_error_results
+# discarded, held and aborted sequences and of two exchanges with one OX_ID
+MORE_TESTS := aborted_discarding write_error_results write_error_exchanges
 
 TESTS += $(addprefix top_,$(MORE_TESTS))
 
