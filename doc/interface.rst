@@ -1363,7 +1363,7 @@ that fails is reported in a ``COMMAND_ERROR`` entry and sends nothing.
      - ``RX_ID``
    * - exchange terminated
      - ``TERMINATED``
-   * - exchange ended, discarding or aborting
+   * - exchange ended, discarding or aborting, or in continuously increasing SEQ_CNT mode with a received sequence open (a parked one included)
      - ``STATE``
    * - the port does not hold the sequence initiative
      - ``INITIATIVE``
@@ -1869,6 +1869,8 @@ it, so the frame sees the tag deleted.
      - handled by sections 8 and 9 as any other frame; the initiative stays with the port and the transmit sequence goes on
    * - received frames and transmit ends in continuously increasing SEQ_CNT mode
      - one next SEQ_CNT per exchange; a received frame moves it as in section 8.2, the end of a transmit sequence sets it to the sequence's last SEQ_CNT plus one, in pipeline order
+   * - ``SEND_SEQUENCE`` and an open received sequence in continuously increasing SEQ_CNT mode
+     - the start fails (``STATE``), because the exchange's next SEQ_CNT is known only when the received sequence ends; a peer that holds no initiative sends no sequence, so this meets only a protocol error of the peer
    * - 17 or more exchanges with transmit sequences
      - 16 are active; each further one waits for a free slot, in ring order
    * - login command during a reclaim pass

@@ -65,6 +65,9 @@ module cfx_tracker_transmit (
   reg                      stop_valid;
   reg [    `CFX_ESB_W-1:0] stop_esb;
   reg [               7:0] stop_seq_id;
+  reg [     `CFX_SQ_W-1:0] receive_slot0;
+  reg [     `CFX_SQ_W-1:0] receive_slot1;
+  reg                      receive_open;
 
   function automatic [`CFX_PLOP_W-1:0] event_record;
     input [`CFX_CPL_W-1:0] completion;
@@ -100,11 +103,18 @@ module cfx_tracker_transmit (
     started_seq_id = esb_row[`CFX_ESB_TX_SEQ_ID] + 8'd1;
     started_seq_cnt = esb_row[`CFX_ESB_SEQCNT_CI] ? esb_row[`CFX_ESB_NEXT_SEQ_CNT] : 16'd0;
 
+    // The next SEQ_CNT of a continuously increasing exchange is known only
+    // when its received sequence has ended, so a start meeting one fails.
+    receive_slot0 = esb_row[`CFX_ESB_SLOT0];
+    receive_slot1 = esb_row[`CFX_ESB_SLOT1];
+    receive_open = receive_slot0[`CFX_SQ_OPEN] || receive_slot1[`CFX_SQ_OPEN];
+
     if (op_kind == `CFX_TOP_TX_START) begin
       // refusals in order
       if (!op_index_ok || !esb_row[`CFX_ESB_VALID]) refusal = `CFX_CMDERR_RX_ID;
       else if (esb_row[`CFX_ESB_STATE] == `CFX_XS_TERMINATED) refusal = `CFX_CMDERR_TERMINATED;
-      else if (esb_row[`CFX_ESB_STATE] != `CFX_XS_OPEN || esb_row[`CFX_ESB_TX_ACTIVE])
+      else if (esb_row[`CFX_ESB_STATE] != `CFX_XS_OPEN || esb_row[`CFX_ESB_TX_ACTIVE] ||
+               (esb_row[`CFX_ESB_SEQCNT_CI] && receive_open))
         refusal = `CFX_CMDERR_STATE;
       else if (!esb_row[`CFX_ESB_TX_INITIATIVE]) refusal = `CFX_CMDERR_INITIATIVE;
 
