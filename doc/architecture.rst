@@ -1492,7 +1492,10 @@ start of an entry that read nothing ahead and for an early hand-over, one
 entry every three cycles. The start of a parked entry needs no RAM read,
 because its tag and RX_ID are in flops, and has a path of its own at one entry
 per cycle. Of the entries that either path can take in a cycle, the oldest is
-taken, so free slots go to the commands that can start in ring order. An age
+taken, so free slots go to the commands that can start in ring order. The
+RAM path is busy for three cycles per entry and waits for the start register,
+so the start of a parked entry also waits while an older entry has the slots
+and the context of its start, whether or not it has been chosen yet. An age
 matrix of 32 by 32 flops keeps the order: on arrival an entry's row is set to
 the entries held, and its column is cleared in every row. A command is
 eligible only when the resources of its hand-over are free: a slot for the

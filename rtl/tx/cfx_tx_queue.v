@@ -114,6 +114,7 @@ module cfx_tx_queue (
   reg     [        ENTRIES-1:0] final_ok;
   reg                           pick_found_early;
   reg     [        ENTRIES-1:0] candidate;
+  reg     [        ENTRIES-1:0] start_wait;
   reg     [        ENTRIES-1:0] oldest;
   reg                           pick_found;
   reg     [        ENTRY_W-1:0] pick_found_index;
@@ -215,6 +216,12 @@ module cfx_tx_queue (
   // kept for such a start while a frame read ahead waits in the frame
   // builder, because the builder cannot pass that frame and every other slot
   // may be waiting on it.
+  //
+  // The RAM path takes one entry in three cycles and waits for the start
+  // register, so an older entry that has its slot and context can be passed
+  // over for a cycle or two. A parked start therefore also waits for every
+  // older entry that could start now, chosen or not, to avoid starting ahead
+  // of it.
   assign slot_start = hold_any ? slot_two : slot_one;
   assign slot_early = slot_two;
 
@@ -236,13 +243,19 @@ module cfx_tx_queue (
     end
     candidate = (ram_free ? eligible : {ENTRIES{1'b0}}) | (final_free ? final_ok : {ENTRIES{1'b0}});
     for (i = 0; i < ENTRIES; i = i + 1) begin
+      start_wait[i] = valid_reg[i] && start_ok[i] && slot_start && context_free &&
+          (!dispatched_reg[i] || (pick_valid_reg && (pick_index_reg == i[ENTRY_W-1:0]) &&
+           !pick_early_reg) || (out_valid_reg && (out_index_reg == i[ENTRY_W-1:0]) && !out_early));
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
       oldest[i] = candidate[i] && !(|(older_reg[i*ENTRIES+:ENTRIES] & candidate));
       if (oldest[i] && eligible[i] && ram_free) begin
         pick_found       = 1'b1;
         pick_found_index = i[ENTRY_W-1:0];
         pick_found_early = early_ok[i];
       end
-      if (oldest[i] && final_ok[i] && final_free) begin
+      if (oldest[i] && final_ok[i] && final_free &&
+          !(|(older_reg[i*ENTRIES+:ENTRIES] & start_wait))) begin
         final_found       = 1'b1;
         final_found_index = i[ENTRY_W-1:0];
       end

@@ -1283,6 +1283,40 @@ module tb_cfx_tx #(
       fail("second sequence of an exchange started before the first ended");
   endtask
 
+  // A command read ahead starts only after the older commands that can start.
+  // The tracker takes starts slowly, so older commands of other exchanges
+  // still wait for the start register when the sequence ahead of the one read
+  // ahead ends.
+  task automatic test_start_order();
+    int others[$];
+    int read_ahead;
+    int overtaken;
+    for (int x = 0; x < 40; x++) add_exchange(x, 2112, x, 0, 0);
+    latency_min = 1;
+    latency_max = 4;
+    start_ready_percent = 15;
+    for (int round = 0; round < 4; round++) begin
+      others.delete();
+      void'(new_sequence(round * 10, 128, buffer_address(next_tag, 0), 4'b1000));
+      for (int x = 1; x < 10; x++) begin
+        others.push_back(new_sequence(round * 10 + x, 128, buffer_address(next_tag, 0), 4'b1000));
+      end
+      read_ahead = new_sequence(round * 10, 128, buffer_address(next_tag, 0), 4'b1000);
+      wait_done();
+      overtaken = 0;
+      foreach (others[i]) begin
+        if (commands[others[i]].start_cycle > commands[read_ahead].start_cycle) overtaken++;
+      end
+      if (overtaken != 0)
+        fail($sformatf(
+             "tag %0d, read ahead, started ahead of %0d older commands that could start",
+             read_ahead,
+             overtaken
+             ));
+    end
+    if (early_seen == 0) fail("no frame was read ahead");
+  endtask
+
   // read errors in the middle, at the start and on a beat shared by two frames
   task automatic test_error();
     for (int x = 0; x < 6; x++) add_exchange(x, 256, x, 0, 0);
@@ -1642,6 +1676,7 @@ module tb_cfx_tx #(
       "stop_retired":       test_stop_retired();
       "concurrent_retired": test_concurrent_retired();
       "order_retired":      test_order_retired();
+      "start_order":        test_start_order();
       "refuse":             test_refuse();
       "reset":              test_reset();
       "rate":               test_rate();
