@@ -1317,6 +1317,46 @@ module tb_cfx_tx #(
     if (early_seen == 0) fail("no frame was read ahead");
   endtask
 
+  // Commands read ahead take sequence contexts while older commands wait for
+  // the start register. Once the first sequences end, one at a time because
+  // the MAC is slow, the commands read ahead may start only after the older
+  // commands of other exchanges.
+  task automatic test_start_contexts();
+    int others[$];
+    int read_ahead[$];
+    int overtaken;
+    for (int x = 0; x < 48; x++) add_exchange(x, 2112, x, 0, 0);
+    latency_min = 1;
+    latency_max = 4;
+    mac_hold = 1'b1;
+    for (int x = 0; x < 30; x++) void'(new_sequence(x, 128, buffer_address(next_tag, 0), 4'b1000));
+    repeat (400) @(negedge clk);
+    if (tx_active_count != 0 || tx_started_count != 30)
+      fail($sformatf(
+           "%0d started and %0d active, expected 30 retired", tx_started_count, tx_active_count));
+    start_ready_percent = 0;
+    for (int x = 40; x < 44; x++) begin
+      others.push_back(new_sequence(x, 128, buffer_address(next_tag, 0), 4'b1000));
+    end
+    for (int x = 0; x < 18; x++) begin
+      read_ahead.push_back(new_sequence(x, 128, buffer_address(next_tag, 0), 4'b1000));
+    end
+    repeat (300) @(negedge clk);
+    mac_ready_percent = 10;
+    start_ready_percent = 100;
+    mac_hold = 1'b0;
+    wait_done();
+    overtaken = 0;
+    foreach (read_ahead[k]) begin
+      foreach (others[i]) begin
+        if (commands[others[i]].start_cycle > commands[read_ahead[k]].start_cycle) overtaken++;
+      end
+    end
+    if (overtaken != 0)
+      fail($sformatf("commands read ahead started %0d times ahead of older commands", overtaken));
+    if (early_seen == 0) fail("no frame was read ahead");
+  endtask
+
   // read errors in the middle, at the start and on a beat shared by two frames
   task automatic test_error();
     for (int x = 0; x < 6; x++) add_exchange(x, 256, x, 0, 0);
@@ -1677,6 +1717,7 @@ module tb_cfx_tx #(
       "concurrent_retired": test_concurrent_retired();
       "order_retired":      test_order_retired();
       "start_order":        test_start_order();
+      "start_contexts":     test_start_contexts();
       "refuse":             test_refuse();
       "reset":              test_reset();
       "rate":               test_rate();

@@ -12,7 +12,7 @@ tx_payload1024_TOP     := tb_cfx_tx
 tx_payload1024_SOURCES := $(tx_SOURCES)
 tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
 
-TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_order_retired tx_start_order tx_full tx_concurrent tx_concurrent_retired \
+TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_order_retired tx_start_order tx_start_contexts tx_full tx_concurrent tx_concurrent_retired \
          tx_error tx_stop tx_stop_race tx_stop_retired \
          tx_refuse tx_reset tx_rate tx_rate_small tx_random tx_random_seed2 \
          tx_read_ahead tx_read_ahead_seed2 tx_read_ahead_wide \
@@ -42,6 +42,10 @@ tx_order_retired_ARGS  := +test=order_retired
 # a command read ahead starts behind older commands that can start
 tx_start_order_MODEL := tx
 tx_start_order_ARGS  := +test=start_order
+
+# the same while every sequence context is in use
+tx_start_contexts_MODEL := tx
+tx_start_contexts_ARGS  := +test=start_contexts
 
 tx_full_MODEL := tx
 tx_full_ARGS  := +test=full
