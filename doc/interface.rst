@@ -1338,7 +1338,11 @@ goes to the transmit sequencer, which holds up to 32 commands. When it is
 full, the execution of commands stalls until a command leaves it, and reading
 goes on until the 64 entries of section 11.1 are buffered.
 
-The sequencer has 16 slots, and a slot holds one active sequence or frame.
+The sequencer has 16 slots, and a slot holds one active sequence or frame. A
+sequence gives its slot back once the payload reads of all its frames are
+queued, which can be well before its last frame is sent, and it stays active
+until its end. Up to 48 sequences and frames read ahead are held at once, and
+a waiting command needs one of these 48 places, as well as a slot, to start.
 Each exchange has at most one active sequence. A later ``SEND_SEQUENCE`` of an
 exchange waits, in ring order, until the active one has ended, and it never
 holds up the commands of other exchanges. A waiting ``SEND_SEQUENCE`` whose
