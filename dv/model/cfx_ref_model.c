@@ -2290,6 +2290,7 @@ int ref_exch_view(int id, ref_exch_view_t *view) {
   view->param = e->param;
   view->cnt_started = e->cnt_started;
   view->next_cnt = e->next_cnt;
+  view->rx_open = exch_open_count(e);
   return 0;
 }
 

@@ -479,6 +479,7 @@ typedef struct {
   uint64_t param;
   int cnt_started;
   uint16_t next_cnt;
+  int rx_open; /* open received sequences, parked and held ones included */
 } ref_exch_view_t;
 
 enum ref_exch_state {

@@ -1672,6 +1672,74 @@ static void test_park_rules(void) {
          W_LOSS(REF_LOSS_FIRST_MISSING, 4, 9, 8));
 }
 
+/* ---- Transmit start against an open received sequence ------------------- */
+static int tx_start(uint16_t rx_id, uint32_t tag) {
+  ref_tx_command_t command;
+  memset(&command, 0, sizeof(command));
+  command.opcode = REF_CMD_SEND_SEQUENCE;
+  command.rx_id = rx_id;
+  command.tag = tag;
+  command.length = 512;
+  command.addr = 0x200000;
+  command.r_ctl = 0x01;
+  command.type = 0x08;
+  return ref_tx_command(&command);
+}
+
+static void test_tx_start_open(void) {
+  begin("transmit start meets an open received sequence");
+  setup(0, 1);
+  open_exchange(0x300, 7, PROCESS);
+  post(7, 0);
+  CHECK(fx(1, 1, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(tx_start(7, 0x41) == 0);
+  EXPECT(W_NEW, W_DELIV(0), W_DONE, W_ERR(REF_CMDERR_STATE));
+  CHECK(ref_tx_active() == 0);
+
+  begin("transmit start meets a parked received sequence");
+  CHECK(fx(2, 2, 0, 1, 256, 256) == REF_ACCEPT);
+  CHECK(verdict.frame_class == REF_FC_START_ENDS);
+  CHECK(tx_start(7, 0x42) == 0);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 1, 2, 1), W_DELIV_LOSS(1),
+         W_ERR(REF_CMDERR_STATE));
+  CHECK(ref_tx_active() == 0);
+
+  begin("transmit start after the received sequence ended");
+  CHECK(fx(2, 3, ES, 0, 512, 256) == REF_ACCEPT);
+  CHECK(tx_start(7, 0x43) == 0);
+  EXPECT(W_DELIV(2));
+  CHECK(ref_tx_active() == 1);
+
+  begin("transmit start beside an open received sequence, normal mode");
+  setup(0, 0);
+  open_exchange(0x301, 8, PROCESS);
+  post(8, 0);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(tx_start(8, 0x44) == 0);
+  EXPECT(W_NEW, W_DELIV(0), W_DONE);
+  CHECK(ref_tx_active() == 1);
+
+  begin("open received sequence found before the initiative");
+  setup(0, 1);
+  CHECK(frame(SID, 0x302, 0xFFFF, 0, 0, FS | ES, 1, 0, 32, PROCESS) ==
+        REF_ACCEPT);
+  bind_current(0x302, 9, PROCESS);
+  post(9, 0);
+  CHECK(fx(1, 1, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(tx_start(9, 0x45) == 0);
+  EXPECT(W_NEW, W_DELIV(0), W_DONE, W_ERR(REF_CMDERR_STATE));
+
+  begin("no initiative beside an open received sequence, normal mode");
+  setup(0, 0);
+  CHECK(frame(SID, 0x303, 0xFFFF, 0, 0, FS | ES, 1, 0, 32, PROCESS) ==
+        REF_ACCEPT);
+  bind_current(0x303, 10, PROCESS);
+  post(10, 0);
+  CHECK(fx(1, 0, 0, 1, 0, 256) == REF_ACCEPT);
+  CHECK(tx_start(10, 0x46) == 0);
+  EXPECT(W_NEW, W_DELIV(0), W_DONE, W_ERR(REF_CMDERR_INITIATIVE));
+}
+
 #ifdef __cplusplus
 extern "C" int ref_model_self_test(void);
 #endif
@@ -1720,6 +1788,7 @@ int ref_model_self_test(void) {
   test_park_crc();
   test_park_second_loss();
   test_park_rules();
+  test_tx_start_open();
   if (errors) printf("cfx_ref_model_test: %d failed checks\n", errors);
   return errors;
 }

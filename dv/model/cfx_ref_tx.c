@@ -236,6 +236,10 @@ static int start_check(tx_cmd_t *c) {
     return REF_CMDERR_RX_ID;
   if (view.state == REF_EX_TERMINATED) return REF_CMDERR_TERMINATED;
   if (view.state != REF_EX_OPEN) return REF_CMDERR_STATE;
+
+  /* the exchange's next SEQ_CNT is known only once the peer's sequence ends */
+  if (LP_SEQCNT_CI(view.param) && view.rx_open > 0) return REF_CMDERR_STATE;
+
   t = exch_state(exch);
   if (!t->initiative) return REF_CMDERR_INITIATIVE;
 
