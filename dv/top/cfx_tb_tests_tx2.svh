@@ -790,15 +790,14 @@ class Tx2Tests;
 
   // Continuously increasing mode: one open sequence of 33,500 frames, far
   // more than half the counter range past the value kept before it. The
-  // port sends a sequence of its own before it opens (when 1) or in its
-  // middle (when 2), which moves the exchange's next SEQ_CNT.
+  // port sends a sequence of its own before it opens (when 1), which moves
+  // the exchange's next SEQ_CNT.
   static task wrapped_open(Env env, Login l, bit [15:0] ox_id, int transmit);
     Xchg x;
     Frame frames[$];
     Frame f;
     int tag;
-    string what = transmit == 0 ? "" : transmit == 1 ? ", after a transmitted sequence" :
-        ", a transmitted sequence in its middle";
+    string what = transmit == 0 ? "" : ", after a transmitted sequence";
     TestLib::open_posted(env, l, ox_id, POLICY_PROCESS, 1 << 18, x, 16);
     env.wait_quiet();
     if (transmit == 1) begin
@@ -818,23 +817,6 @@ class Tx2Tests;
       x.next_offset += 4;
       env.send(f);
       if (i % 256 == 255) env.wait_done(f);
-      if (transmit == 2 && i == 99) begin
-        // the port still holds the initiative of the command; its first frame
-        // carries the exchange's next SEQ_CNT, one past the peer's last
-        int index;
-        int first;
-        env.wait_quiet();
-        TxTests::send_sequence(env, x, 5 * 256, 0, tag);
-        wait_entry(env, `CFX_CPL_TX_DONE, x.rx_id, -1, -1, index, 20000);
-        first = index < 0 ? -1 : int'(seen_entry[index][`CFX_CPL_SEQ_CNT_FIRST]);
-        env.check(first == int'(x.next_cnt), $sformatf(
-                  "a sequence sent while the peer's sequence is open at SEQ_CNT %04h starts at SEQ_CNT %04h, expected %04h",
-                  16'(x.next_cnt - 1),
-                  first,
-                  x.next_cnt
-                  ));
-        env.wait_quiet();
-      end
     end
     x.next_seq_id++;
     env.wait_quiet(200000);
@@ -856,7 +838,180 @@ class Tx2Tests;
     discard_closes_open(env, normal, 16'h3900);
     wrapped_open(env, ci, 16'h3902, 0);
     wrapped_open(env, ci, 16'h3903, 1);
-    wrapped_open(env, ci, 16'h3904, 2);
+    env.check_counters();
+  endtask
+
+  // ---- Transmit start against an open received sequence -------------------------------------
+  // A SEND_SEQUENCE that must fail at its start: its COMMAND_ERROR reason,
+  // no TX_DONE and no frame of the exchange
+  static task start_fails(Env env, Xchg x, int reason, string what);
+    int tag;
+    int frames = TxTests::count_frames(16'(x.rx_id));
+    int done = count_seen(`CFX_CPL_TX_DONE, x.rx_id);
+    TxTests::send_sequence(env, x, 3 * 256, 0, tag);
+    TxTests::expect_result(env, tag, reason, what);
+    env.wait_quiet();
+    env.check(
+        TxTests::count_frames(16'(x.rx_id)) == frames, $sformatf(
+        "%s: %0d frames sent, expected none", what, TxTests::count_frames(16'(x.rx_id)) - frames));
+    env.check(count_seen(`CFX_CPL_TX_DONE, x.rx_id) == done, $sformatf(
+              "%s: TX_DONE written for a start that fails", what));
+  endtask
+
+  // A SEND_SEQUENCE of three frames that must be sent from SEQ_CNT first
+  static task start_sends(Env env, Xchg x, bit [15:0] first, string what);
+    int tag;
+    int index;
+    int from = TxSink::log.size();
+    bit [15:0] sent[$];
+    TxTests::send_sequence(env, x, 3 * 256, 0, tag);
+    TxTests::expect_result(env, tag, TxTests::TX_SENT, what);
+    env.wait_quiet();
+    for (int i = from; i < TxSink::log.size(); i++)
+      if (TxSink::log[i].rx_id == 16'(x.rx_id)) sent.push_back(TxSink::log[i].seq_cnt);
+    env.check(sent.size() == 3, $sformatf("%s: %0d frames sent, expected 3", what, sent.size()));
+    foreach (sent[i])
+      env.check(sent[i] == first + 16'(i), $sformatf(
+                "%s: frame %0d has SEQ_CNT %04h, expected %04h", what, i, sent[i], first + 16'(i)));
+    index = -1;
+    for (int i = seen_entry.size() - 1; i >= 0 && index < 0; i--)
+      if (seen_entry[i][`CFX_CPL_TYPE] == `CFX_CPL_TX_DONE && seen_entry[i][`CFX_CPL_RX_ID] == x.rx_id &&
+        seen_entry[i][`CFX_CPL_CMD_TAG] == 32'(tag))
+        index = i;
+    if (index < 0) env.error($sformatf("%s: no TX_DONE seen", what));
+    else
+      env.check(seen_entry[index][`CFX_CPL_SEQ_CNT_FIRST] == first, $sformatf(
+                "%s: TX_DONE gives first SEQ_CNT %04h, expected %04h",
+                what,
+                seen_entry[index][`CFX_CPL_SEQ_CNT_FIRST],
+                first
+                ));
+  endtask
+
+  // Peer frame of exchange x at the SEQ_CNT and offset it keeps
+  static task peer_frame(Env env, Xchg x, bit [7:0] seq_id, bit sof, bit end_seq);
+    Frame f = env.data(x, seq_id, x.next_cnt, x.next_offset, 256, end_seq, sof);
+    env.send(f);
+    env.wait_done(f);
+    x.next_cnt++;
+    x.next_offset += 256;
+  endtask
+
+  // Exchange opened by an FCP command that passes the initiative (or not),
+  // with a buffer; SEQ_CNT 0 is the command's in continuously increasing mode
+  static task open_initiative(Env env, Login l, bit [15:0] ox_id, bit initiative, output Xchg x);
+    Frame f = env.command_frame(l, ox_id, POLICY_PROCESS);
+    int   result;
+    f.flags[FL_SEQ_INIT] = initiative;
+    x = new(l, ox_id, POLICY_PROCESS);
+    env.send(f);
+    env.wait_modeled(f);
+    x.exch = f.exch;
+    x.next_seq_id = 8'h01;
+    x.next_cnt = l.seqcnt_ci() ? 16'h1 : 16'h0;
+    x.next_offset = 0;
+    env.wait_bound(x);
+    env.post_buffer(x, 65536, result);
+    env.check(result == 0, $sformatf("POST_BUFFER for OX_ID %04h failed (%0d)", ox_id, result));
+    env.wait_quiet();
+  endtask
+
+  // Continuously increasing mode, the port holding the initiative: the
+  // peer's open sequence, then a parked one, makes the start fail; once the
+  // peer's sequence ends the port sends from the exchange's next SEQ_CNT,
+  // and the peer's next sequence goes on from the port's last plus one.
+  static task start_open_ci(Env env, Login l, bit [15:0] ox_id);
+    Xchg  x;
+    Frame frames [$];
+    int   losses;
+    int   index;
+    open_initiative(env, l, ox_id, 1'b1, x);
+
+    peer_frame(env, x, 8'h01, 1'b1, 1'b0);
+    peer_frame(env, x, 8'h01, 1'b0, 1'b0);
+    peer_frame(env, x, 8'h01, 1'b0, 1'b0);
+    env.wait_quiet();
+    start_fails(env, x, TxTests::ERR_STATE,
+                "continuously increasing mode, the peer's sequence open at SEQ_CNT 0003");
+
+    // a flagged frame ends SEQ_ID 01 and parks SEQ_ID 02
+    peer_frame(env, x, 8'h02, 1'b1, 1'b0);
+    env.wait_quiet();
+    start_fails(env, x, TxTests::ERR_STATE,
+                "continuously increasing mode, the peer's sequence parked at SEQ_CNT 0004");
+
+    peer_frame(env, x, 8'h02, 1'b0, 1'b0);
+    env.wait_quiet();
+    start_fails(
+        env, x, TxTests::ERR_STATE,
+        "continuously increasing mode, the peer's parked sequence continued at SEQ_CNT 0005");
+
+    peer_frame(env, x, 8'h02, 1'b0, 1'b1);
+    env.wait_quiet();
+    start_sends(env, x, x.next_cnt,
+                "continuously increasing mode, after the peer's sequence ended at SEQ_CNT 0006");
+
+    losses = env.host.count_type(`CFX_CPL_LOSS);
+    x.next_cnt += 16'd3;
+    x.next_seq_id = 8'h03;
+    env.send_sequence(x, 2 * 256, 256, frames);
+    env.wait_quiet();
+    env.check(env.host.count_type(`CFX_CPL_LOSS) == losses,
+              "the peer's sequence after the transmitted one reported a loss");
+    wait_entry(env, `CFX_CPL_SEQ_DELIVERED, x.rx_id, 8'h03, -1, index, 20000);
+    if (index < 0) env.error("the peer's sequence after the transmitted one was not delivered");
+    else
+      env.check(seen_entry[index][`CFX_CPL_SEQ_CNT_FIRST] == 16'h000A, $sformatf(
+                "the peer's sequence after the transmitted one delivered from SEQ_CNT %04h, expected 000A",
+                seen_entry[index][`CFX_CPL_SEQ_CNT_FIRST]
+                ));
+    env.close_exchange(x);
+  endtask
+
+  // Normal mode, the port holding the initiative: the same start is sent
+  // from SEQ_CNT 0 while the peer's sequence is open
+  static task start_open_normal(Env env, Login l, bit [15:0] ox_id);
+    Xchg x;
+    open_initiative(env, l, ox_id, 1'b1, x);
+    peer_frame(env, x, 8'h01, 1'b1, 1'b0);
+    peer_frame(env, x, 8'h01, 1'b0, 1'b0);
+    peer_frame(env, x, 8'h01, 1'b0, 1'b0);
+    env.wait_quiet();
+    start_sends(env, x, 16'h0000, "normal mode, the peer's sequence open at SEQ_CNT 0002");
+    peer_frame(env, x, 8'h01, 1'b0, 1'b1);
+    env.wait_quiet();
+    env.close_exchange(x);
+  endtask
+
+  // Without the initiative the open sequence is found first in continuously
+  // increasing mode (STATE before INITIATIVE); normal mode gives INITIATIVE
+  static task start_open_order(Env env, Login l, bit [15:0] ox_id);
+    Xchg x;
+    bit  ci = l.seqcnt_ci();
+    open_initiative(env, l, ox_id, 1'b0, x);
+    peer_frame(env, x, 8'h01, 1'b1, 1'b0);
+    env.wait_quiet();
+    start_fails(env, x, ci ? TxTests::ERR_STATE : TxTests::ERR_INITIATIVE, $sformatf(
+                "%s mode without the initiative, the peer's sequence open",
+                ci ? "continuously increasing" : "normal"
+                ));
+    peer_frame(env, x, 8'h01, 1'b0, 1'b1);
+    env.wait_quiet();
+    env.close_exchange(x);
+  endtask
+
+  static task tx_start_open_receive(Env env);
+    Login normal;
+    Login ci;
+    TxTests::begin_test(env);
+    watch(env);
+    env.install(1, 24'h3D0601, env.param(.rx_size(256), .edtov(30000)), normal);
+    env.install(2, 24'h3D0602, env.param(.rx_size(256), .ci(1), .edtov(30000)), ci);
+    start_open_ci(env, ci, 16'h3A00);
+    start_open_normal(env, normal, 16'h3A01);
+    start_open_order(env, ci, 16'h3A02);
+    start_open_order(env, normal, 16'h3A03);
+    TxTests::check_registers(env);
     env.check_counters();
   endtask
 
@@ -870,6 +1025,7 @@ class Tx2Tests;
       "lookup_stall_delete": lookup_stall_delete(env);
       "write_error_sequence": write_error_sequence(env);
       "aborted_highest": aborted_highest(env);
+      "tx_start_open_receive": tx_start_open_receive(env);
       default: found = 1'b0;
     endcase
   endtask

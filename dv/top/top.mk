@@ -217,9 +217,10 @@ top_wide_seed4_SEED  := 4
 # ---- Transmit rate, abort, timer bound and ordering ---------------------------
 # Short transmit sequences at full rate, an abort met by a login remove, the
 # timeout bound at every wheel phase, tag deletes behind a full completion
-# ring, write errors of two open sequences and the highest SEQ_CNT of ABORTED
+# ring, write errors of two open sequences, the highest SEQ_CNT of ABORTED and
+# a transmit start that meets an open received sequence
 TX2_TESTS := tx_rate_short tx_abort_terminate timeout_bound lookup_stall_delete \
-             write_error_sequence aborted_highest
+             write_error_sequence aborted_highest tx_start_open_receive
 
 TESTS += $(addprefix top_,$(TX2_TESTS))
 
