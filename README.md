@@ -53,7 +53,7 @@ The test command of this repository, which CI runs, is
 | `make test` | unit and top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys `read_slang` of the whole design: no unintended latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate one-line test bugs from `mutants/mutants.tsv`, each run on a copy against its test; a survivor marked equivalent is proved so with eqy |
-| `make formal` | SymbiYosys proofs of the FIFO, both free lists, the unsolicited slot allocator, the AXI arbiter, the timer wheel and the login map (`dv/formal`) |
+| `make formal` | SymbiYosys proofs of the FIFO, both free lists, the unsolicited slot allocator, the AXI arbiter, the exchange lookup's write buffer, the timer wheel and its slot choice, and the login map (`dv/formal`) |
 | `make coverage` | line and branch coverage of the RTL over every test, the exclusions with their reasons, and the cover points of the test plan, in `build/coverage/report.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis on ASAP7 (outside CI), then `scripts/synth_report.py`: cells, area, flops and macros per unit and the setup endpoints at the slow corner, in `build/synth/report.txt` |
@@ -75,15 +75,19 @@ The features below are built and run at the top level.
   context, ABTS and firmware frames, D_ID filter and OX_ID FFFFh drop.
 - Login table of up to 512 slots: set-associative index with overflow CAM,
   negotiated parameters, staged PDISC parameters that take effect at
-  re-login, generations, liveness, per-login open-sequence counters, and the
-  install, stage, re-login and remove commands over APB.
+  re-login, generations, liveness, per-login open-sequence counters that
+  count only sequences of the current login, and the install, stage, re-login
+  and remove commands over APB.
 - Login reclaim: a login map of the slot of every ESB (16 to a row in its own
   RAM) is walked after a re-login or remove, every exchange of the stale
   login is terminated and reported, and the login command reports done after
   the pass.
 - Exchange lookup of up to 4,096 exchanges: hashed tag table of four ways with
   a 16-entry overflow CAM, RX_ID equal to the ESB index, provisional opens
-  resolved at the end pass, refused exchanges reported with their header.
+  resolved at the end pass, refused exchanges reported with their header, key
+  lookups held behind a frame that may delete their tag until its end pass
+  and behind a close or abort ahead of them, and flow control on the
+  tracker's commits, deletes and frees.
 - Context pipeline with one operation per cycle, full forwarding, a held
   register for the frame between its passes, SEQ_CNT normal and continuously
   increasing modes with wrap, continuously increasing and random relative
@@ -93,24 +97,28 @@ The features below are built and run at the top level.
   most three context accesses.
 - Timer wheel: per-sequence E_D_TOV in ticks of a programmable period, 64
   slots of SSB bitmaps in one RAM, two-pass timer checks in the context
-  pipeline under RX priority, and a frame in its window counted as activity.
+  pipeline under RX priority, a frame in its window counted as activity, and
+  late arms read again ahead of the due slots, so one timeout bound holds for
+  every tick period.
 - ABTS and host abort with the highest SEQ_CNT received for BA_ACC, host close
   with the ESB index kept until the close.
 - Placement through a per-exchange scatter list with realignment, WSTRB
   masking of fill bytes and bytes past the buffer or the negotiated size,
   bursts split at 16 beats, pages and 4 KB, up to 32 data bursts in flight,
-  cut-through for frames that match, and completions released only after
-  their data's write responses.
+  cut-through for frames that match, completions released only after
+  their data's write responses, and write errors reported on the result of
+  the sequence whose bytes failed.
 - Transmit sequencer: `SEND_SEQUENCE` segments a host buffer at the smaller of
   the peer's receive data field size and the build maximum, with SEQ_ID and
   SEQ_CNT from the exchange, fill bytes, relative offset and the sequence
-  initiative; `SEND_FRAME` sends one frame with a firmware header. 16 active
-  sequences are interleaved frame by frame, a later sequence of an exchange
-  waits in order, the login's concurrent-sequence limit holds, payload is
-  read ahead over AXI from any byte address, and an abort, close or
-  termination stops a sequence at a frame boundary.
-- Command ring (post buffer, send sequence, send frame, abort, close),
-  completion ring with phase bits, unsolicited ring of 4 KB slots, interrupt,
+  initiative; `SEND_FRAME` sends one frame with a firmware header. 16 slots
+  interleave sequences frame by frame, a later sequence of an exchange waits
+  in order while a single-frame one reads its payload ahead, the login's
+  concurrent-sequence limit holds, payload is read ahead over AXI from any
+  byte address, and an abort, close or termination stops a sequence at a
+  frame boundary.
+- Command ring (post buffer, send sequence, send frame, abort, close) read
+  up to 64 entries ahead in bursts, completion ring with phase bits, unsolicited ring of 4 KB slots, interrupt,
   drop counters by reason, and the registers `TICK_PERIOD`, `TIMER_NOW`,
   `TIMER_CHECKS`, `TX_FRAMES` and `TX_STATUS`.
 - One AXI4 manager port with fixed IDs per requester, and an APB register
