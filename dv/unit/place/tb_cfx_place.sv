@@ -1258,7 +1258,7 @@ module tb_cfx_place;
         w_ready[r]  <= (grant_order.size() != 0) && (grant_order[0] == r) && chance(w_rate);
         aw_ready[r] <= chance(aw_rate);
       end
-      m_event_ready <= chance(w_rate);
+      m_event_ready <= !ring_hold && chance(w_rate);
 
       // page list reads
       if (m_sr_ar_valid && m_sr_ar_ready) begin
@@ -1352,6 +1352,7 @@ module tb_cfx_place;
   int force_seq_id = -1;
   bit force_error;
   int force_esb = -1;
+  bit ring_hold = 1'b0;
 
   // ---- Held data response -----------------------------------------------------
   int held_frame = -1;
@@ -1754,6 +1755,69 @@ module tb_cfx_place;
     drain($sformatf("sequence errors, %s responses", timing));
   endtask
 
+  // Hold the completion ring full across a scenario, so its results wait at
+  // the head while later bursts of the same row return their responses.
+  task automatic ring_hold_release(int cycles);
+    repeat (cycles) @(negedge clk);
+    ring_hold = 1'b0;
+  endtask
+
+  task automatic ring_full_errors(string timing);
+    int a;
+    int b;
+    int c;
+    int d;
+    int esb;
+    a = 8'h01;
+    b = 8'h02;
+    c = 8'h03;
+    d = 8'h04;
+
+    // A good and waiting, B, then C takes A's SEQ_ID and fails
+    scenario_start("SEQ_ID used again behind a full ring");
+    ring_hold = 1'b1;
+    scenario_frame(a, 1'b0);
+    scenario_event(DELIVERED, a, 0);
+    scenario_frame(b, 1'b0);
+    scenario_event(DELIVERED, b, 0);
+    scenario_frame(a, 1'b1);
+    scenario_event(DELIVERED, a, 1);
+    ring_hold_release(1200);
+
+    // three failed sequences in turn, then a good one
+    scenario_start("failed results waiting behind a full ring");
+    ring_hold = 1'b1;
+    scenario_frame(a, 1'b1);
+    scenario_event(DELIVERED, a, 1);
+    scenario_frame(b, 1'b1);
+    scenario_event(DELIVERED, b, 1);
+    scenario_frame(c, 1'b1);
+    scenario_event(DELIVERED, c, 1);
+    scenario_frame(d, 1'b0);
+    scenario_event(DELIVERED, d, 0);
+    scenario_frame(a, 1'b0);
+    scenario_event(DISCARDED, a, 0);
+    ring_hold_release(1200);
+
+    // a waiting result of one exchange, then a failed burst of the other
+    // exchange of its row and of its own exchange
+    scenario_start("shared row behind a full ring");
+    esb = buffers[scenario_buffer].esb ^ 1;
+    ring_hold = 1'b1;
+    scenario_event(DELIVERED, a, 0, esb);
+    scenario_frame(b, 1'b1);
+    scenario_event(DELIVERED, b, 1);
+    scenario_event(DELIVERED, c, 0, esb);
+    scenario_frame(c, 1'b1);
+    scenario_event(DELIVERED, a, 0, esb);
+    scenario_frame(d, 1'b0);
+    scenario_event(DELIVERED, c, 1);
+    scenario_event(DELIVERED, d, 0);
+    ring_hold_release(1200);
+
+    drain($sformatf("full ring errors, %s responses", timing));
+  endtask
+
   int phase_first;
   int seed;
 
@@ -1785,6 +1849,34 @@ module tb_cfx_place;
       index_span();
       if (errors == 0) begin
         $display("PASS tb_cfx_place: index span, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("ring_full_errors")) begin
+      settings_default();
+      size_mode         = 2;
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      b_latency_min     = 4;
+      b_latency_max     = 8;
+      ring_full_errors("early");
+      b_latency_min = 300;
+      b_latency_max = 400;
+      ring_full_errors("late");
+      b_latency_min = 4;
+      b_latency_max = 400;
+      aw_rate       = 40;
+      w_rate        = 50;
+      plop_rate     = 50;
+      ring_full_errors("mixed");
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: full ring errors, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end

@@ -20,7 +20,8 @@ place_asap7_LISTS   := $(TOP_LIST) $(MACRO_LIST)
 place_asap7_FLAGS   := +define+CFX_ASAP7
 
 TESTS += place_default place_default_seed2 place_small place_asap7 place_span place_seq_errors \
-         place_small_seq_errors
+         place_small_seq_errors \
+         place_ring_errors place_small_ring_errors
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
@@ -36,3 +37,11 @@ place_seq_errors_ARGS  := +sequence_errors
 
 place_small_seq_errors_MODEL := place_small
 place_small_seq_errors_ARGS  := +sequence_errors
+
+# Write errors while results wait on a full completion ring: a SEQ_ID used
+# again, failed results held with their marks, and a shared mark row
+place_ring_errors_MODEL := place_default
+place_ring_errors_ARGS  := +ring_full_errors
+
+place_small_ring_errors_MODEL := place_small
+place_small_ring_errors_ARGS  := +ring_full_errors
