@@ -535,14 +535,17 @@ Every event carries a tag, the number of verdicts received before it, and
 every frame gets an index, the number of frames planned before it. An event
 leaves once every frame with a lower index has completed planning, every data
 burst of those frames has its response applied to the marks, and every ring
-slot of those frames is filled. Indexes are 10 bits wide and compared as
-wrapped differences, which is exact only while every index in use lies less
-than 512 behind the next index to be given. The intake therefore holds
-verdicts while the oldest frame in planning, data burst owner, event or ring
-slot is 508 or more behind. The hold is registered and the next index grows by
-at most one a cycle, so the distance never exceeds 509. Older work never waits
-for a newer verdict, so the hold always ends once the oldest write responses
-return.
+slot of those frames is filled. A data response is applied to the marks only
+once every event ahead of its frame has left, so the marks change in record
+order and an event sees exactly the failed writes of the frames before it,
+however long it waits for the completion ring. Indexes are 10 bits wide and
+compared as wrapped differences, which is exact only while every index in use
+lies less than 512 behind the next index to be given. The intake therefore
+holds verdicts while the oldest frame in planning, data burst owner, event or
+ring slot is 508 or more behind. The hold is registered and the next index
+grows by at most one a cycle, so the distance never exceeds 509. Older work
+never waits for a newer verdict, so the hold always ends once the oldest write
+responses return.
 
 The write error marks keep, for each exchange, the SEQ_IDs of up to two
 sequences with a failed data write and an overflow bit. Their effect on the
@@ -569,15 +572,21 @@ events is listed below.
 
 An exchange has at most two open sequences, and the results of both precede
 the frames of any later sequence in the record stream, so two SEQ_IDs cover
-every marked sequence. A third SEQ_ID appears only when a frame that was
-written cut-through is then dropped without opening its sequence (a bad CRC)
-and a write of it failed. Such a mark stays until a result of the same SEQ_ID
-or until the exchange is emptied. A further SEQ_ID then sets the overflow bit,
+every marked sequence. This holds while results wait for a full completion
+ring, because the failed bursts of a later sequence are not applied before
+those results leave. A third SEQ_ID appears only when a frame that was written
+cut-through is then dropped without opening its sequence (a bad CRC) and a
+write of it failed. Such a mark stays until a result of the same SEQ_ID or
+until the exchange is emptied. A further SEQ_ID then sets the overflow bit,
 which reports a write error on every later result of the exchange, so no
 failed write goes unreported. A mark update reads and writes its row in two
 cycles, and a release reads the row of its event and writes it when the event
-leaves. Two exchanges share a row. After reset the rows are cleared one a
-cycle, and no event leaves before the clear ends.
+leaves. Two exchanges share a row, and the RAM has no write mask, so no mark
+update starts while an event is offered. The row written at the release is
+then the one it read. While an event waits for the completion ring, the
+responses of later frames are kept in the data burst table, and planning stops
+when its 256 entries are in use. After reset the rows are cleared one a cycle, and no event leaves before
+the clear ends.
 
 The storage of the default build is listed below. Tables of 4,096 bits or
 more are RAM macros through ``cfx_ram_sp``, and the rest are flops.

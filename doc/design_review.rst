@@ -198,18 +198,18 @@ are listed below.
    * - A4
      - Process, normal mode, completion ring full. A (SEQ_ID 1) completes with every write good, and its ``SEQ_DELIVERED`` waits in the event queue for ``m_event_ready``. B (SEQ_ID 2) follows, then C starts with SEQ_ID 1 again (start flag), and a data burst of C returns SLVERR. Only events wait for earlier bursts, so the response of C's burst is applied while A's event still waits, and SEQ_ID 1 is marked. When the ring drains, A's event finds SEQ_ID 1 marked, carries ``WRITE_ERROR`` and removes the mark, and C is delivered without ``WRITE_ERROR``. The failed write is charged to A, and C is reported good with data missing from its buffer (Interface Specification, section 4.4).
      - high
-     - not fixed
-     - none yet
+     - Does not occur. A data response is applied to the marks only after every event ahead of its frame has left, so the failed burst of C waits until the ``SEQ_DELIVERED`` of A has left without ``WRITE_ERROR``, and C carries it. Responses of later frames wait while the ring is full, which the suggested fix would avoid. The Coalinga-FC2 Microarchitecture (section 3.5) now states this order.
+     - place_ring_errors and place_small_ring_errors, a SEQ_ID used again behind a full ring with early, late and mixed responses (pass). place_ring_errors fails when responses are applied ahead of a waiting event.
    * - A5
      - The Coalinga-FC2 Microarchitecture (section 3.5) holds that a third marked SEQ_ID needs a cut-through frame dropped for a bad CRC. With the completion ring full, A (SEQ_ID 1) and B (SEQ_ID 2) each complete with a failed burst, and their results wait in the event queue with their marks still set. A failed burst of C (SEQ_ID 3) then sets the overflow bit. After the ring drains, every later result of the exchange carries ``WRITE_ERROR`` until an abort, termination or close, although its own writes were good.
      - medium
-     - not fixed
-     - none yet
+     - Does not occur. The failed bursts of B and C are applied only after the results before them have left, so A's mark is removed before B's is set and the overflow bit is not reached. The Coalinga-FC2 Microarchitecture (section 3.5) now states that the bound of two SEQ_IDs holds while results wait for a full ring.
+     - place_ring_errors and place_small_ring_errors, three failed sequences in turn behind a full ring, then two good results without ``WRITE_ERROR`` (pass)
    * - A6
      - Exchanges 6 and 7 share row 3 of the write error marks. The ``SEQ_DELIVERED`` of exchange 6 reads row 3 for its flag and is offered while the completion ring is full, and its data cannot change before the transfer. A data burst of exchange 7 (SEQ_ID 2) fails, and its mark update reads row 3 and writes it back with SEQ_ID 2 marked. When the ring drains, the event leaves and writes row 3 from its earlier read, because the RAM has no write mask, so the mark of exchange 7 is lost and its sequence is delivered without ``WRITE_ERROR``. The Coalinga-FC2 Microarchitecture (section 3.5) states no stall or merge of a mark update between the read and the write of a release. The same holds for a later sequence of exchange 6 itself.
      - high
-     - not fixed
-     - none yet
+     - Does not occur, because the mark processor stalls. The release reads the row as it leaves the idle state and keeps the read on the RAM output, and no mark update starts until the event is accepted, so the row it writes is the row it read. The failed burst of exchange 7 is then applied after the event of exchange 6 has left. The Coalinga-FC2 Microarchitecture (section 3.5) now states the stall, and that later responses wait in the 256-entry data burst table while the ring is full.
+     - place_ring_errors and place_small_ring_errors, results of both exchanges of a row waiting behind a full ring with failed bursts of one of them between (pass); place_seq_errors (neighbouring exchange, ring not full)
    * - A7
      - Exchange W sends a long sequence of 128-byte frames (``RX_SIZE`` 128), which alone keeps the MAC at one transfer per cycle. Exchange Z has single-frame 128-byte ``SEND_SEQUENCE`` commands queued. Each Z command is handed over early as soon as the one before has chosen its frame, so its frame is chosen one or two W frames behind the previous Z frame. At the head of the frame queue it is held for the end of that sequence and its own start, and the W frames behind it wait too, because frames leave in the order they are chosen. The stages the Coalinga-FC2 Microarchitecture lists (end register, end issue, parked hand-over, start issue, E, S and D, answer, header queue) take about 13 cycles with an idle pipeline, more when transmit operations wait for issue, against 5 to 10 cycles of W frames between. The MAC idles for the difference at every Z frame, where without the read ahead W filled those cycles. The transmit rate target (Interface Specification, section 15) is missed for this load, and the measured rates of section 3.12.7 cover only loads in which every exchange reads ahead.
      - medium
