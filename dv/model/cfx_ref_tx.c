@@ -38,6 +38,10 @@
 
 #define MAX_ERRORS 16
 
+/* A sequence gives its slot back when its reads are queued, which the ports
+ * never show, so only the 48 places of the sequencer bound the starts */
+#define TX_PLACES 48
+
 enum tx_state { TX_WAITING = 0, TX_ACTIVE = 1 };
 
 /* ---- Records ------------------------------------------------------------ */
@@ -262,8 +266,9 @@ static int start_check(tx_cmd_t *c) {
   return 0;
 }
 
-/* Waiting commands start in ring order while a slot is free; a sequence
- * waits behind the active or older waiting sequence of its RX_ID */
+/* Waiting commands start in ring order while a place is free; a sequence
+ * waits behind the active or older waiting sequence of its RX_ID. Starts are
+ * taken at the earliest time the design can make them. */
 static void start_waiting(void) {
   int i;
   for (i = 0; i < held_count; i++) {
@@ -272,7 +277,7 @@ static void start_waiting(void) {
     int blocked = 0;
     int error;
     if (c->state != TX_WAITING) continue;
-    if (active_count() >= REF_TX_SLOTS) return;
+    if (active_count() >= TX_PLACES) return;
     if (c->cmd.opcode == REF_CMD_SEND_FRAME) {
       c->state = TX_ACTIVE;
       c->frames = 1;
