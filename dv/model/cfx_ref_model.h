@@ -427,7 +427,7 @@ enum ref_tx_flag {
 
 enum ref_tx_reason { REF_TX_SENT = 0, REF_TX_READ_ERROR = 1, REF_TX_STOPPED = 2 };
 
-#define REF_TX_SLOTS 16
+#define REF_TX_PLACES 48
 #define REF_TX_QUEUE 32
 #define REF_TX_LENGTH_MAX 0xFFFFFFu
 

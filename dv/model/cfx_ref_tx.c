@@ -38,10 +38,6 @@
 
 #define MAX_ERRORS 16
 
-/* A sequence gives its slot back when its reads are queued, which the ports
- * never show, so only the 48 places of the sequencer bound the starts */
-#define TX_PLACES 48
-
 enum tx_state { TX_WAITING = 0, TX_ACTIVE = 1 };
 
 /* ---- Records ------------------------------------------------------------ */
@@ -267,8 +263,10 @@ static int start_check(tx_cmd_t *c) {
 }
 
 /* Waiting commands start in ring order while a place is free; a sequence
- * waits behind the active or older waiting sequence of its RX_ID. Starts are
- * taken at the earliest time the design can make them. */
+ * waits behind the active or older waiting sequence of its RX_ID. A sequence
+ * gives its slot back when its reads are queued, which the ports never show,
+ * so only the places bound the starts, and each start is taken at the
+ * earliest time the design can make it. */
 static void start_waiting(void) {
   int i;
   for (i = 0; i < held_count; i++) {
@@ -277,7 +275,7 @@ static void start_waiting(void) {
     int blocked = 0;
     int error;
     if (c->state != TX_WAITING) continue;
-    if (active_count() >= TX_PLACES) return;
+    if (active_count() >= REF_TX_PLACES) return;
     if (c->cmd.opcode == REF_CMD_SEND_FRAME) {
       c->state = TX_ACTIVE;
       c->frames = 1;
@@ -430,6 +428,36 @@ static int sequence_frame(tx_cmd_t *c, const ref_header_t *h, int sof,
   return 0;
 }
 
+/* A frame of a command that the model still holds waiting shows a start out
+ * of order: behind a sequence of its exchange, or with every place held */
+static int early_frame(const ref_header_t *h) {
+  int i;
+  int j;
+  for (i = 0; i < held_count; i++) {
+    const tx_cmd_t *c = &held[i];
+    if (c->state != TX_WAITING) continue;
+    if (c->cmd.opcode == REF_CMD_SEND_FRAME ? !send_frame_match(c, h)
+                                            : c->cmd.rx_id != h->rx_id)
+      continue;
+    for (j = 0; j < i && c->cmd.opcode == REF_CMD_SEND_SEQUENCE; j++)
+      if (held[j].cmd.opcode == REF_CMD_SEND_SEQUENCE &&
+          held[j].cmd.rx_id == c->cmd.rx_id)
+        return fail("frame SEQ_ID %02x SEQ_CNT %04x of RX_ID %04x sent before "
+                    "the start of tag %08x, which waits for tag %08x of its "
+                    "exchange (%u of %u frames sent)",
+                    h->seq_id, h->seq_cnt, h->rx_id, c->cmd.tag,
+                    held[j].cmd.tag, held[j].sent, held[j].frames);
+    for (j = 0; j < i && held[j].state == TX_ACTIVE; j++)
+      ;
+    return fail("frame SEQ_ID %02x SEQ_CNT %04x of RX_ID %04x sent before "
+                "the start of tag %08x: %d places held, oldest waiting "
+                "command tag %08x",
+                h->seq_id, h->seq_cnt, h->rx_id, c->cmd.tag, active_count(),
+                held[j].cmd.tag);
+  }
+  return 0;
+}
+
 int ref_tx_frame(const ref_header_t *h, int sof, const uint8_t *payload,
                  unsigned length) {
   int i;
@@ -470,6 +498,7 @@ int ref_tx_frame(const ref_header_t *h, int sof, const uint8_t *payload,
     if (c->sent == c->frames) finish(i, REF_TX_SENT);
     return 0;
   }
+  if (early_frame(h)) return -1;
   return fail("unexpected frame: R_CTL %02x D_ID %06x OX_ID %04x RX_ID %04x "
               "SEQ_ID %02x SEQ_CNT %04x, %u payload bytes",
               h->r_ctl, h->d_id, h->ox_id, h->rx_id, h->seq_id, h->seq_cnt,
