@@ -606,7 +606,7 @@ events is listed below.
    * - Operation
      - Flag on the event
      - Marks afterwards
-   * - failed data burst
+   * - failed data burst with a byte strobe set
      - 
      - its SEQ_ID added; a third SEQ_ID sets the overflow bit
    * - ``SEQ_DELIVERED``, ``SEQ_DISCARDED``
@@ -618,6 +618,10 @@ events is listed below.
    * - ``COMMAND_DONE`` of ``CLOSE_EXCHANGE``
      - unchanged
      - emptied
+
+A discarded cut-through frame can send bursts with every byte strobe off.
+Such a burst writes nothing, so its response marks no sequence. The W beats
+of each burst are followed in planning order and leave before its response.
 
 An exchange has at most two open sequences, and the results of both precede
 the frames of any later sequence in the record stream, so two SEQ_IDs cover

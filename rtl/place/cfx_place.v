@@ -438,8 +438,12 @@ module cfx_place #(
   wire                   aw_accepted;
   wire                   issue_busy;
   wire                   data_response;
+  wire                   data_beat;
+  wire                   data_beat_strobed;
 
-  assign data_response = m_dw_b_valid && m_dw_b_ready;
+  assign data_response     = m_dw_b_valid && m_dw_b_ready;
+  assign data_beat         = m_dw_w_valid && m_dw_w_ready;
+  assign data_beat_strobed = |m_dw_w_strb;
 
   cfx_place_aw #(
       .MAX_OUTSTANDING(32)
@@ -594,6 +598,9 @@ module cfx_place #(
       .s_owner_esb       (owner_sequence[EXCH_LOG2-1:0]),
       .s_owner_seq_id    (owner_sequence[SEQUENCE_W-1:EXCH_LOG2]),
       .s_owner_frame     (owner_frame),
+      .data_beat         (data_beat),
+      .data_beat_strobed (data_beat_strobed),
+      .data_beat_last    (m_dw_w_last),
       .data_response     (data_response),
       .data_response_code(m_dw_b_resp),
       .frames_completed  (frames_completed),

@@ -25,7 +25,10 @@ module cfx_place_event #(
     input  wire [ SEQ_ID_W-1:0] s_owner_seq_id,
     input  wire [  INDEX_W-1:0] s_owner_frame,
 
-    // ---- Data write responses ----------------------------------------------
+    // ---- Data write beats and responses ------------------------------------
+    input wire       data_beat,
+    input wire       data_beat_strobed,
+    input wire       data_beat_last,
     input wire       data_response,
     input wire [1:0] data_response_code,
 
@@ -103,6 +106,9 @@ module cfx_place_event #(
   localparam OWNER_W = EXCH_LOG2 + SEQ_ID_W + INDEX_W;
 
   reg  [     BURSTS-1:0] owner_error_reg;
+  reg  [     BURSTS-1:0] owner_strobed_reg;
+  reg                    burst_strobed_reg;
+  reg  [BURST_PTR_W-2:0] beat_index_reg;
   reg                    apply_loaded_reg;
   reg                    apply_step;
   reg  [BURST_PTR_W-1:0] plan_ptr_reg;
@@ -539,9 +545,31 @@ module cfx_place_event #(
     end
   end
 
+  // ---- Strobed bursts --------------------------------------------------------
+  // A discarded cut-through frame can send bursts with every byte strobe off.
+  // Such a burst writes nothing, so an error response to it marks no
+  // sequence. W bursts leave in planning order, ahead of their responses.
   always @(posedge clk) begin
+    if (rst) begin
+      burst_strobed_reg <= 1'b0;
+      beat_index_reg    <= {(BURST_PTR_W - 1) {1'b0}};
+    end else if (data_beat) begin
+      if (data_beat_last) begin
+        burst_strobed_reg <= 1'b0;
+        beat_index_reg    <= beat_index_reg + 1'b1;
+      end else begin
+        burst_strobed_reg <= burst_strobed_reg || data_beat_strobed;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_beat && data_beat_last) begin
+      owner_strobed_reg[beat_index_reg] <= burst_strobed_reg || data_beat_strobed;
+    end
     if (data_response) begin
-      owner_error_reg[response_index] <= (data_response_code != `CFX_AXI_RESP_OKAY);
+      owner_error_reg[response_index] <= (data_response_code != `CFX_AXI_RESP_OKAY) &&
+                                         owner_strobed_reg[response_index];
     end
   end
 

@@ -196,6 +196,7 @@ module tb_cfx_place;
   int b_latency_min;
   int b_latency_max;
   int b_error_percent;
+  int empty_errors;
   int weight_cut;
   int weight_hold;
   int weight_ring;
@@ -334,6 +335,7 @@ module tb_cfx_place;
   int cover_overflow;
   int cover_load_errors;
   int cover_write_errors;
+  int cover_empty_errors;
   int cover_descriptor_errors;
   int cover_phase0;
   int cover_limit_cut;
@@ -919,6 +921,11 @@ module tb_cfx_place;
       void'(grant_order.pop_front());
       burst.error = (burst.bytes != 0) &&
           (chance(b_error_percent) || frames[burst.frame].inject_error);
+      // a burst with every strobe off writes nothing and marks no sequence
+      if (burst.bytes == 0 && req == DATA_REQ && chance(empty_errors)) begin
+        burst.error = 1'b1;
+        cover_empty_errors++;
+      end
       burst.due = cycle + longint'(b_latency_min + rnd(b_latency_max - b_latency_min + 1));
       if (burst.frame >= 0 && burst.frame == held_frame) burst.due = cycle + longint'(held_cycles);
       if (burst.due < last_response_time[req]) burst.due = last_response_time[req];
@@ -1373,6 +1380,7 @@ module tb_cfx_place;
     b_latency_min     = 4;
     b_latency_max     = 60;
     b_error_percent   = 0;
+    empty_errors      = 0;
     weight_cut        = 50;
     weight_hold       = 20;
     weight_ring       = 15;
@@ -1877,6 +1885,32 @@ module tb_cfx_place;
       ring_full_errors("mixed");
       if (errors == 0) begin
         $display("PASS tb_cfx_place: full ring errors, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    // error responses to bursts that a discarded cut-through frame sent with
+    // every strobe off
+    if ($test$plusargs("empty_errors")) begin
+      settings_default();
+      aw_rate         = 30;
+      w_rate          = 60;
+      weight_hold     = 5;
+      weight_ring     = 5;
+      discard_percent = 50;
+      b_error_percent = 5;
+      empty_errors    = 100;
+      event_rate      = 80;
+      run_for(100000);
+      drain("empty bursts");
+      if (cover_empty_errors == 0) fail("no error response to a burst with every strobe off");
+      $display(
+          "INFO tb_cfx_place: %0d error responses to bursts with every strobe off, %0d flagged events",
+          cover_empty_errors, cover_flagged);
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: empty bursts, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end

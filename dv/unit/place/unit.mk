@@ -21,7 +21,7 @@ place_asap7_FLAGS   := +define+CFX_ASAP7
 
 TESTS += place_default place_default_seed2 place_small place_asap7 place_span place_seq_errors \
          place_small_seq_errors \
-         place_ring_errors place_small_ring_errors
+         place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
@@ -45,3 +45,11 @@ place_ring_errors_ARGS  := +ring_full_errors
 
 place_small_ring_errors_MODEL := place_small
 place_small_ring_errors_ARGS  := +ring_full_errors
+
+# Error responses to the bursts that discarded cut-through frames send with
+# every byte strobe off, which mark no sequence
+place_empty_errors_MODEL := place_default
+place_empty_errors_ARGS  := +empty_errors
+
+place_small_empty_errors_MODEL := place_small
+place_small_empty_errors_ARGS  := +empty_errors
