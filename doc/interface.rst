@@ -483,7 +483,10 @@ The IDs in use are listed below.
 
 Write data follows the order of the write addresses. A write response other
 than OKAY on a data burst is reported in the completion of the sequence whose
-data it carried (flag ``WRITE_ERROR``). A response error on a ring write sets
+data it carried (flag ``WRITE_ERROR``). A data burst whose byte strobes are
+all off carries no data, and its response is reported in no completion. An
+error on a data burst that no earlier result reported is also flagged in the
+exchange's ``ABORTED`` or ``TERMINATED`` entry. A response error on a ring write sets
 ``IRQ_STATUS.AXI_ERROR`` and the write error status of the slot or entry. A
 read error on a command entry produces a ``COMMAND_ERROR`` entry with reason
 ``READ``. A read error on transmit payload ends the sequence or frame with

@@ -139,20 +139,24 @@ otherwise. Targets are those of the interface specification, section 15.
 | Receive rate, 1,024 exchanges, 64 logins, 1,024-byte payloads | 1 transfer per cycle | 1.0000 aligned, 0.8525 unaligned | `make test-top_mid_rate` |
 | Receive rate, 256 exchanges, 16 logins, 256-byte payloads | 1 transfer per cycle | 1.0000 aligned, 0.8709 unaligned | `make test-top_min_rate` |
 | Transmit rate at full receive rate, AXI read latency 128 cycles, 2,112-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
-| Transmit rate, same, 256-byte frames | 1 transfer per cycle | 1.0000 aligned, 0.9982 unaligned (known issue 6) | `make test-top_tx_rate` |
-| Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges | 1 transfer per cycle | 1.000 aligned and at offset 13 | `make test-tx_rate_small` |
+| Transmit rate, same, 256-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
+| Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.995 and 0.987 for 160 and 200-byte sequences over 16 exchanges (known issue 2) | `make test-tx_rate_small` |
+| Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8232 aligned, 0.7175 unaligned, 0.8288 on 64 exchanges (known issue 2) | `make test-top_tx_rate_short` |
+| Command intake, one 64-byte entry per command, ring reads at 0, 16 and 128 cycles | one entry per 4 cycles | one entry per 3.00 cycles at each latency | `make test-host_queues_rate` |
 | Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 32.1 | `make test-top_latency` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 89 (known miss past 30 beats) | `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9969 while they drained | `make test-top_timeout_full_slot` |
+| Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
+| Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
 | Tests | | 235 pass, 1 known failure (`top_reclaim_window`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 18 SymbiYosys jobs pass (complete proofs and covers), 58 s in the CI run | `make formal` |
-| Line and branch coverage | 90% | 99.64% of lines, 99.08% of branches, every cover point reached, on the RTL before the parked opening and the transmit side (known issue 21) | `make coverage` |
+| Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, on the RTL before the last changes of this release (known issue 21) | `make coverage` |
 | CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 16 min 35 s, over the aim (known issue 23) | `.ci/run` |
-| Murphi sequence rules model | no error | 7,939,248 states, no error | `make model` |
-| Murphi context pipeline model | no error | 5,682,349 states, no error | `make model` |
+| Murphi sequence rules model | no error | 7,939,248 states, no error (not run again this release) | `make model` |
+| Murphi context pipeline model | no error | 5,682,349 states, no error (not run again this release) | `make model` |
 | Clock on ASAP7 | 320 MHz | every endpoint meets 3.125 ns before placement; 39 tracker endpoints over the 2.6 ns aim (known issue 2) | `make synth` |
 
 The synthesis figures below come from `make synth` on the default build:
