@@ -130,7 +130,7 @@ The cases found by the later reading are listed below.
      - Host closes free ESB indices one per cycle, faster than the login map takes updates (one per two cycles), so the tracker's map updates queue behind ``s_map_ready``. An exchange of slot 5 opens at the end pass in the cycle a re-login of slot 5 is accepted, and its map update reaches the reclaim unit after the walk has read its row. The exchange keeps the old generation and is not terminated until the next pass of slot 5 or the host's close.
      - medium
      - The reclaim unit reads no row before 9 cycles after the pass starts and sees every update of a row offered up to its read. The specification bounds the other side: the map update of an opening exchange is offered no later than 8 cycles after the pass starts, so the tracker must not queue it behind other updates.
-     - reclaim_default, reclaim_small (updates racing the walk, passes); the tracker side is not yet covered at the top level
+     - reclaim_default, reclaim_small (updates racing the walk, passes); top_reclaim_open_window (a re-login or remove swept across a first-sequence frame's passes, passes)
    * - C7
      - The parked opening of a sequence (Coalinga-FC2 Microarchitecture, section 3.11) and the three outcomes it changes in the Interface Specification (sections 8.2 and 8.3) were reviewed. These cases were worked frame by frame and access by access with SEQ_CNT values: the last frame of A lost, two frames lost across the boundary, A's last frame arriving after B's first, a timeout of A, a timeout of a parked sequence, a timer check in the window of a parked opening, Discard Sequence and Discard Exchange with a held delivery, a close, an abort and a reclaim terminate that find a parked sequence, a CRC-bad middle frame, a rejected next frame (oversize, offset), wrap across FFFFh at the boundary, the per-login count and the SSB free list across park and unpark, and back-to-back frames with a header pass behind an end pass that parks. Every class of the access table (Interface Specification, section 14) was recomputed and holds, and the classes it leaves out (dropped, refused, a Discard Exchange loss, a held release) stay at three or fewer.
      - none
@@ -213,8 +213,8 @@ are listed below.
    * - A7
      - Exchange W sends a long sequence of 128-byte frames (``RX_SIZE`` 128), which alone keeps the MAC at one transfer per cycle. Exchange Z has single-frame 128-byte ``SEND_SEQUENCE`` commands queued. Each Z command is handed over early as soon as the one before has chosen its frame, so its frame is chosen one or two W frames behind the previous Z frame. At the head of the frame queue it is held for the end of that sequence and its own start, and the W frames behind it wait too, because frames leave in the order they are chosen. The stages the Coalinga-FC2 Microarchitecture lists (end register, end issue, parked hand-over, start issue, E, S and D, answer, header queue) take about 13 cycles with an idle pipeline, more when transmit operations wait for issue, against 5 to 10 cycles of W frames between. The MAC idles for the difference at every Z frame, where without the read ahead W filled those cycles. The transmit rate target (Interface Specification, section 15) is missed for this load, and the measured rates of section 3.12.7 cover only loads in which every exchange reads ahead.
      - medium
-     - not fixed
-     - none yet
+     - not fixed; listed as a known issue of the release
+     - none yet; the measured transmit rates cover loads where every exchange reads ahead
    * - A8
      - The Interface Specification (section 11.1) still says that command reading stalls while the transmit sequencer holds 32 commands. With 32 commands held and 40 more ``SEND_SEQUENCE`` entries posted, that sentence reads no entry and leaves ``CMD_CONSUMER`` unchanged, and the read ahead of the same section reads all 40 and advances ``CMD_CONSUMER`` by 40. A test written from the specification cannot tell which is right. The rest of the intake was worked through and holds: one-entry bursts as ``CMD_PRODUCER`` moves by one, bursts at the ring end and at a 512-byte boundary with a ring base aligned only to 64 bytes, 64 credits against a read latency of 128 cycles with the executor at one entry in three cycles (about 43 in flight needed), entry writes every other cycle against reads, and a read error on the second beat of one entry of an eight-entry burst.
      - low

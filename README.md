@@ -153,11 +153,11 @@ otherwise. Targets are those of the interface specification, section 15.
 | Tests | | 235 pass, 1 known failure (`top_reclaim_window`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 18 SymbiYosys jobs pass (complete proofs and covers), 58 s in the CI run | `make formal` |
-| Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, on the RTL before the last changes of this release (known issue 21) | `make coverage` |
+| Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, on the RTL before the last changes of this release (known issue 18) | `make coverage` |
 | CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 16 min 35 s, over the aim (known issue 23) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error (not run again this release) | `make model` |
 | Murphi context pipeline model | no error | 5,682,349 states, no error (not run again this release) | `make model` |
-| Clock on ASAP7 | 320 MHz | every endpoint meets 3.125 ns before placement; 39 tracker endpoints over the 2.6 ns aim (known issue 2) | `make synth` |
+| Clock on ASAP7 | 320 MHz | every endpoint meets 3.125 ns before placement, worst 3,033 ps; 85 tracker endpoints over the 2.6 ns aim, on the RTL before this release (known issue 4) | `make synth` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -166,26 +166,28 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
-The run was made before the last three RTL changes of this release (the age
-matrix of the transmit command queue, the lead bit of the parked record and
-the operand choice of an abort's first pass), which were not synthesized
-again.
+The run below was made on the RTL as it stood before the changes of this
+release, so none of them is in these figures (known issue 4). The row of other
+endpoints is one endpoint that the report script could not assign to a unit.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
-| RX ingress | 9,434 | 6,849 | 1,916 | 2 | 1,142 | 2,448 | 0 | 0 |
-| Login table | 88,489 | 15,751 | 10,404 | 14 | 1,706 | 10,986 | 0 | 0 |
-| Exchange lookup | 40,640 | 28,787 | 5,032 | 7 | 1,336 | 5,315 | 0 | 0 |
-| Sequence tracker | 128,545 | 110,927 | 10,290 | 56 | 2,919 | 19,058 | 0 | 39 |
-| Placement engine | 55,038 | 38,186 | 8,869 | 16 | 1,359 | 9,835 | 0 | 0 |
-| AXI manager | 8,914 | 1,200 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
-| Host queues | 19,886 | 2,792 | 3,711 | 0 | 1,665 | 3,739 | 0 | 0 |
-| Registers | 7,203 | 996 | 1,135 | 0 | 1,377 | 1,134 | 0 | 0 |
-| Timer wheel and tick | 14,049 | 7,752 | 1,239 | 4 | 1,265 | 2,320 | 0 | 0 |
-| Login reclaim | 3,054 | 2,129 | 441 | 5 | 1,278 | 651 | 0 | 0 |
-| Transmit sequencer | 194,485 | 33,285 | 24,895 | 4 | 1,679 | 26,454 | 0 | 0 |
-| Top and clock gates | 4,069 | 516 | 555 | 0 | 1,560 | 959 | 0 | 0 |
-| Whole block | 573,806 | 249,171 | 69,947 | 108 | 2,919 | 84,359 | 0 | 39 |
+| RX ingress | 9,433 | 6,859 | 1,916 | 2 | 1,131 | 2,448 | 0 | 0 |
+| Login table | 88,489 | 15,751 | 10,404 | 14 | 1,637 | 10,986 | 0 | 0 |
+| Exchange lookup | 40,406 | 28,789 | 5,032 | 7 | 1,290 | 5,315 | 0 | 0 |
+| Sequence tracker | 130,253 | 111,242 | 10,290 | 56 | 3,033 | 19,058 | 0 | 85 |
+| Placement engine | 54,780 | 38,175 | 8,869 | 16 | 1,359 | 9,835 | 0 | 0 |
+| AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
+| Host queues | 19,886 | 2,792 | 3,711 | 0 | 1,453 | 3,739 | 0 | 0 |
+| Registers | 7,203 | 996 | 1,135 | 0 | 1,308 | 1,134 | 0 | 0 |
+| Timer wheel | 14,460 | 7,774 | 1,239 | 4 | 1,290 | 2,295 | 0 | 0 |
+| Timer tick | 0 | 0 | 0 | 0 | 602 | 25 | 0 | 0 |
+| Login reclaim | 3,050 | 2,127 | 441 | 5 | 1,221 | 651 | 0 | 0 |
+| Transmit sequencer | 200,500 | 34,101 | 25,914 | 4 | 1,696 | 27,473 | 0 | 0 |
+| Top and clock gates | 4,017 | 516 | 555 | 0 | 1,329 | 11 | 0 | 0 |
+| Top-level ports | 0 | 0 | 0 | 0 | 1,094 | 947 | 0 | 0 |
+| Other endpoints (_6001_) | 0 | 0 | 0 | 0 | 968 | 1 | 0 | 0 |
+| Whole block | 581,682 | 250,325 | 70,966 | 108 | 3,033 | 85,378 | 0 | 85 |
 
 Area includes the macros: 15 fakeram7_2048x39, 36 fakeram7_256x256, 40
 fakeram7_256x32, 7 fakeram7_64x256, 6 fakeram7_128x64 and 4
@@ -196,110 +198,106 @@ transmit sequence contexts.
 ## Known issues
 
 Each line is a missed target, a failing test, a part not built or a weakness
-found by a test, a probe or reading. Failing tests are also listed in
-`dv/top/expected_failures.txt` with their reasons.
+found by a test, a probe, a review or reading. Failing tests are also listed
+in `dv/top/expected_failures.txt` and `dv/unit/expected_failures.txt` with
+their reasons.
 
-1. `top_reclaim_window`: a frame of a removed login that is between its passes
-   when the reclaim pass terminates its exchange is counted `ABORTING` by the
-   block and `NO_LOGIN` by the model. Sections 12.2 and 13 of the
-   specification disagree on this meeting, so it is not settled.
-2. Timing before placement (`make synth`): every endpoint meets the 3.125 ns
-   period at the slow corner, but 39 endpoints of the sequence tracker arrive
-   after the 2.6 ns aim, the worst at 2.919 ns (2.844 ns before the parked
-   opening and the transmit fields): the decide stage, fed by the operand
-   refresh and the forwarding from the write stage, computes the whole end
-   pass in one cycle and is not split into pipelined steps. The last three RTL
-   changes were not synthesized again. No layout has been made, so wire delay
-   and the buffering of high-fanout nets are not in these figures.
-3. `make pnr` has not been run, so there is no routed layout, hold figure or
+1. `top_aborted_highest`, `top_aborted_discarding`: when Discard Exchange
+   closes an open sequence without reading its record (the other open
+   sequence of a frame or a timeout that discards the exchange), the highest
+   SEQ_CNT of `ABORTED` misses the SEQ_CNTs that sequence received after the
+   last ESB write (0003 instead of 001E, and 0003 instead of 000A). Reading
+   that record on the frame's path would be a fourth context access. The
+   placed bytes and every other entry are correct.
+2. `top_tx_rate_short`: single-frame 128-byte transmit sequences on 16
+   exchanges with 128-cycle payload reads reach 0.8232 transfers per cycle at
+   the top level (0.7175 unaligned, 0.8288 on 64 exchanges), against one. The
+   sequencer alone reaches 1.000 (`make test-tx_rate_small`), so the limit is
+   the round trip of an exchange's end and next start through the context
+   pipeline. One exchange alone is bounded by that round trip (0.33 in a
+   unit run), and 160 and 200-byte sequences reach 0.995 and 0.987 in the
+   sequencer alone, because their last row fills the buffer port.
+3. `tx_start_contexts`: when all 48 places of the transmit sequencer are in
+   use, a command that has read its frame ahead can start ahead of older
+   waiting commands of other exchanges, which breaks the ring order of
+   section 11.1. Waiting for a free place instead could deadlock, because the
+   places are freed only behind the frame read ahead. The transmit model
+   checks ring order only at the 48-place bound, and no longer checks the 16
+   slots or round-robin interleaving.
+4. Timing before placement (`make synth`): every endpoint meets the 3.125 ns
+   period at the slow corner, but 85 endpoints of the sequence tracker arrive
+   after the 2.6 ns aim, the worst at 3,033 ps (2,919 ps in an earlier run of
+   nearly the same RTL): the decide stage, fed by the operand refresh and the
+   forwarding from the write stage, computes the whole end pass in one cycle.
+   This run was made on the RTL before this release's changes, which were not
+   synthesized as a whole. No layout has been made, so wire delay and the
+   buffering of high-fanout nets are not in these figures.
+5. `make pnr` has not been run, so there is no routed layout, hold figure or
    gate-level test of the synthesized netlist.
-4. The transmit fields take the ESB row to 473 bits, which the RAM wrapper
-   builds from 32 fakeram7_256x256 macros (the smallest footprint) instead of
-   the 24 fakeram7_2048x39 of the 446-bit row. The bank select of that RAM is
-   a new long path of the sequence tracker.
-5. The transmit sequencer maps to 194,485 cells, 24,895 of them flops
-   (`make synth`), most of them the 48 sequence contexts in flops that keep
-   the rate of short sequences. 32 contexts reached the same rate in trial
-   builds with less margin for slow start and end operations.
-6. Single-frame 128-byte sequences reach one transfer per cycle at 128-cycle
-   read latency only when they are spread over about 30 exchanges or more
-   (0.51 on 16 exchanges, `make test-tx_rate_small` uses 64), because an
-   exchange's next sequence starts only after its end was accepted. 256-byte
-   frames from unaligned buffers reach 0.9982 at full receive rate
-   (`make test-top_tx_rate`).
-7. `TX_STATUS` counts the active sequences only, not those retired from a
-   slot and waiting for their last frame to leave. An abort followed by a
-   termination while a sequence is sending reports only `TERMINATED`. After a
-   stop, up to two frames already queued for the MAC are still sent, as the
-   specification states.
+6. The transmit fields take the ESB row to 473 bits, which the RAM wrapper
+   builds from 32 fakeram7_256x256 macros instead of the 24
+   fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to 166 bits
+   for the highest SEQ_CNT anchor. The command entry buffer adds 19
+   fakeram7_64x28 macros to the host queues.
+7. The transmit sequencer maps to about 200,000 cells, 25,900 of them flops
+   (`make synth`), most of them the 48 sequence contexts in flops.
 8. Frames held until their CRC result and longer than about 30 beats miss the
    40-cycle latency target (89 cycles measured), as the specification states.
 9. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
    the default build, 0.8525 at the middle build and 0.8709 at the smallest.
-10. The upper timeout bound of section 9.3 holds only as stated there: checks
-    sent ahead of a sequence from slots that came due before its own count in
-    n, and below 64 cycles per tick an arm can miss its slot by one
-    revolution. With a full slot and `TICK_PERIOD` below 4, slot takes lag by
-    up to 64 ticks.
-11. Under Discard Sequence, a discarding sequence that ends by its timeout
-    reports nothing further, and section 12.2 then does not report the gap
-    before the next flagged frame again, so SEQ_CNTs of sequences lost whole
-    after it can go unreported. The rule is ambiguous in the specification and
-    not settled.
-12. Login reclaim: `TERMINATED` entries of the old login can follow `DONE`, as
-    section 9.5 states. A walk waits at a row while updates of that row keep
-    being offered, so a continuous stream of updates to one row delays the
-    pass with no fixed bound. The pass relies on the sequence tracker offering
-    the map update of an exchange that opens as its login goes stale within 8
-    cycles (review row C6); no top-level test covers that window.
-13. Section 9.5 of the specification releases the open sequences of a stale
-    login from its `CONCURRENT_SEQ` count when the login command is accepted,
-    as the reference model does, but the block releases each one as its
-    termination runs. No test fails on it; a limit that meets a reclaim pass
-    can refuse a frame that the specification accepts.
-14. The exchange lookup holds a key lookup behind a frame that may delete its
-    tag for a fixed 8 cycles after the tracker takes that frame. A longer
-    tracker stall can let a new first-sequence frame find the old tag, which
-    was seen once in an intermediate wide run (an ABTS followed by a frame 26
-    cycles later counted `ABORTING` instead of `NO_EXCHANGE`). The lookup also
-    has no flow control on commits and deletes, so the tracker must keep to
-    about one update per two cycles.
-15. Placement marks write errors per exchange, not per sequence: a write
-    error of a sequence that is still open when a later sequence of the same
-    exchange completes can be reported on the later one. It was seen in an
-    intermediate wide run and no test fails on it now.
-16. The highest SEQ_CNT of `ABORTED` can miss the SEQ_CNTs of an open sequence
-    that Discard Exchange closes without reading its record, and a kept value
-    moved by another event is compared directly with an open sequence that
-    wrapped more than half the counter range. No test fails on either.
-17. The per-login sequence counter query has no valid signal, so the login
-    table is clocked whenever the tracker is. The 512 counters sit in flops
-    (about 48,000 cells after mapping).
-18. Mutants: M033 of the sequence tracker survives its unit suite and is
+10. The timeout bound of section 9.3 assumes that sequences open no faster
+    than back-to-back 128-byte frames arrive. The reference model still adds
+    one revolution below 64 cycles per tick, so only `top_timeout_bound` and
+    the timer unit tests check the bound exactly.
+11. Section 9.5 bounds a reclaim pass by its map updates and terminate
+    requests, but not the time the context pipeline holds a terminate
+    request: 1,504 requests took 5,532 cycles with no other traffic.
+12. A transmit end with the last-sequence flag deletes a tag from an
+    operation that no key lookup waits behind, unlike a frame, a close or an
+    abort, so a first-sequence frame of the same key in that window could
+    find the old tag. No test covers it. An ABTS that names no exchange and
+    whose login goes stale in its window is written to the unsolicited ring,
+    while the model drops it (`NO_LOGIN`); no test covers that either.
+13. Placement keeps the write-error marks of at most two sequences per
+    exchange. A third marked SEQ_ID can come only from a frame written
+    cut-through that is dropped for a bad CRC after a write of it failed. It
+    sets an overflow bit, and every later result of the exchange then carries
+    `WRITE_ERROR` until an abort, termination or close. Marks change in
+    record order, so a result waiting for a full completion ring holds back
+    the responses of later frames in the 256-entry burst table.
+14. The 512 per-login sequence counters sit in flops (about 48,000 cells after
+    mapping).
+15. Mutants: M033 of the sequence tracker survives its unit suite and is
     waived (the write-stage register's value in the first cycle after reset
     drives no port and no RAM), and M012 of the exchange lookup is waived (the
     age of a merged write-buffer row only sets when it drains). Both waivers
-    rest on reading, not on a proof. M036, M040 and M048 survive and are proved
-    equivalent in each run of `make mutants`, by Yosys netlist matching or
-    eqy. `cfx_seq_tracker.v` is about 900 lines, most of them declarations and
-    port connections.
-19. The unit tests of the RAM macro view run with ungated clocks, because the
-    ASAP7 clock-gate cell has no simulation model here.
-20. The context pipeline model keeps one SSB per exchange, so the case where a
-    timeout makes the older sequence the youngest is covered only by the
-    tracker unit test. No model checks the SEQ_CNT state of a parked sequence.
-21. `make coverage` is not in CI, because it runs every test a second time with
-    instrumented models and CI aims at about ten minutes. Its figures in the
-    verification document (99.64% of lines, 99.08% of branches, all cover
-    points reached) were measured before the parked opening and the transmit
-    side joined the RTL. Points reached only from the random initial state
-    before reset count too.
-22. The formal proofs use the behavioural RAM model at small sizes. The wait
+    rest on reading, not on a proof. M036, M040 and M048 survive and are
+    proved equivalent in each run of `make mutants`. Several rows sit on lines
+    that moved, and the runner finds them by their text.
+16. The unit tests of the RAM macro view run with ungated clocks, because the
+    ASAP7 clock-gate cell has no simulation model here. The command fetch
+    checker is bound in the host unit test only.
+17. The context pipeline model keeps one SSB per exchange, and no model checks
+    the SEQ_CNT state of a parked sequence. The Murphi models were not run
+    again after this release's rule changes (drop precedence at the end pass,
+    the timeout of a discarding sequence), which they do not contain.
+18. `make coverage` is not in CI, because it runs every test a second time
+    with instrumented models. Its figures (99.70% of lines, 99.21% of
+    branches, every cover point reached) were measured before the last
+    changes of this release, and that run failed on a missing exclusion and a
+    cover point missing from the plan, both added since without a new run.
+19. The formal proofs use the behavioural RAM model at small sizes. The wait
     of the timer wheel from a slot coming due to the read of its row is not
     bounded by a proof, its drain bound is proved only with the check output
-    always ready, and the ESB free list's staging is proved under a rate rule
-    that the lookup does not enforce.
-23. `.ci/run` took 16 min 35 s on a clean clone with 8 cores, over the
-    ten-minute aim. Lint and the tests take about 12 minutes of it,
-    elaboration and the mutants about 3, and the proofs 1. On a 2-core
-    machine it would take over half an hour.
+    always ready, and its slot choice only with the lag under one revolution.
+20. The top-level AXI memory model fails a whole burst when an error range
+    touches it, while the engine fails only the command entry whose beats
+    have the error. The scoreboard does not handle an abort that reaches the
+    model after a transmit sequence's last frame left but before the block
+    ended the sequence, followed by a termination; no test hits it.
+21. Review rows A1 and A7 (design review record, section 4): a delete and an
+    open of another set may meet on the last free CAM entry with either
+    outcome, as the specification now allows, and no test forces it; a
+    transmit load that mixes exchanges that read ahead with one long
+    sequence is estimated to idle the MAC at every single-frame sequence.
+22. CI_TIME
