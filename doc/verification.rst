@@ -79,14 +79,17 @@ every feature and are not repeated in each row.
    * - Logins
      - ``top_login_commands``, ``top_login_remove``,
        ``top_reclaim_remove``, ``top_reclaim_relogin``,
-       ``top_reclaim_window``, ``top_r5_slot_reuse``,
-       ``top_r12_reclaim_idle``
+       ``top_reclaim_window``, ``top_reclaim_concurrent``,
+       ``top_reclaim_open_window``, ``top_reclaim_updates``,
+       ``top_r5_slot_reuse``, ``top_r12_reclaim_idle``
      - ``login_default``, ``login_small``, ``login_asap7``,
-       ``reclaim_*``
+       ``reclaim_*`` (``reclaim_stream`` for the pass bound)
    * - Exchange lookup
      - ``top_tag_full``, ``top_r1_stale_writeback``,
-       ``top_r6_tag_forwarding``, ``top_r9_oxid_reuse``
-     - ``lookup_*``
+       ``top_r6_tag_forwarding``, ``top_r9_oxid_reuse``,
+       ``top_lookup_stall_delete``
+     - ``lookup_*`` (stalled end passes, back-to-back updates, a close
+       before a reopen)
    * - Sequences
      - ``top_duplicates``, ``top_seqcnt_wrap``, ``top_offset_modes``,
        ``top_random_reverse``, ``top_limits``, ``top_seq_rules``,
@@ -105,10 +108,13 @@ every feature and are not repeated in each row.
      - ``top_timeout_policies``, ``top_timeout_edge``,
        ``top_timeout_tick1``, ``top_timeout_tick_max``,
        ``top_timeout_wrap``, ``top_timeout_full_slot``,
-       ``top_timeout_held``, ``top_r4_held_bound``
-     - ``timer_*``, ``tracker_timer``
+       ``top_timeout_held``, ``top_timeout_bound``,
+       ``top_timeout_discarding``, ``top_r4_held_bound``
+     - ``timer_*`` (``timer_bound_p1`` to ``timer_bound_p64`` for the
+       bound), ``tracker_timer``
    * - Abort
-     - ``top_abort``, ``top_timeout_abort_close``,
+     - ``top_abort``, ``top_timeout_abort_close``, ``top_aborted_highest``,
+       ``top_aborted_discarding``, ``top_abort_terminate``,
        ``top_wide_c1_abts_discarding``, ``top_wide_c2_aborted_highest``
      - ``tracker_directed``
    * - Termination
@@ -117,12 +123,15 @@ every feature and are not repeated in each row.
      - ``tracker_timer``, ``reclaim_*``
    * - Placement
      - ``top_fill_bytes``, ``top_page_shift``, ``top_axi_errors``,
-       ``top_backpressure``, ``top_r8_axi_headroom``
-     - ``place_*``, ``axi_manager*``
+       ``top_backpressure``, ``top_r8_axi_headroom``,
+       ``top_write_error_sequence``, ``top_write_error_results``,
+       ``top_write_error_exchanges``
+     - ``place_*`` (``place_seq_errors``, ``place_ring_errors`` and
+       ``place_empty_errors`` for write errors), ``axi_manager*``
    * - Host rings
      - ``top_commands``, ``top_cmd_precedence``, ``top_c2_command_reuse``,
        ``top_ring_full``, ``top_cpl_ring_full``
-     - ``host_queues*``
+     - ``host_queues*`` (``host_queues_rate`` for the intake rate)
    * - Registers
      - ``top_registers``, ``top_reg_details``, ``top_drop_precedence``
      - ``host_regs*``, ``host_header``
@@ -143,8 +152,10 @@ every feature and are not repeated in each row.
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
        fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
        latency and errors, abort, close, termination, reset, command errors,
-       rate, random)
-     - ``tx_*``, ``tracker_transmit``
+       rate, random), ``top_tx_rate_short``, ``top_tx_abort_terminate``,
+       ``top_tx_start_open_receive``
+     - ``tx_*`` (``tx_read_ahead*``, ``tx_start_order`` and
+       ``tx_start_contexts`` for the read ahead), ``tracker_transmit``
    * - RAM, FIFO and clock-gate wrappers
      -
      - ``common_*``, the ``_asap7`` unit tests
@@ -362,9 +373,10 @@ statement, and excluding it also removes the lines that the statement spans.
 
 The figures below were measured with ``make coverage`` on the RTL of this
 release before its last changes: the command intake, the late arms of the
-timer wheel, the hold of key lookups behind a close, and the sequence
-tracker's changes to the drop precedence, the login counters, the timeout of a
-discarding sequence and the highest SEQ_CNT. The run has not been repeated
+timer wheel, the hold of key lookups behind a close, the sequence tracker's
+changes to the drop precedence, the login counters, the timeout of a
+discarding sequence and the highest SEQ_CNT, the start order and start check
+of the transmit side, and the write errors of strobe-free bursts. The run has not been repeated
 since. All 250 tests of that time ran, 9 of them on the expected-failure
 lists, and every test left its data. The run took 36 minutes with three jobs
 on a machine shared with other work.
