@@ -150,14 +150,14 @@ otherwise. Targets are those of the interface specification, section 15.
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9969 while they drained | `make test-top_timeout_full_slot` |
 | Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
-| Tests | | 235 pass, 1 known failure (`top_reclaim_window`) | `make test` |
+| Tests | | 267 pass, 4 known failures (`top_tx_rate_short`, `top_aborted_highest`, `top_aborted_discarding`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
-| Formal proofs | proved, no bounded-only result | 18 SymbiYosys jobs pass (complete proofs and covers), 58 s in the CI run | `make formal` |
+| Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers), 81 s in the CI run | `make formal` |
 | Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, on the RTL before the last changes of this release (known issue 18) | `make coverage` |
-| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 16 min 35 s, over the aim (known issue 23) | `.ci/run` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 22 min 36 s with a synthesis run on the same machine for its first 20 minutes, over the aim (known issue 22) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error (not run again this release) | `make model` |
 | Murphi context pipeline model | no error | 5,682,349 states, no error (not run again this release) | `make model` |
-| Clock on ASAP7 | 320 MHz | every endpoint meets 3.125 ns before placement, worst 3,033 ps; 85 tracker endpoints over the 2.6 ns aim, on the RTL before this release (known issue 4) | `make synth` |
+| Clock on ASAP7 | 320 MHz | one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim; every other unit meets the period (known issue 4) | `make synth` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -166,34 +166,39 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
-The run below was made on the RTL as it stood before the changes of this
-release, so none of them is in these figures (known issue 4). The row of other
-endpoints is one endpoint that the report script could not assign to a unit.
+The run below was made on the RTL of this release before its last two RTL
+changes (the start order of the transmit command queue and the strobe flag of
+the placement's burst table), which were not synthesized again. The rows of
+other endpoints are endpoints that the report script could not assign to a
+unit.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
-| RX ingress | 9,433 | 6,859 | 1,916 | 2 | 1,131 | 2,448 | 0 | 0 |
-| Login table | 88,489 | 15,751 | 10,404 | 14 | 1,637 | 10,986 | 0 | 0 |
-| Exchange lookup | 40,406 | 28,789 | 5,032 | 7 | 1,290 | 5,315 | 0 | 0 |
-| Sequence tracker | 130,253 | 111,242 | 10,290 | 56 | 3,033 | 19,058 | 0 | 85 |
-| Placement engine | 54,780 | 38,175 | 8,869 | 16 | 1,359 | 9,835 | 0 | 0 |
+| RX ingress | 9,433 | 6,852 | 1,916 | 2 | 1,144 | 2,448 | 0 | 0 |
+| Login table | 100,742 | 16,868 | 10,404 | 14 | 2,116 | 10,986 | 0 | 0 |
+| Exchange lookup | 40,141 | 28,741 | 5,018 | 7 | 1,386 | 5,301 | 0 | 0 |
+| Sequence tracker | 135,525 | 115,659 | 10,425 | 40 | 3,155 | 19,097 | 1 | 87 |
+| Placement engine | 54,957 | 41,209 | 8,946 | 16 | 1,463 | 9,899 | 0 | 0 |
 | AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
-| Host queues | 19,886 | 2,792 | 3,711 | 0 | 1,453 | 3,739 | 0 | 0 |
-| Registers | 7,203 | 996 | 1,135 | 0 | 1,308 | 1,134 | 0 | 0 |
-| Timer wheel | 14,460 | 7,774 | 1,239 | 4 | 1,290 | 2,295 | 0 | 0 |
-| Timer tick | 0 | 0 | 0 | 0 | 602 | 25 | 0 | 0 |
-| Login reclaim | 3,050 | 2,127 | 441 | 5 | 1,221 | 651 | 0 | 0 |
-| Transmit sequencer | 200,500 | 34,101 | 25,914 | 4 | 1,696 | 27,473 | 0 | 0 |
-| Top and clock gates | 4,017 | 516 | 555 | 0 | 1,329 | 11 | 0 | 0 |
-| Top-level ports | 0 | 0 | 0 | 0 | 1,094 | 947 | 0 | 0 |
-| Other endpoints (_6001_) | 0 | 0 | 0 | 0 | 968 | 1 | 0 | 0 |
-| Whole block | 581,682 | 250,325 | 70,966 | 108 | 3,033 | 85,378 | 0 | 85 |
+| Host queues | 9,087 | 2,726 | 1,683 | 19 | 1,708 | 2,376 | 0 | 0 |
+| Registers | 7,112 | 987 | 1,135 | 0 | 1,520 | 1,134 | 0 | 0 |
+| Timer wheel | 14,955 | 7,858 | 1,368 | 4 | 1,338 | 2,424 | 0 | 0 |
+| Timer tick | 0 | 0 | 0 | 0 | 617 | 25 | 0 | 0 |
+| Login reclaim | 9,798 | 2,810 | 402 | 5 | 1,400 | 824 | 0 | 0 |
+| Transmit sequencer | 225,738 | 36,667 | 27,182 | 4 | 1,942 | 28,240 | 0 | 0 |
+| Top and clock gates | 1,678 | 244 | 268 | 0 | 1,583 | 11 | 0 | 0 |
+| Top-level ports | 0 | 0 | 0 | 0 | 1,086 | 947 | 0 | 0 |
+| Other endpoints (_2772_) | 0 | 0 | 0 | 0 | 432 | 1 | 0 | 0 |
+| Other endpoints (_2771_) | 0 | 0 | 0 | 0 | 1,359 | 1 | 0 | 0 |
+| Other endpoints (_2770_) | 0 | 0 | 0 | 0 | 1,394 | 1 | 0 | 0 |
+| Whole block | 618,371 | 261,824 | 70,207 | 111 | 3,155 | 85,175 | 1 | 87 |
 
-Area includes the macros: 15 fakeram7_2048x39, 36 fakeram7_256x256, 40
-fakeram7_256x32, 7 fakeram7_64x256, 6 fakeram7_128x64 and 4
-fakeram7_256x34. Synthesis of the whole block takes about 50 minutes on this
-machine, most of it in ABC on the per-login sequence counters and the
-transmit sequence contexts.
+Area includes the macros: 16 fakeram7_2048x39, 40 fakeram7_256x256, 20
+fakeram7_256x32, 19 fakeram7_64x28, 7 fakeram7_64x256, 5 fakeram7_128x64 and
+4 fakeram7_256x34, counted in the netlist (the report's list of macros leaves
+out the fakeram7_64x28 of the host queues). Synthesis of the whole block took
+76 minutes on this machine while other work ran, most of it in ABC on the
+per-login sequence counters and the transmit sequence contexts.
 
 ## Known issues
 
@@ -224,14 +229,17 @@ their reasons.
    places are freed only behind the frame read ahead. The transmit model
    checks ring order only at the 48-place bound, and no longer checks the 16
    slots or round-robin interleaving.
-4. Timing before placement (`make synth`): every endpoint meets the 3.125 ns
-   period at the slow corner, but 85 endpoints of the sequence tracker arrive
-   after the 2.6 ns aim, the worst at 3,033 ps (2,919 ps in an earlier run of
-   nearly the same RTL): the decide stage, fed by the operand refresh and the
-   forwarding from the write stage, computes the whole end pass in one cycle.
-   This run was made on the RTL before this release's changes, which were not
-   synthesized as a whole. No layout has been made, so wire delay and the
-   buffering of high-fanout nets are not in these figures.
+4. Timing before placement (`make synth`): one endpoint of the sequence
+   tracker misses the 3.125 ns period at the slow corner by 30 ps (3,155 ps,
+   from the write stage's delete index through the operand refresh and the
+   end pass of the decide stage to the held ESB register), and 87 tracker
+   endpoints arrive after the 2.6 ns aim. The RTL before this release met the
+   period at 3,033 ps (2,919 ps in an earlier run), and this release added
+   the generation compare and the highest SEQ_CNT anchor to that stage. The
+   decide stage computes the whole end pass in one cycle and is not split
+   into pipelined steps; that split is the fix, and it was not made. The last
+   two RTL changes were not synthesized. No layout has been made, so wire
+   delay and the buffering of high-fanout nets are not in these figures.
 5. `make pnr` has not been run, so there is no routed layout, hold figure or
    gate-level test of the synthesized netlist.
 6. The transmit fields take the ESB row to 473 bits, which the RAM wrapper
@@ -239,7 +247,7 @@ their reasons.
    fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to 166 bits
    for the highest SEQ_CNT anchor. The command entry buffer adds 19
    fakeram7_64x28 macros to the host queues.
-7. The transmit sequencer maps to about 200,000 cells, 25,900 of them flops
+7. The transmit sequencer maps to 225,738 cells, 27,182 of them flops
    (`make synth`), most of them the 48 sequence contexts in flops.
 8. Frames held until their CRC result and longer than about 30 beats miss the
    40-cycle latency target (89 cycles measured), as the specification states.
@@ -300,4 +308,11 @@ their reasons.
     outcome, as the specification now allows, and no test forces it; a
     transmit load that mixes exchanges that read ahead with one long
     sequence is estimated to idle the MAC at every single-frame sequence.
-22. CI_TIME
+22. `.ci/run` took 22 min 36 s on a clean clone with 8 cores, over the
+    ten-minute aim, while a synthesis run used four cores for its first 20
+    minutes. Lint and the tests took about 14 minutes of it, the mutants
+    about 7 and the proofs 1.5. The slowest models and tests now start first,
+    the quick unit models build without optimization and the sequence
+    tracker's at -O1, and the AXI memory model writes its ports only on a
+    change (a fifth less simulation time on idle cycles), but the run was
+    not measured on an idle machine.
