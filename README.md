@@ -213,7 +213,10 @@ their reasons.
    SEQ_CNT of `ABORTED` misses the SEQ_CNTs that sequence received after the
    last ESB write (0003 instead of 001E, and 0003 instead of 000A). Reading
    that record on the frame's path would be a fourth context access. The
-   placed bytes and every other entry are correct.
+   placed bytes and every other entry are correct. `make wide-long` (seed 12)
+   ends with two more `ABORTED` entries whose highest SEQ_CNT is below the
+   model's (0000 instead of 0003 and 0004); they were not traced, so they may
+   be this case or another.
 2. `top_tx_rate_short`: single-frame 128-byte transmit sequences on 16
    exchanges with 128-cycle payload reads reach 0.8232 transfers per cycle at
    the top level (0.7175 unaligned, 0.8288 on 64 exchanges), against one. The
