@@ -1784,6 +1784,13 @@ static int discard_exchange_frame(int id, ref_verdict_t *v) {
   return finish_drop(v, REF_DROP_DISCARD);
 }
 
+/* The frame whose loss discarded the exchange: counted as received, so the
+ * highest SEQ_CNT of ABORTED includes it */
+static int discarded_by_frame(int id, ref_verdict_t *v) {
+  advance(&exchs[id], win.hdr.seq_cnt);
+  return discard_exchange_frame(id, v);
+}
+
 /* Sequence rules for a frame of exchange id; the frame is the one in win */
 static int sequence_frame(int id, const uint8_t *payload, unsigned length,
                           int opens_exchange, ref_verdict_t *v) {
@@ -1822,7 +1829,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
       ended_parked = s->parked;
       end_by_start(id, s, (uint16_t)(cnt - 1));
       ended_open = 1;
-      if (!exch_active(e)) return discard_exchange_frame(id, v);
+      if (!exch_active(e)) return discarded_by_frame(id, v);
       s = NULL;
       restart = 1;
     } else if (s->discarding) {
@@ -1830,10 +1837,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     } else if (cnt != s->exp_cnt) {
       l = loss_of(REF_LOSS_GAP, s, s->exp_cnt, (uint16_t)(cnt - 1), 1);
       loss_found(id, s, &l);
-      if (!exch_active(e)) {
-        advance(e, cnt);
-        return discard_exchange_frame(id, v);
-      }
+      if (!exch_active(e)) return discarded_by_frame(id, v);
       if (s->discarding) return discard_frame(id, s, v);
       gap = 1;
     }
@@ -1876,7 +1880,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
         ended_parked = open->parked;
         end_by_start(id, open, (uint16_t)(split - 1));
         ended_open = 1;
-        if (!exch_active(e)) return discard_exchange_frame(id, v);
+        if (!exch_active(e)) return discarded_by_frame(id, v);
         if (!sof && !refused_match) {
           l = loss_of(REF_LOSS_FIRST_MISSING, NULL, split, (uint16_t)(cnt - 1),
                       1);
@@ -1888,8 +1892,10 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
       }
     }
 
-    /* gaps against the exchange's next SEQ_CNT, before the limits */
-    if (!restart && !ended_open && ci && cnt != first) {
+    /* gaps against the exchange's next SEQ_CNT, before the limits; an
+     * unflagged frame at the next SEQ_CNT reports an empty range */
+    if (!restart && !ended_open && ci &&
+        (cnt != first || (!sof && !refused_match))) {
       if (sof) {
         seq_t *youngest = youngest_open(e);
         if (youngest != NULL) {
@@ -1908,7 +1914,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
         loss_entry(id, &l);
         reported = 1;
       }
-      if (!exch_active(e)) return discard_exchange_frame(id, v);
+      if (!exch_active(e)) return discarded_by_frame(id, v);
     }
 
     /* limits; a refused sequence is a loss reported once */
@@ -1918,13 +1924,21 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
                     (int)LP_CONCURRENT(p) ||
                 open_sequences + w->lifted_total >= (int)seq_count;
 
-    /* Discard Exchange after first frames missing: a sequence that can open
-     * opens with the loss and is discarded at once (SEQ_DISCARDED, below);
-     * one that cannot open leaves the exchange discarding, with no more
-     * reports */
-    if (reported && e->policy == REF_POLICY_DISCARD_EXCH && limit_hit) {
+    /* Discard Exchange after first frames missing, in either SEQ_CNT mode: a
+     * sequence that can open opens with the loss and is discarded at once
+     * (SEQ_DISCARDED, below); one that cannot open reports its loss, leaves
+     * the exchange discarding and writes no LIMIT */
+    if (e->policy == REF_POLICY_DISCARD_EXCH && limit_hit && !sof &&
+        !refused_match) {
+      if (!reported) {
+        l = loss_of(REF_LOSS_FIRST_MISSING, NULL, first, (uint16_t)(cnt - 1),
+                    cnt != first);
+        l.seq_id = h->seq_id;
+        l.seq_id_care = 1;
+        loss_entry(id, &l);
+      }
       discard_exchange(id);
-      return discard_exchange_frame(id, v);
+      return discarded_by_frame(id, v);
     }
     if (limit_hit) {
       if (!(e->refused_valid && e->refused_seq_id == h->seq_id)) {
@@ -1975,10 +1989,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
       l = loss_of(REF_LOSS_GAP, s, first, (uint16_t)(cnt - 1), 1);
       loss_found(id, s, &l);
     }
-    if (!exch_active(e)) {
-      advance(e, cnt);
-      return discard_exchange_frame(id, v);
-    }
+    if (!exch_active(e)) return discarded_by_frame(id, v);
     if (s->discarding) {
       int result = discard_frame(id, s, v);
       if (s->used) s->parked = ended_open;

@@ -269,6 +269,14 @@ class TxRecord;
   longint        last_cycle;
 endclass
 
+// Transmit frame kept from the model while TxSink holds it
+class TxHeldFrame;
+  bit           [31:0] words  [6];
+  bit           [10:0] flags;
+  bit                  sof;
+  byte unsigned        payload[$];
+endclass
+
 // Sampled from the top module at every rising edge; the MAC takes a
 // transfer whenever m_tx_ready is high, and m_tx_ready follows ready_percent.
 class TxSink;
@@ -294,20 +302,45 @@ class TxSink;
     log.delete();
   endfunction
 
-  static function void complete();
-    int beats = (payload.size() + 31) / 32;
+  // A test that learns the order of a transmit end and a received frame from
+  // the block sets hold_model, so frames reach the model at release_model.
+  static bit         hold_model;
+  static TxHeldFrame held       [$];
+
+  static function void model_frame(bit [31:0] words[6], bit [10:0] flags, bit sof,
+                                   byte unsigned bytes[$]);
+    int beats = (bytes.size() + 31) / 32;
     for (int beat = 0; beat < beats; beat++) begin
       bit [255:0] data = '0;
-      for (int i = 0; i < 32 && beat * 32 + i < payload.size(); i++)
-      data[8*i+:8] = payload[beat*32+i];
+      for (int i = 0; i < 32 && beat * 32 + i < bytes.size(); i++) data[8*i+:8] = bytes[beat*32+i];
       ref_dpi_stage_beat(beat, data);
     end
-    tb_sb_tx_frame(
-        int'(header_words[0][31:24]), int'(header_words[0][23:0]), int'(header_words[1][31:24]),
-        int'(header_words[1][23:0]), int'(header_words[2][31:24]), int'(header_words[2][23:0]),
-        int'(header_words[3][31:24]), int'(header_words[3][23:16]), int'(header_words[3][15:0]),
-        int'(header_words[4][31:16]), int'(header_words[4][15:0]), int'(header_words[5]),
-        int'(header_flags), int'(header_sof), payload.size());
+    tb_sb_tx_frame(int'(words[0][31:24]), int'(words[0][23:0]), int'(words[1][31:24]),
+                   int'(words[1][23:0]), int'(words[2][31:24]), int'(words[2][23:0]),
+                   int'(words[3][31:24]), int'(words[3][23:16]), int'(words[3][15:0]),
+                   int'(words[4][31:16]), int'(words[4][15:0]), int'(words[5]), int'(flags),
+                   int'(sof), bytes.size());
+  endfunction
+
+  static function void release_model();
+    hold_model = 1'b0;
+    while (held.size() != 0) begin
+      TxHeldFrame h = held.pop_front();
+      model_frame(h.words, h.flags, h.sof, h.payload);
+    end
+  endfunction
+
+  static function void complete();
+    if (hold_model) begin
+      TxHeldFrame h = new();
+      h.words = header_words;
+      h.flags = header_flags;
+      h.sof = header_sof;
+      h.payload = payload;
+      held.push_back(h);
+    end else begin
+      model_frame(header_words, header_flags, header_sof, payload);
+    end
     current.length = payload.size();
     current.last_cycle = TbStats::cycle;
     if (keep_log) log.push_back(current);
