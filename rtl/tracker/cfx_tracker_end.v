@@ -526,11 +526,14 @@ module cfx_tracker_end (
               other_open = held_plan[`CFX_PLAN_SLOT] ? slot0[`CFX_SQ_OPEN] : slot1[`CFX_SQ_OPEN];
               if (flags[`CFX_FLAG_END_SEQ]) begin
                 // ---- sequence complete
+                // OLDER holds only while both places are open, and a
+                // sequence that opens in this frame is the younger one.
                 if (ssb[`CFX_SSB_DISCARDING]) begin
                   seq_discarded = 1'b1;
                   put(`CFX_REC_RESULT, discard_entry(entry_base, seq_id));
                 end else if (!ssb[`CFX_SSB_LOSS] && policy == `CFX_POLICY_DISCARD_EXCH && other_open &&
-                           (esb[`CFX_ESB_OLDER] != held_plan[`CFX_PLAN_SLOT])) begin
+                           (held_plan[`CFX_PLAN_NEW_SEQ] ||
+                            esb[`CFX_ESB_OLDER] != held_plan[`CFX_PLAN_SLOT])) begin
                   seq_ends                    = 1'b1;
                   esb[`CFX_ESB_HELD_VALID]    = 1'b1;
                   esb[`CFX_ESB_HELD_SEQ_ID]   = seq_id;

@@ -270,5 +270,6 @@ function automatic void fail(string message);
   `include "tracker_tests.svh"
   `include "tracker_park_tests.svh"
   `include "tracker_tx_tests.svh"
+  `include "tracker_report_tests.svh"
 
 endmodule

@@ -2047,6 +2047,7 @@ initial begin
     test_reclaim_window(1'b0);
     for (int offset = 0; offset <= 6; offset++) test_relogin_count(offset);
   end
+  if (only == "all" || only == "full" || only == "report") run_report_tests();
   if (only == "all" || only == "transmit") begin
     run_tx_tests();
     $display("  longest wait of a transmit request: %0d cycles", tx_wait_max);

@@ -17,7 +17,7 @@ tracker_full_SOURCES := $(tracker_SOURCES)
 tracker_full_FLAGS   := -Idv/unit/tracker -GEXCH_LOG2=12 -GLOGIN_LOG2=9
 
 TESTS += tracker_directed tracker_timer tracker_wrap tracker_random tracker_random_seed2 tracker_reference \
-         tracker_reference_seed3 tracker_full tracker_park tracker_transmit
+         tracker_reference_seed3 tracker_full tracker_park tracker_transmit tracker_report
 
 tracker_directed_MODEL := tracker
 tracker_directed_ARGS  := +test=directed
@@ -32,6 +32,12 @@ tracker_timer_ARGS  := +test=timer
 
 tracker_wrap_MODEL := tracker
 tracker_wrap_ARGS  := +test=wrap
+
+# Delivery order, the highest SEQ_CNT of ABORTED, first frames missing at
+# the limit, the initiative of a rejected end frame and an ABTS whose login
+# goes stale in its window
+tracker_report_MODEL := tracker
+tracker_report_ARGS  := +test=report
 
 # Transmit start, end and stop decisions
 tracker_transmit_MODEL := tracker

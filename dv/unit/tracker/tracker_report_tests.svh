@@ -1,0 +1,182 @@
+// ============================================================================
+// tracker_report_tests.svh : delivery order, ABORTED and initiative tests
+// ============================================================================
+
+// ---- Collected results ----------------------------------------------------------------------
+// Each step is read as a list of entries, and a check looks for the entries
+// it names, so entries it does not name are left unchecked.
+bit [255:0] seen_events[$];
+int         seen_drops [$];
+int         seen_writes;
+int         seen_deletes;
+
+task automatic gather();
+  wait_idle();
+  seen_events.delete();
+  seen_drops.delete();
+  seen_writes = 0;
+  foreach (plop_log[i]) begin
+    if (plop_log[i][`CFX_PLOP_KIND] == `CFX_PL_EVENT) seen_events.push_back(plop_log[i][`CFX_PLOP_EVENT]);
+    if (plop_log[i][`CFX_PLOP_KIND] == `CFX_PL_VERDICT && plop_log[i][`CFX_PLOP_WRITE]) seen_writes++;
+  end
+  foreach (drop_log[i]) seen_drops.push_back(drop_log[i]);
+  seen_deletes = delete_log.size();
+  plop_log.delete();
+  drop_log.delete();
+  commit_log.delete();
+  delete_log.delete();
+  free_log.delete();
+  map_log.delete();
+endtask
+
+function automatic int find_event(int kind, int seq_id = ANY, int from = 0);
+  for (int i = from; i < seen_events.size(); i++)
+    if (seen_events[i][`CFX_CPL_TYPE] == 8'(kind) &&
+        (seq_id == ANY || seen_events[i][`CFX_CPL_SEQ_ID] == 8'(seq_id)))
+      return i;
+  return -1;
+endfunction
+
+// Index of the entry found, -1 when it is missing
+function automatic int want_event(string what, int kind, int seq_id = ANY, int reason = ANY,
+                                  int first = ANY, int last = ANY, int after = -1);
+  int i;
+  checks++;
+  i = find_event(kind, seq_id, after + 1);
+  if (i < 0) begin
+    fail($sformatf("%s: no entry of type %02h for SEQ_ID %0d", what, kind, seq_id));
+    return -1;
+  end
+  if ((reason != ANY && seen_events[i][`CFX_CPL_REASON] != 8'(reason)) ||
+      (first != ANY && seen_events[i][`CFX_CPL_SEQ_CNT_FIRST] != 16'(first)) ||
+      (last != ANY && seen_events[i][`CFX_CPL_SEQ_CNT_LAST] != 16'(last)))
+    fail($sformatf(
+         "%s: entry %02h reason %0d SEQ_CNT %04h..%04h, expected reason %0d SEQ_CNT %04h..%04h",
+         what,
+         kind,
+         seen_events[i][`CFX_CPL_REASON],
+         seen_events[i][`CFX_CPL_SEQ_CNT_FIRST],
+         seen_events[i][`CFX_CPL_SEQ_CNT_LAST],
+         reason,
+         16'(first),
+         16'(last)
+         ));
+  return i;
+endfunction
+
+function automatic void want_none(string what, int kind, int seq_id = ANY);
+  checks++;
+  if (find_event(kind, seq_id) >= 0)
+    fail($sformatf("%s: unexpected entry of type %02h for SEQ_ID %0d", what, kind, seq_id));
+endfunction
+
+function automatic void want_drops(string what, int reasons[$]);
+  checks++;
+  if (seen_drops.size() != reasons.size()) begin
+    fail($sformatf("%s: %0d frame outcomes, expected %0d", what, seen_drops.size(),
+                   reasons.size()));
+    return;
+  end
+  foreach (reasons[i])
+    if (seen_drops[i] != reasons[i])
+      fail($sformatf("%s: frame %0d outcome %0d, expected %0d", what, i, seen_drops[i], reasons[i]));
+endfunction
+
+function automatic frame_t abts_frame(bit [15:0] ox_id, int rx_id, int length = 0);
+  frame_t f;
+  f = data_frame(SID_A, ox_id, 8'd0, 0, length);
+  f.cls = `CFX_CLASS_ABTS;
+  f.rx_id = 16'(rx_id);
+  f.rel_off = 1'b0;
+  return f;
+endfunction
+
+// SSB of the last arm request since the log was last emptied
+function automatic int last_arm();
+  int ssb;
+  ssb = -1;
+  foreach (wheel_log[i]) if (wheel_log[i].set) ssb = wheel_log[i].ssb;
+  wheel_log.delete();
+  return ssb;
+endfunction
+
+task automatic report_end(int esb);
+  host_op(`CFX_CMD_CLOSE_EXCHANGE, esb, 32'h7700 + esb);
+  gather();
+  wheel_log.delete();
+  manual_time = 1'b0;
+  expect_wheel_empty();
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+  end_test();
+endtask
+
+// ---- Held delivery of a sequence that opens and completes in one frame ------------------------
+// Discard Exchange: B opens, A opens, B completes and is delivered, then C
+// is a single frame while A is open. C is younger than A, so it is held
+// until A is delivered and discarded when A is lost (0 A completes, 1 A
+// loses a frame, 2 A times out).
+task automatic test_held_single_frame(bit last_seq, int older_end);
+  int esb;
+  int ssb_a;
+  int i;
+  frame_t f;
+  bit [15:0] ox_id;
+  ox_id = 16'h4100 + 16'(older_end) + (last_seq ? 16'h10 : 16'h0);
+  begin_test($sformatf("held single-frame sequence, last %0d, older end %0d", last_seq, older_end));
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b0, E_D_TOV));
+  open_exchange(esb, ox_id, `CFX_POLICY_DISCARD_EXCH);
+  gather();
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 0, 0, 1, 0)));
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd1, 0, 8, 1, 0)));
+  wait_idle();
+  ssb_a = last_arm();
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 1, 1, 0, 1)));
+  gather();
+  void'(want_event("B completes before A", `CFX_CPL_SEQ_DELIVERED, 2, ANY, 0, 1));
+
+  f = seq_frame(SID_A, ox_id, esb, 8'd3, 0, 16, 1, 1);
+  f.last_seq = last_seq;
+  void'(send(f));
+  gather();
+  want_drops("C", '{0});
+  want_none("C completes while A is open", `CFX_CPL_SEQ_DELIVERED, 3);
+  want_none("C completes while A is open", `CFX_CPL_SEQ_DISCARDED, 3);
+  if (seen_deletes != int'(last_seq))
+    fail($sformatf("C with last sequence %0d: %0d tag deletes", last_seq, seen_deletes));
+
+  case (older_end)
+    0: begin
+      void'(send(seq_frame(SID_A, ox_id, esb, 8'd1, 1, 9, 0, 1)));
+      gather();
+      i = want_event("A completes", `CFX_CPL_SEQ_DELIVERED, 1, ANY, 0, 1);
+      void'(want_event("C after A", `CFX_CPL_SEQ_DELIVERED, 3, ANY, 0, 0, i));
+    end
+    1: begin
+      void'(send(seq_frame(SID_A, ox_id, esb, 8'd1, 2, 10, 0, 1)));
+      gather();
+      void'(want_event("A loses SEQ_CNT 1", `CFX_CPL_LOSS, 1, `CFX_LOSS_GAP, 1, 1));
+      i = want_event("A loses SEQ_CNT 1", `CFX_CPL_SEQ_DISCARDED, 1);
+      void'(want_event("C with A", `CFX_CPL_SEQ_DISCARDED, 3, ANY, ANY, ANY, i));
+      want_none("C with A", `CFX_CPL_SEQ_DELIVERED, 3);
+    end
+    default: begin
+      manual_now = 16'(T_OPEN + E_D_TOV + 1);
+      send_check(ssb_a, SLOT_OPEN);
+      gather();
+      void'(want_event("A times out", `CFX_CPL_LOSS, 1, `CFX_LOSS_TIMEOUT));
+      i = want_event("A times out", `CFX_CPL_SEQ_DISCARDED, 1);
+      void'(want_event("C with A", `CFX_CPL_SEQ_DISCARDED, 3, ANY, ANY, ANY, i));
+      want_none("C with A", `CFX_CPL_SEQ_DELIVERED, 3);
+    end
+  endcase
+  report_end(esb);
+endtask
+
+task automatic run_report_tests();
+  test_held_single_frame(1'b0, 0);
+  test_held_single_frame(1'b0, 1);
+  test_held_single_frame(1'b0, 2);
+  test_held_single_frame(1'b1, 2);
+endtask
