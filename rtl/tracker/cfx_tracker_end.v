@@ -359,10 +359,12 @@ module cfx_tracker_end (
           end else if (held_plan[`CFX_PLAN_LIMIT]) begin
             // ---- refused at a limit: reported once, a loss under the policy
             reason = `CFX_DROP_LIMIT;
-            // first frames missing after a gap in continuously increasing
-            // mode are reported before the limit check
-            missing_first = held_plan[`CFX_PLAN_LOSS] && !held_plan[`CFX_PLAN_PRE_LOSS] && esb[`CFX_ESB_SEQCNT_CI] &&
-                          !flags[`CFX_FLAG_SOF_INIT] && held_plan[`CFX_PLAN_LOSS_FIRST] != seq_cnt;
+            // First frames missing are reported before the limit check in
+            // continuously increasing mode, an empty range included, and
+            // under Discard Exchange, where the loss discards the exchange.
+            missing_first = held_plan[`CFX_PLAN_LOSS] && !held_plan[`CFX_PLAN_PRE_LOSS] &&
+                            !flags[`CFX_FLAG_SOF_INIT] &&
+                            (esb[`CFX_ESB_SEQCNT_CI] || policy == `CFX_POLICY_DISCARD_EXCH);
             if (missing_first)
               put(`CFX_REC_CHARGE_LOSS, loss_entry(
                   entry_base,

@@ -174,9 +174,49 @@ task automatic test_held_single_frame(bit last_seq, int older_end);
   report_end(esb);
 endtask
 
+// ---- First frames missing against the limit --------------------------------------------------
+// CONCURRENT_SEQ 1, held by a sequence of another exchange. Exchange X gets
+// an unflagged frame of a new SEQ_ID: in normal mode at SEQ_CNT 1 (first
+// frames 0 to 0 missing), in continuously increasing mode at its next
+// SEQ_CNT 1 (an empty range, written 1 to 0). The FIRST_MISSING loss comes
+// before the limit outcome; under Discard Exchange it discards the exchange
+// and no LIMIT is written.
+task automatic test_first_missing_limit(bit ci, int policy);
+  int esb;
+  int other;
+  int loss;
+  bit [15:0] ox_id;
+  ox_id = 16'h4500 + (ci ? 16'h10 : 16'h0) + 16'(policy);
+  begin_test($sformatf("first frames missing at the limit, ci %0d, policy %0d", ci, policy));
+  install_login(SLOT_A, SID_A, make_param(2112, 1, 2, 7, 1'b0, ci));
+  open_exchange(esb, ox_id, policy);
+  open_exchange(other, ox_id + 16'h100, `CFX_POLICY_PROCESS);
+  void'(send(seq_frame(SID_A, ox_id + 16'h100, other, 8'd2, ci ? 1 : 0, 0, 1, 0)));
+  gather();
+  if (seq_count[SLOT_A] != 1) fail($sformatf("login count %0d, expected 1", seq_count[SLOT_A]));
+
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 1, 1, 0, 0)));
+  gather();
+  loss = want_event("unflagged opener", `CFX_CPL_LOSS, 2, `CFX_LOSS_FIRST_MISSING, ci ? 1 : 0, 0);
+  if (policy == `CFX_POLICY_DISCARD_EXCH) begin
+    want_none("unflagged opener, Discard Exchange", `CFX_CPL_LIMIT);
+    want_drops("unflagged opener, Discard Exchange", '{`CFX_DROP_DISCARD});
+    void'(send(seq_frame(SID_A, ox_id, esb, 8'd4, ci ? 2 : 0, 8, 1, 1)));
+    gather();
+    want_drops("next frame of the discarded exchange", '{`CFX_DROP_DISCARD});
+  end else begin
+    void'(want_event("unflagged opener", `CFX_CPL_LIMIT, 2, ANY, ANY, ANY, loss));
+    want_drops("unflagged opener", '{`CFX_DROP_LIMIT});
+  end
+  host_op(`CFX_CMD_CLOSE_EXCHANGE, other, 32'h7800);
+  report_end(esb);
+endtask
+
 task automatic run_report_tests();
   test_held_single_frame(1'b0, 0);
   test_held_single_frame(1'b0, 1);
   test_held_single_frame(1'b0, 2);
   test_held_single_frame(1'b1, 2);
+  test_first_missing_limit(1'b0, `CFX_POLICY_DISCARD_EXCH);
+  for (int p = 0; p < 3; p++) test_first_missing_limit(1'b1, p);
 endtask
