@@ -375,7 +375,9 @@ and an ABTS header pass that reads its exchange is preceded by one pass of
 the same kind issued in its place. The first pass takes the older open
 sequence's highest SEQ_CNT into the ESB (``CFX_ESB_HIGH_SEQ_CNT``, followed
 along a sequence's own SEQ_CNTs by ``CFX_SSB_LEADS``), so the ``ABORTED``
-entry counts every frame received. One timer check at a time is
+entry counts every frame received. With no sequence open, the first pass
+reads the unread record of slot 0 and the second pass that of slot 1 (see
+below). One timer check at a time is
 between its passes, and its second pass is issued once its first pass has left
 D with the exchange found in the SSB.
 
@@ -386,12 +388,26 @@ row). A frame that also writes the ESB sets the anchor to its own SEQ_CNT.
 While the ESB value still equals the anchor, the highest SEQ_CNT is the
 sequence's expected SEQ_CNT less one, so a sequence that runs on for more
 than half the counter range past a value that another event left in the ESB
-is never compared with it directly. A parked sequence's anchor is
-``PARK_EXPECTED - 1``. An open sequence that Discard Exchange closes without
-reading its SSB (the other open sequence of a frame or of a timeout that
-discards the exchange) leaves its SEQ_CNTs after the last ESB write out of
-the highest SEQ_CNT, because reading that row would be a fourth context
-access of the frame.
+is never compared with it directly. A frame that writes the ESB moves the
+value to its own SEQ_CNT when its sequence still holds the value at its
+anchor, and otherwise only when the frame is ahead of it, so of two leading
+sequences the one that ends last cannot lower it. A parked sequence's
+anchor is ``PARK_EXPECTED - 1``.
+
+An open sequence that Discard Exchange closes without reading its SSB (the
+other open sequence of a frame or of a timeout that discards the exchange,
+or both open sequences of a frame refused at a limit) holds SEQ_CNTs that
+reached only its SSB. Reading that row on the frame's path would be a
+fourth context access, so the row is read by the abort instead. The ended
+record keeps the SSB index, and the slot's bit of ``CFX_ESB_UNREAD`` (bits
+474:473) is set. The two passes of an ABTS or ``ABORT_EXCHANGE`` read those
+rows as they read open sequences, and fold a row only while its valid bit is
+set and it names the exchange. The SSB returns to the free list at the
+discard as before, so a row that another exchange took before the abort is
+skipped, and its SEQ_CNTs are then missing from ``ABORTED``. The free list
+hands indices out in the order they were returned, so this needs as many
+sequence openings as there were free SSBs at the discard. The abort clears
+both bits.
 
 A header pass waits at issue while the end pass of the frame before it, which
 moves the sequence pointers of the same exchange, is in E, S or D. A header
@@ -433,7 +449,7 @@ Transmit operations read the ESB at E, read no SSB and decide at D. They
 travel in the operation record with their request fields in the bits of the
 frame header, which no other field of a transmit operation uses. The ESB
 fields they keep are listed below, above the parked record's time (section
-3.11.1), and take the row to 473 bits.
+3.11.1). With ``CFX_ESB_UNREAD`` above them the row is 475 bits.
 
 .. list-table::
    :header-rows: 1
@@ -1208,7 +1224,7 @@ parked slot points to is never made.
      - ESB
      - the loss entry of a parked sequence takes ``PARK_EXPECTED``; a parked sequence is released with its SSB index returned to the free list, the login's counter decremented and the wheel disarmed at the slot's wheel slot
    * - ABTS, ``ABORT_EXCHANGE``
-     - ESB, the youngest SSB unless parked
+     - ESB, the youngest SSB unless parked, or with no sequence open the SSB of an unread record
      - ESB
      - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence; a parked sequence is released as at a close
    * - terminate

@@ -101,11 +101,15 @@
   endfunction
 
   // Releases the open sequence of one slot of esb, reporting it when asked.
+  // An unread one keeps its SSB index in the record.
   task automatic close_one;
     input which;
     input integer record_slot;
     input report;
+    input unread;
     reg [`CFX_SQ_W-1:0] slot_record;
+    reg [`CFX_SQ_W-1:0] ended_record;
+    reg [           1:0] unread_bits;
     begin
       slot_record = which ? esb[`CFX_ESB_SLOT1] : esb[`CFX_ESB_SLOT0];
       if (slot_record[`CFX_SQ_OPEN]) begin
@@ -114,8 +118,15 @@
         push_count = push_count + 2'd1;
         decrements = decrements + 2'd1;
         if (report) put(record_slot, discard_entry(entry_base, slot_record[`CFX_SQ_ID]));
-        if (which) esb[`CFX_ESB_SLOT1] = ended_slot(slot_record[`CFX_SQ_ID], 16'd0, `CFX_END_DISCARD);
-        else esb[`CFX_ESB_SLOT0] = ended_slot(slot_record[`CFX_SQ_ID], 16'd0, `CFX_END_DISCARD);
+        ended_record = ended_slot(slot_record[`CFX_SQ_ID], 16'd0, `CFX_END_DISCARD);
+        unread_bits = esb[`CFX_ESB_UNREAD];
+        if (unread) begin
+          ended_record[`CFX_SQ_SSB] = slot_record[`CFX_SQ_SSB];
+          unread_bits[which] = 1'b1;
+        end
+        esb[`CFX_ESB_UNREAD] = unread_bits;
+        if (which) esb[`CFX_ESB_SLOT1] = ended_record;
+        else esb[`CFX_ESB_SLOT0] = ended_record;
       end
     end
   endtask
@@ -123,19 +134,23 @@
   // Releases every open sequence and the held delivery of esb, counting the
   // login decrements; reports each one when asked, the older open
   // sequence first and the held one last. A skipped slot is released
-  // without a report.
+  // without a report. Under Discard Exchange every other slot is marked
+  // unread, because the operation did not read its SSB.
   task automatic close_sequences;
     input report;
     input skip_slot_valid;
     input skip_slot;
+    input mark;
     reg first;
     begin
       slot0 = esb[`CFX_ESB_SLOT0];
       slot1 = esb[`CFX_ESB_SLOT1];
       first = (slot0[`CFX_SQ_OPEN] && slot1[`CFX_SQ_OPEN]) ? esb[`CFX_ESB_OLDER] :
                                                                 slot1[`CFX_SQ_OPEN];
-      close_one(first, `CFX_REC_DISC_FIRST, report && !(skip_slot_valid && skip_slot == first));
-      close_one(!first, `CFX_REC_DISC_SECOND, report && !(skip_slot_valid && skip_slot == !first));
+      close_one(first, `CFX_REC_DISC_FIRST, report && !(skip_slot_valid && skip_slot == first),
+                mark && !(skip_slot_valid && skip_slot == first));
+      close_one(!first, `CFX_REC_DISC_SECOND, report && !(skip_slot_valid && skip_slot == !first),
+                mark && !(skip_slot_valid && skip_slot == !first));
       if (esb[`CFX_ESB_HELD_VALID]) begin
         decrements = decrements + 2'd1;
         if (report) put(`CFX_REC_DISC_HELD, discard_entry(entry_base, esb[`CFX_ESB_HELD_SEQ_ID]));
@@ -152,7 +167,7 @@
     input skip_slot;
     begin
       esb[`CFX_ESB_STATE] = `CFX_XS_DISCARDING;
-      close_sequences(1'b1, skip_slot_valid, skip_slot);
+      close_sequences(1'b1, skip_slot_valid, skip_slot, 1'b1);
     end
   endtask
 
@@ -195,7 +210,7 @@
       end else begin
         put(`CFX_REC_RESULT, discard_entry(entry_base, slot_record[`CFX_SQ_ID]));
       end
-      close_one(which, `CFX_REC_RESULT, 1'b0);
+      close_one(which, `CFX_REC_RESULT, 1'b0, 1'b0);
       if (which)
         esb[`CFX_ESB_SLOT1] = ended_slot(
           slot_record[`CFX_SQ_ID], lost_ssb[`CFX_SSB_EXPECTED], cause
@@ -227,6 +242,20 @@
     end
   endfunction
 
+  // An operand row counts toward the highest SEQ_CNT only while it still
+  // belongs to the exchange. The row of an unread sequence may have been
+  // taken by another exchange since its SSB returned to the free list.
+  function automatic row_counts;
+    input present;
+    input [`CFX_SSB_ROW_W-1:0] row;
+    input [`CFX_CPL_W-1:0] start;
+    reg [15:0] rx_id;
+    begin
+      rx_id = start[`CFX_CPL_RX_ID];
+      row_counts = present && row[`CFX_SSB_VALID] && row[`CFX_SSB_ESB] == rx_id[`CFX_ESB_W-1:0];
+    end
+  endfunction
+
   // ---- Abort --------------------------------------------------------------------------
   task automatic abort_exchange;
     input [7:0] kind;
@@ -236,8 +265,10 @@
       entry[`CFX_CPL_FLAG_SEQ_ID_VALID] = esb[`CFX_ESB_DELIV_VALID];
       entry[`CFX_CPL_SEQ_ID] = esb[`CFX_ESB_DELIV_SEQ_ID];
       entry[`CFX_CPL_SEQ_CNT_FIRST] = esb[`CFX_ESB_DELIV_NEXT];
-      entry[`CFX_CPL_SEQ_CNT_LAST] = has_ssb ? highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], ssb_row) :
-                                                 esb[`CFX_ESB_HIGH_SEQ_CNT];
+      if (row_counts(has_ssb, ssb_row, entry_base))
+        entry[`CFX_CPL_SEQ_CNT_LAST] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], ssb_row);
+      else entry[`CFX_CPL_SEQ_CNT_LAST] = esb[`CFX_ESB_HIGH_SEQ_CNT];
+      esb[`CFX_ESB_UNREAD] = 2'b00;
       // An active transmit sequence is stopped first, and the transmit end
       // writes the entry, taking its last SEQ_CNT from HIGH_SEQ_CNT.
       if (esb[`CFX_ESB_TX_ACTIVE]) begin
@@ -247,7 +278,7 @@
         put(`CFX_REC_EXCHANGE, entry);
       end
       delete_valid = (esb[`CFX_ESB_STATE] != `CFX_XS_ENDED) && (kind == `CFX_CPL_ABORTED);
-      close_sequences(1'b0, 1'b0, 1'b0);
+      close_sequences(1'b0, 1'b0, 1'b0, 1'b0);
       esb[`CFX_ESB_STATE] = (kind == `CFX_CPL_ABORTED) ? `CFX_XS_ABORTING : `CFX_XS_TERMINATED;
       esb_we = 1'b1;
     end

@@ -65,7 +65,11 @@
 `define CFX_ESB_TX_ACTIVE       463
 `define CFX_ESB_TX_WAIT         464
 `define CFX_ESB_TX_SEQ_ID       472:465
-`define CFX_ESB_ROW_W           473
+// A sequence that Discard Exchange closed without reading its SSB sets the
+// UNREAD bit of its slot, and its ended record keeps the SSB index, so that
+// an abort can still read the row for the highest SEQ_CNT.
+`define CFX_ESB_UNREAD          474:473
+`define CFX_ESB_ROW_W           475
 
 // Parked sequence record; shares bits with the held delivery, which exists
 // only under Discard Exchange, where nothing is parked

@@ -90,6 +90,7 @@ module cfx_tracker_end (
   reg [               1:0] decrements;
   reg                      abts_named;
   reg                      missing_first;
+  reg                      chained;
   reg [     `CFX_SQ_W-1:0] opened;
   reg [   `CFX_PLOP_W-1:0] verdict;
   reg [              15:0] charge_first;
@@ -177,6 +178,7 @@ module cfx_tracker_end (
     decrements        = 2'd0;
     abts_named        = 1'b0;
     missing_first     = 1'b0;
+    chained           = 1'b0;
     slot0             = held_esb[`CFX_ESB_SLOT0];
     slot1             = held_esb[`CFX_ESB_SLOT1];
 
@@ -347,6 +349,10 @@ module cfx_tracker_end (
           end
 
           if (discard_exchange) begin
+            // The frame is counted. A gap is charged only in continuously
+            // increasing mode, where the frame is never behind the exchange's
+            // highest SEQ_CNT, so it becomes the highest without a compare.
+            esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
             // the charged sequence was reported first
             discard_all(held_plan[`CFX_PLAN_CHARGE], held_plan[`CFX_PLAN_CHARGE_SLOT]);
             if (held_plan[`CFX_PLAN_RESERVED]) begin
@@ -365,6 +371,10 @@ module cfx_tracker_end (
             missing_first = held_plan[`CFX_PLAN_LOSS] && !held_plan[`CFX_PLAN_PRE_LOSS] &&
                             !flags[`CFX_FLAG_SOF_INIT] &&
                             (esb[`CFX_ESB_SEQCNT_CI] || policy == `CFX_POLICY_DISCARD_EXCH);
+            // the refused frame is counted
+            if (has_ssb)
+              esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], held_ssb);
+            esb[`CFX_ESB_HIGH_SEQ_CNT] = later(esb[`CFX_ESB_HIGH_SEQ_CNT], seq_cnt);
             if (missing_first)
               put(`CFX_REC_CHARGE_LOSS, loss_entry(
                   entry_base,
@@ -390,9 +400,6 @@ module cfx_tracker_end (
               esb[`CFX_ESB_REFUSED_SEQ_ID] = seq_id;
               if (!behind(seq_cnt, esb[`CFX_ESB_NEXT_SEQ_CNT]))
                 esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
-              if (has_ssb)
-                esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], held_ssb);
-              esb[`CFX_ESB_HIGH_SEQ_CNT] = later(esb[`CFX_ESB_HIGH_SEQ_CNT], seq_cnt);
               if (policy == `CFX_POLICY_DISCARD_EXCH) discard_all(1'b0, 1'b0);
             end
             esb_we = 1'b1;
@@ -401,11 +408,14 @@ module cfx_tracker_end (
             reason = `CFX_DROP_DISCARD;
             if (!behind(seq_cnt, ssb[`CFX_SSB_EXPECTED])) ssb[`CFX_SSB_EXPECTED] = seq_cnt + 16'd1;
             ssb[`CFX_SSB_TIME] = timer_now;
+            chained = held_ssb[`CFX_SSB_LEADS] &&
+                      esb[`CFX_ESB_HIGH_SEQ_CNT] == held_ssb[`CFX_SSB_ANCHOR];
             ssb[`CFX_SSB_LEADS] = ssb[`CFX_SSB_LEADS] || ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
             if (held_plan[`CFX_PLAN_PARKED]) ssb[`CFX_SSB_ANCHOR] = seq_cnt;
             else if (ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]))
               ssb[`CFX_SSB_ANCHOR] = esb[`CFX_ESB_HIGH_SEQ_CNT];
-            if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
+            esb[`CFX_ESB_HIGH_SEQ_CNT] =
+                highest_after(esb[`CFX_ESB_HIGH_SEQ_CNT], seq_cnt, chained);
             if (flags[`CFX_FLAG_END_SEQ]) begin
               // the discarding sequence ends here and is reported
               put(`CFX_REC_RESULT, discard_entry(entry_base, seq_id));
@@ -497,6 +507,8 @@ module cfx_tracker_end (
             // The highest SEQ_CNT follows a sequence from its first frame
             // ahead of it, so that a chain of gaps wider than half the
             // counter range is followed as each frame arrives.
+            chained = keep || (!held_plan[`CFX_PLAN_NEW_SEQ] && held_ssb[`CFX_SSB_LEADS] &&
+                               esb[`CFX_ESB_HIGH_SEQ_CNT] == held_ssb[`CFX_SSB_ANCHOR]);
             ssb[`CFX_SSB_LEADS] = keep || ssb[`CFX_SSB_LEADS] ||
                 ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
             // The anchor is the exchange's value that the chain is ahead of:
@@ -506,14 +518,15 @@ module cfx_tracker_end (
               ssb[`CFX_SSB_ANCHOR] = seq_cnt;
             else if (ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]))
               ssb[`CFX_SSB_ANCHOR] = esb[`CFX_ESB_HIGH_SEQ_CNT];
-            if (ssb[`CFX_SSB_LEADS]) esb[`CFX_ESB_HIGH_SEQ_CNT] = seq_cnt;
+            esb[`CFX_ESB_HIGH_SEQ_CNT] =
+                highest_after(esb[`CFX_ESB_HIGH_SEQ_CNT], seq_cnt, chained);
             if (!write && reason == `CFX_DROP_NONE) reason = `CFX_DROP_DISCARD;
 
             // policy
             if (loss && policy == `CFX_POLICY_DISCARD_EXCH) begin
               put(`CFX_REC_RESULT, discard_entry(entry_base, seq_id));
               esb[`CFX_ESB_STATE] = `CFX_XS_DISCARDING;
-              close_sequences(1'b1, !held_plan[`CFX_PLAN_NEW_SEQ], held_plan[`CFX_PLAN_SLOT]);
+              close_sequences(1'b1, !held_plan[`CFX_PLAN_NEW_SEQ], held_plan[`CFX_PLAN_SLOT], 1'b1);
               if (held_plan[`CFX_PLAN_RESERVED]) begin
                 if (push_count == 2'd0) push_index0 = held_plan[`CFX_PLAN_SSB];
                 else push_index1 = held_plan[`CFX_PLAN_SSB];

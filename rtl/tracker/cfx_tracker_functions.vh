@@ -47,6 +47,18 @@
     end
   endfunction
 
+  // The exchange's highest SEQ_CNT after a counted frame of a sequence. The
+  // frame takes the value when its sequence still holds it at the anchor
+  // (chained), and otherwise only when it is ahead of it.
+  function automatic [15:0] highest_after;
+    input [15:0] high;
+    input [15:0] cnt;
+    input chained;
+    begin
+      highest_after = (chained || ahead(cnt, high)) ? cnt : high;
+    end
+  endfunction
+
   function automatic policy_supported;
     input [1:0] value;
     input [2:0] mask;

@@ -46,6 +46,7 @@ module cfx_tracker_host (
   reg [               1:0] decrements;
   reg [    `CFX_CPL_W-1:0] command;
   reg [               1:0] closing;
+  reg                      counts;
 
   // ---- Entries and releases on the working state ---------------------------------
   `include "cfx_tracker_actions.vh"
@@ -77,6 +78,7 @@ module cfx_tracker_host (
     command[`CFX_CPL_CMD_TAG] = op_tag;
     command[`CFX_CPL_CMD_OPCODE] = op_opcode;
     closing = operand_slot(esb, has_ssb, ssb_index);
+    counts = row_counts(has_ssb, ssb_row, entry_base);
     if (op_close_first) begin
       // first pass of a close: the older open sequence reports its loss
       // and takes its policy; the second pass completes the command
@@ -84,10 +86,10 @@ module cfx_tracker_host (
           !esb[`CFX_ESB_TX_ACTIVE] && closing[1] &&
           (esb[`CFX_ESB_STATE] == `CFX_XS_OPEN || esb[`CFX_ESB_STATE] == `CFX_XS_ENDED))
         close_with_loss(closing[0], `CFX_END_DISCARD);
-      // first pass of an abort: the older open sequence's highest SEQ_CNT
-      if (op_opcode == `CFX_CMD_ABORT_EXCHANGE && op_index_ok && esb[`CFX_ESB_VALID] &&
-          closing[1] && esb[`CFX_ESB_STATE] != `CFX_XS_ABORTING &&
-          esb[`CFX_ESB_STATE] != `CFX_XS_TERMINATED) begin
+      // first pass of an abort: the highest SEQ_CNT of the older open
+      // sequence, or of an unread one in the first slot
+      if (op_opcode == `CFX_CMD_ABORT_EXCHANGE && op_index_ok && esb[`CFX_ESB_VALID] && counts &&
+          esb[`CFX_ESB_STATE] != `CFX_XS_ABORTING && esb[`CFX_ESB_STATE] != `CFX_XS_TERMINATED) begin
         esb[`CFX_ESB_HIGH_SEQ_CNT] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], ssb_row);
         esb_we = esb[`CFX_ESB_HIGH_SEQ_CNT] != esb_row[`CFX_ESB_HIGH_SEQ_CNT];
       end
@@ -125,7 +127,7 @@ module cfx_tracker_host (
         if (closing[1] &&
             (esb[`CFX_ESB_STATE] == `CFX_XS_OPEN || esb[`CFX_ESB_STATE] == `CFX_XS_ENDED))
           close_with_loss(closing[0], `CFX_END_DISCARD);
-        close_sequences(1'b0, 1'b0, 1'b0);
+        close_sequences(1'b0, 1'b0, 1'b0, 1'b0);
         esb[`CFX_ESB_VALID] = 1'b0;
         free_valid = 1'b1;
         esb_we = 1'b1;

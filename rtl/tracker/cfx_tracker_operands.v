@@ -123,7 +123,8 @@ module cfx_tracker_operands #(
   // SSB of an operation: the open slot with its SEQ_ID, or the youngest open
   // slot for a start-of-sequence check, an ABTS or an abort. The top bit
   // marks a parked slot, whose SSB row is never read, and the bit below it
-  // names the slot.
+  // names the slot. With no slot open, the passes of an abort read the
+  // unread records, the first pass slot 0 and the second pass slot 1.
   function automatic [`CFX_SSB_W+2:0] ssb_select;
     input [OPR_W-1:0] op;
     input [ESB_ROW_W-1:0] row;
@@ -131,19 +132,25 @@ module cfx_tracker_operands #(
     reg [`CFX_SQ_W-1:0] slot1;
     reg [`CFX_HDR_W-1:0] hdr;
     reg [7:0] id;
+    reg [1:0] unread;
     reg youngest;
     reg oldest;
     reg wants_youngest;
     reg wants_oldest;
+    reg aborts;
     begin
       slot0 = row[`CFX_ESB_SLOT0];
       slot1 = row[`CFX_ESB_SLOT1];
       hdr = op[`CFX_OPR_HDR];
       id = hdr[`CFX_HDR_SEQ_ID];
       youngest = (slot0[`CFX_SQ_OPEN] && slot1[`CFX_SQ_OPEN]) ? !row[`CFX_ESB_OLDER] :
-                                                                   slot1[`CFX_SQ_OPEN];
+                                                                   !slot0[`CFX_SQ_OPEN];
       oldest = (slot0[`CFX_SQ_OPEN] && slot1[`CFX_SQ_OPEN]) ? row[`CFX_ESB_OLDER] :
                                                                  slot1[`CFX_SQ_OPEN];
+      aborts = (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_CLASS] == `CFX_CLASS_ABTS) ||
+               (op[`CFX_OPR_KIND] == `CFX_TOP_HOST &&
+                op[`CFX_OPR_OPCODE] == `CFX_CMD_ABORT_EXCHANGE);
+      unread = aborts ? row[`CFX_ESB_UNREAD] : 2'b00;
       wants_oldest = op[`CFX_OPR_KIND] == `CFX_TOP_HOST && op[`CFX_OPR_CLOSE_FIRST] &&
                      (op[`CFX_OPR_OPCODE] == `CFX_CMD_CLOSE_EXCHANGE ||
                       op[`CFX_OPR_OPCODE] == `CFX_CMD_ABORT_EXCHANGE);
@@ -160,10 +167,10 @@ module cfx_tracker_operands #(
       else if (op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_CLASS] == `CFX_CLASS_CONTEXT &&
                slot1[`CFX_SQ_OPEN] && slot1[`CFX_SQ_ID] == id)
         ssb_select = {slot1[`CFX_SQ_PARKED], 1'b1, 1'b1, slot1[`CFX_SQ_SSB]};
-      else if (wants_youngest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN]))
+      else if (wants_youngest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN] || unread[1]))
         ssb_select = youngest ? {slot1[`CFX_SQ_PARKED], 1'b1, 1'b1, slot1[`CFX_SQ_SSB]} :
                                 {slot0[`CFX_SQ_PARKED], 1'b0, 1'b1, slot0[`CFX_SQ_SSB]};
-      else if (wants_oldest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN]))
+      else if (wants_oldest && (slot0[`CFX_SQ_OPEN] || slot1[`CFX_SQ_OPEN] || unread[0]))
         ssb_select = oldest ? {slot1[`CFX_SQ_PARKED], 1'b1, 1'b1, slot1[`CFX_SQ_SSB]} :
                               {slot0[`CFX_SQ_PARKED], 1'b0, 1'b1, slot0[`CFX_SQ_SSB]};
       if (!row[`CFX_ESB_VALID] || op[`CFX_OPR_READS_LOGIN]) ssb_select = {(`CFX_SSB_W + 3) {1'b0}};

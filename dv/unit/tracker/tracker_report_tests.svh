@@ -174,6 +174,101 @@ task automatic test_held_single_frame(bit last_seq, int older_end);
   report_end(esb);
 endtask
 
+// ---- Highest SEQ_CNT of ABORTED -------------------------------------------------------------
+// Normal mode, Process: sequences 1 (SEQ_CNT 0 to 4) and 2 (0 to 2) both
+// lead the exchange's value in turn; the highest counted is 4.
+task automatic test_highest_two_leading();
+  int esb;
+  bit [15:0] ox_id;
+  ox_id = 16'h4200;
+  begin_test("ABORTED highest SEQ_CNT, two leading sequences");
+  install_login(SLOT_A, SID_A, make_param());
+  open_exchange(esb, ox_id, `CFX_POLICY_PROCESS);
+  for (int cnt = 0; cnt < 4; cnt++)
+    void'(send(seq_frame(SID_A, ox_id, esb, 8'd1, cnt, cnt, cnt == 0, 0)));
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 0, 16, 1, 0)));
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 1, 17, 0, 0)));
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd1, 4, 4, 0, 1)));
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 2, 18, 0, 1)));
+  gather();
+  want_drops("both sequences", '{0, 0, 0, 0, 0, 0, 0, 0});
+  void'(send(abts_frame(ox_id, esb)));
+  gather();
+  void'(want_event("ABTS after both sequences", `CFX_CPL_ABORTED, ANY, ANY, 3, 4));
+  report_end(esb);
+endtask
+
+// Continuously increasing mode, Discard Exchange: sequence 1 opens at
+// SEQ_CNT 1, and the start of sequence 2 at 4 ends it with a loss and
+// discards the exchange. That frame is counted, so the highest is 4.
+task automatic test_highest_discarding_start();
+  int esb;
+  bit [15:0] ox_id;
+  ox_id = 16'h4300;
+  begin_test("ABORTED highest SEQ_CNT, discarding start");
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1));
+  open_exchange(esb, ox_id, `CFX_POLICY_DISCARD_EXCH);
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd1, 1, 0, 1, 0)));
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 4, 8, 1, 0)));
+  gather();
+  want_drops("sequence 1, then the start of 2", '{0, `CFX_DROP_DISCARD});
+  void'(want_event("start of 2", `CFX_CPL_LOSS, 1, `CFX_LOSS_GAP, 2, 3));
+  void'(send(abts_frame(ox_id, esb)));
+  gather();
+  void'(want_event("ABTS after the discard", `CFX_CPL_ABORTED, ANY, ANY, ANY, 4));
+  report_end(esb);
+endtask
+
+// Normal mode, Discard Exchange: sequence 1 is open at SEQ_CNT 10 when the
+// exchange is discarded without reading its SSB (0 a gap of sequence 2,
+// ABTS; 1 the same, ABORT_EXCHANGE; 2 sequence 3 refused at the limit of
+// two, sequence 2 open at 3; 3 sequence 2 times out). The highest counted
+// is 10.
+task automatic test_highest_unread(int how);
+  int esb;
+  int ssb_b;
+  bit [15:0] ox_id;
+  ox_id = 16'h4400 + 16'(how);
+  begin_test($sformatf("ABORTED highest SEQ_CNT, sequence closed unread, case %0d", how));
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b0, E_D_TOV));
+  open_exchange(esb, ox_id, `CFX_POLICY_DISCARD_EXCH);
+  for (int cnt = 0; cnt <= 10; cnt++)
+    void'(send(seq_frame(SID_A, ox_id, esb, 8'd1, cnt, cnt, cnt == 0, 0)));
+  wait_idle();
+  void'(last_arm());
+  for (int cnt = 0; cnt <= 1 + int'(how == 2); cnt++)
+    void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, cnt, 32 + cnt, cnt == 0, 0)));
+  wait_idle();
+  ssb_b = last_arm();
+  gather();
+  case (how)
+    0, 1: begin
+      void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 3, 35, 0, 0)));
+      gather();
+      void'(want_event("gap of sequence 2", `CFX_CPL_SEQ_DISCARDED, 1));
+    end
+    2: begin
+      void'(send(seq_frame(SID_A, ox_id, esb, 8'd3, 0, 64, 1, 0)));
+      gather();
+      void'(want_event("sequence 3 at the limit", `CFX_CPL_LIMIT, 3));
+      void'(want_event("sequence 3 at the limit", `CFX_CPL_SEQ_DISCARDED, 1));
+    end
+    default: begin
+      manual_now = 16'(T_OPEN + E_D_TOV + 1);
+      send_check(ssb_b, SLOT_OPEN);
+      gather();
+      void'(want_event("timeout of sequence 2", `CFX_CPL_SEQ_DISCARDED, 1));
+    end
+  endcase
+  if (how == 1) host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'h7600 + esb);
+  else void'(send(abts_frame(ox_id, esb)));
+  gather();
+  void'(want_event("abort of the discarding exchange", `CFX_CPL_ABORTED, ANY, ANY, ANY, 10));
+  report_end(esb);
+endtask
+
 // ---- First frames missing against the limit --------------------------------------------------
 // CONCURRENT_SEQ 1, held by a sequence of another exchange. Exchange X gets
 // an unflagged frame of a new SEQ_ID: in normal mode at SEQ_CNT 1 (first
@@ -217,6 +312,9 @@ task automatic run_report_tests();
   test_held_single_frame(1'b0, 1);
   test_held_single_frame(1'b0, 2);
   test_held_single_frame(1'b1, 2);
+  test_highest_two_leading();
+  test_highest_discarding_start();
+  for (int how = 0; how < 4; how++) test_highest_unread(how);
   test_first_missing_limit(1'b0, `CFX_POLICY_DISCARD_EXCH);
   for (int p = 0; p < 3; p++) test_first_missing_limit(1'b1, p);
 endtask
