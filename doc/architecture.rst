@@ -485,7 +485,7 @@ operations make for them are listed below.
    * - transmit end of a ``SEND_FRAME``
      - reads no ESB and writes ``TX_DONE`` from the request
    * - end pass that completes a sequence
-     - sets ``TX_INITIATIVE`` when the frame has the sequence initiative flag
+     - sets ``TX_INITIATIVE`` when the frame is accepted and has the sequence initiative flag
    * - ABTS, ``ABORT_EXCHANGE``, termination
      - when ``TX_ACTIVE`` is set, sets ``TX_WAIT``, keeps the entry's last SEQ_CNT in ``HIGH_SEQ_CNT`` and writes no ``ABORTED`` or ``TERMINATED``; the stop is sent
    * - ``CLOSE_EXCHANGE``

@@ -610,7 +610,8 @@ module cfx_tracker_end (
                 esb[`CFX_ESB_RECENT] = held_plan[`CFX_PLAN_SLOT];
                 esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
                 if (flags[`CFX_FLAG_REL_OFF]) esb[`CFX_ESB_NEXT_OFFSET] = ssb[`CFX_SSB_OFFSET];
-                if (flags[`CFX_FLAG_SEQ_INIT]) esb[`CFX_ESB_TX_INITIATIVE] = 1'b1;
+                // only an accepted end frame passes the initiative
+                if (flags[`CFX_FLAG_SEQ_INIT] && write) esb[`CFX_ESB_TX_INITIATIVE] = 1'b1;
                 if (flags[`CFX_FLAG_LAST_SEQ]) begin
                   esb[`CFX_ESB_STATE] = `CFX_XS_ENDED;
                   delete_valid = 1'b1;

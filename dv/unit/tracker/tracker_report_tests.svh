@@ -307,6 +307,39 @@ task automatic test_first_missing_limit(bit ci, int policy);
   report_end(esb);
 endtask
 
+// ---- Initiative from a rejected end frame ------------------------------------------------------
+// An exchange opened without the initiative; the end frame of a sequence
+// carries the initiative flag and is not accepted: 0 longer than RX_SIZE,
+// 1 at the wrong offset, 2 the frame that reveals a gap under Discard
+// Sequence. A transmit start then fails with INITIATIVE.
+task automatic test_initiative_rejected(int how);
+  int esb;
+  frame_t f;
+  bit [15:0] ox_id;
+  ox_id = 16'h4600 + 16'(how);
+  begin_test($sformatf("initiative from a rejected end frame, case %0d", how));
+  install_login(SLOT_A, SID_A, make_param(256));
+  open_tx_exchange(esb, ox_id, 1'b0,
+                   how == 2 ? `CFX_POLICY_DISCARD_SEQ : `CFX_POLICY_PROCESS);
+  host_op(`CFX_CMD_POST_BUFFER, esb, 32'h5000 + esb, make_bufd(65536));
+  void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 0, 0, 1, 0)));
+  gather();
+  f = seq_frame(SID_A, ox_id, esb, 8'd2, how == 2 ? 2 : 1, how == 1 ? 9 : 1, 0, 1,
+                how == 0 ? 512 : 64);
+  f.seq_init = 1'b1;
+  void'(send(f));
+  gather();
+  want_drops("end frame", '{how == 0 ? `CFX_DROP_OVERSIZE : how == 1 ? `CFX_DROP_OFFSET :
+                           `CFX_DROP_DISCARD});
+  tx_start(esb, 32'hA600 + 32'(how), 2);
+  gather();
+  void'(want_event("start after the rejected end frame", `CFX_CPL_COMMAND_ERROR, ANY,
+                   `CFX_CMDERR_INITIATIVE));
+  if (answer_log.size() != 1 || answer_log[0].ok) fail("the start was answered ok");
+  answer_log.delete();
+  report_end(esb);
+endtask
+
 task automatic run_report_tests();
   test_held_single_frame(1'b0, 0);
   test_held_single_frame(1'b0, 1);
@@ -317,4 +350,5 @@ task automatic run_report_tests();
   for (int how = 0; how < 4; how++) test_highest_unread(how);
   test_first_missing_limit(1'b0, `CFX_POLICY_DISCARD_EXCH);
   for (int p = 0; p < 3; p++) test_first_missing_limit(1'b1, p);
+  for (int how = 0; how < 3; how++) test_initiative_rejected(how);
 endtask
