@@ -423,7 +423,11 @@ discarding or ended one (``DISCARD``). A frame whose exchange a reclaim visit
 terminated in its window is therefore counted ``NO_LOGIN``, and one whose
 exchange a tag replacement terminated while its login is live is counted
 ``ABORTING``. A close keeps the login slot and generation in the row, so the
-login check also holds after a close.
+login check also holds after a close. The held register keeps that slot and
+generation beside the row, and for an ABTS that names no exchange
+(``CFX_PLAN_OWN_LOGIN``) it keeps the frame's own login instead, so such an
+ABTS whose login goes stale in its window is dropped (``NO_LOGIN``). The
+held row of that ABTS is not forwarded to other operations.
 
 A timeout and a close end an open sequence in the same way. The
 ``LOSS`` entry (reason 4) gives the sequence's next expected SEQ_CNT as its

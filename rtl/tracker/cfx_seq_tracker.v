@@ -182,6 +182,8 @@ module cfx_seq_tracker #(
   reg                           held_has_ssb_reg;
   reg  [        `CFX_SSB_W-1:0] held_ssb_index_reg;
   reg  [         SSB_ROW_W-1:0] held_ssb_reg;
+  reg  [       `CFX_SLOT_W-1:0] held_slot_reg;
+  reg  [        `CFX_GEN_W-1:0] held_gen_reg;
   wire                          held_live;
   wire                          held_named;
   wire [        `CFX_ESB_W-1:0] held_esb_index;
@@ -198,7 +200,8 @@ module cfx_seq_tracker #(
                        held_plan_reg[`CFX_PLAN_DROP_REASON] == `CFX_DROP_DUPLICATE);
   assign held_live = held_valid_reg && !held_plan_reg[`CFX_PLAN_OPENS] &&
                      (held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_SEQ ||
-                      held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_ABTS || held_named);
+                      (held_plan_reg[`CFX_PLAN_KIND] == `CFX_PK_ABTS &&
+                       !held_plan_reg[`CFX_PLAN_OWN_LOGIN]) || held_named);
 
   // ---- RAMs -------------------------------------------------------------------------------
   wire                 init_running;
@@ -460,6 +463,9 @@ module cfx_seq_tracker #(
   wire [                   7:0] d_count;
   wire                          d_is_end;
   wire                          held_live_ok;
+  wire [        `CFX_LKL_W-1:0] d_login;
+
+  assign d_login = d_op_reg[`CFX_OPR_LOGIN];
 
   cfx_tracker_operands #(
       .LOGIN_LOG2(LOGIN_LOG2)
@@ -507,6 +513,8 @@ module cfx_seq_tracker #(
       .held_has_ssb_reg  (held_has_ssb_reg),
       .held_ssb_index_reg(held_ssb_index_reg),
       .held_ssb_reg      (held_ssb_reg),
+      .held_slot_reg     (held_slot_reg),
+      .held_gen_reg      (held_gen_reg),
       .held_live_ok      (held_live_ok),
       .w_valid           (w_valid),
       .w_first           (w_first),
@@ -897,11 +905,23 @@ module cfx_seq_tracker #(
             held_has_ssb_reg   <= d_has_ssb;
             held_ssb_index_reg <= d_ssb_index;
             held_ssb_reg       <= d_ssb;
+            // The end pass checks the login of the exchange, or the frame's
+            // own login for an ABTS that names no exchange.
+            if (dec_plan[`CFX_PLAN_OWN_LOGIN]) begin
+              held_slot_reg <= d_login[`CFX_LKL_SLOT];
+              held_gen_reg  <= d_login[`CFX_LKL_GEN];
+            end else begin
+              held_slot_reg <= dec_esb_row[`CFX_ESB_SLOT];
+              held_gen_reg  <= dec_esb_row[`CFX_ESB_GEN];
+            end
           end else if (d_is_end) begin
             held_valid_reg <= 1'b0;
           end else begin
-            if (held_live && dec_esb_we && dec_esb_index == held_esb_index)
-              held_esb_reg <= dec_esb_row;
+            if (held_live && dec_esb_we && dec_esb_index == held_esb_index) begin
+              held_esb_reg  <= dec_esb_row;
+              held_slot_reg <= dec_esb_row[`CFX_ESB_SLOT];
+              held_gen_reg  <= dec_esb_row[`CFX_ESB_GEN];
+            end
             if (held_live && held_has_ssb_reg && dec_ssb_we && dec_ssb_index == held_ssb_index_reg)
               held_ssb_reg <= dec_ssb_row;
           end

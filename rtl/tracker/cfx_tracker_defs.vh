@@ -225,7 +225,8 @@
 `define CFX_PLAN_PRE_LOSS       150
 `define CFX_PLAN_PARKED         151
 `define CFX_PLAN_PARK           152
-`define CFX_PLAN_W              153
+`define CFX_PLAN_OWN_LOGIN      153
+`define CFX_PLAN_W              154
 
 // ---- Record slots ------------------------------------------------------------------
 // Placement records of one operation, sent in slot order, which is the

@@ -233,8 +233,9 @@ module cfx_tracker_end (
           reason = `CFX_DROP_CRC;
         end else if (held_plan[`CFX_PLAN_KIND] == `CFX_PK_ABTS &&
                    (held_plan[`CFX_PLAN_DROP_REASON] == `CFX_DROP_NO_LOGIN ||
-                    (abts_named && killed && killed_reason == `CFX_DROP_NO_LOGIN))) begin
-          // an ABTS of a login that is not current is dropped
+                    (killed && killed_reason == `CFX_DROP_NO_LOGIN))) begin
+          // An ABTS of a login that is not current is dropped. One that names
+          // no exchange carries its own login in the held row.
           reason = `CFX_DROP_NO_LOGIN;
         end else begin
           uns_probe = 1'b1;

@@ -183,9 +183,12 @@ module cfx_tracker_header #(
     if (op_class == `CFX_CLASS_FIRMWARE) begin
       plan[`CFX_PLAN_KIND] = `CFX_PK_FIRMWARE;
     end else if (op_class == `CFX_CLASS_ABTS) begin
-      plan[`CFX_PLAN_KIND]   = `CFX_PK_ABTS;
-      plan[`CFX_PLAN_ABORT]  = !dropped && !opens_exchange;
+      plan[`CFX_PLAN_KIND] = `CFX_PK_ABTS;
+      plan[`CFX_PLAN_ABORT] = !dropped && !opens_exchange;
       plan[`CFX_PLAN_REFUSE] = 1'b0;
+      // one that names no exchange is checked against its own login
+      plan[`CFX_PLAN_OWN_LOGIN] = dropped && op_login[`CFX_LKL_DROP] == `CFX_DROP_NONE &&
+                                  reason != `CFX_DROP_ABORTING && reason != `CFX_DROP_NO_LOGIN;
     end else if (dropped) begin
       plan[`CFX_PLAN_KIND] = `CFX_PK_DROP;
     end else begin

@@ -56,6 +56,8 @@ module cfx_tracker_operands #(
     input  wire                          held_has_ssb_reg,
     input  wire [        `CFX_SSB_W-1:0] held_ssb_index_reg,
     input  wire [    `CFX_SSB_ROW_W-1:0] held_ssb_reg,
+    input  wire [       `CFX_SLOT_W-1:0] held_slot_reg,
+    input  wire [        `CFX_GEN_W-1:0] held_gen_reg,
     output wire                          held_live_ok,
     // write leaving W and the write buffers
     input  wire                          w_valid,
@@ -276,12 +278,9 @@ module cfx_tracker_operands #(
 
   // The end pass checks the login of its exchange again (a removal in the
   // window drops the frame), so the held row is checked at D.
-  wire [`CFX_SLOT_W-1:0] held_slot;
-
-  assign held_slot = held_esb_reg[`CFX_ESB_SLOT];
-  assign held_live_ok = live_valid[held_slot[LOGIN_LOG2-1:0]] &&
-                        (live_gen[4*held_slot[LOGIN_LOG2-1:0]+:4] == held_esb_reg[`CFX_ESB_GEN]) &&
-                        ((held_slot >> LOGIN_LOG2) == 0);
+  assign held_live_ok = live_valid[held_slot_reg[LOGIN_LOG2-1:0]] &&
+                        (live_gen[4*held_slot_reg[LOGIN_LOG2-1:0]+:4] == held_gen_reg) &&
+                        ((held_slot_reg >> LOGIN_LOG2) == 0);
   assign d_esb = esb_refresh(d_op_reg[`CFX_OPR_ESB], d_esb_reg);
   assign d_reselect = (d_op_reg[`CFX_OPR_READS_ESB] || d_op_reg[`CFX_OPR_KIND] == `CFX_TOP_TIMER) ? ssb_select(
       d_op_reg, d_esb

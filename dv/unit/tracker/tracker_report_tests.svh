@@ -340,6 +340,23 @@ task automatic test_initiative_rejected(int how);
   report_end(esb);
 endtask
 
+// ---- ABTS naming no exchange, login removed in its window ------------------------------------------
+task automatic test_abts_stale_login();
+  frame_t f;
+  begin_test("ABTS naming no exchange, login removed in its window");
+  install_login(SLOT_A, SID_A, make_param());
+  f = abts_frame(16'h4700, 16'hFFFF, 32);
+  f.window = 60;
+  void'(send(f));
+  while (ops_driven % 2 == 0) @(posedge clk);
+  repeat (5) @(posedge clk);
+  remove_login(SLOT_A);
+  gather();
+  want_drops("ABTS", '{`CFX_DROP_NO_LOGIN});
+  if (seen_writes != 0) fail("the ABTS was written to the unsolicited ring");
+  end_test();
+endtask
+
 task automatic run_report_tests();
   test_held_single_frame(1'b0, 0);
   test_held_single_frame(1'b0, 1);
@@ -351,4 +368,5 @@ task automatic run_report_tests();
   test_first_missing_limit(1'b0, `CFX_POLICY_DISCARD_EXCH);
   for (int p = 0; p < 3; p++) test_first_missing_limit(1'b1, p);
   for (int how = 0; how < 3; how++) test_initiative_rejected(how);
+  test_abts_stale_login();
 endtask
