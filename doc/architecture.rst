@@ -283,6 +283,14 @@ zero. The login table is clocked for a query only while
      - in
      - 1
      - a close or abort command is offered to the tracker or has not left its write stage
+   * - ``s_tx_end_ahead``
+     - in
+     - 1
+     - a transmit end that can end its exchange is offered to the tracker or has not left its write stage
+   * - ``headers_ahead``
+     - out
+     - 1
+     - a header pass has been issued and not yet taken by the tracker
    * - ``init_done``, ``busy``
      - out
      - 1, 1
@@ -309,6 +317,16 @@ write stage. Every key header pass waits while such a command is offered to
 the tracker or has not left the write stage (``s_close_ahead``). A command
 that was offered before a frame's lookup thus comes first in pipeline order,
 even when the tracker stalls and received frames would overtake it at issue.
+
+A transmit end of a sequence sent with ``LAST_SEQ`` (status 0, not a
+``SEND_FRAME``) ends its exchange and deletes the tag at its write stage. No
+header pass, by key or by RX_ID, is issued while such an end is offered to the
+tracker or has not left the write stage (``s_tx_end_ahead``). The tracker in
+turn holds the end at issue while ``headers_ahead`` is high or a frame of its
+exchange is between its header and end passes. A frame is thus looked up and
+handled in the pipeline on the same side of the end: a frame ahead of it is
+handled in the old exchange, and a first-sequence frame behind it misses and
+opens a new exchange.
 
 The tracker offers the commit, delete, free and end pass report of one
 operation together and holds its write stage until ``s_update_ready`` takes
@@ -369,7 +387,10 @@ checks, host commands, transmit starts and ends, and reclaim terminations. A
 transmit request that has waited 8 cycles moves up to just behind the second
 passes, so it is issued within a bounded time whatever the other sources do.
 An end goes before a start, so a start that the transmit sequencer sends after
-the end of its exchange's previous sequence finds the row that end left. A
+the end of its exchange's previous sequence finds the row that end left. An
+end of a last sequence, and the starts behind it, also wait while header
+passes are on their way from the lookup or a frame of its exchange is between
+its passes (section 3.3). A
 close and an ``ABORT_EXCHANGE`` are each issued as two back-to-back passes,
 and an ABTS header pass that reads its exchange is preceded by one pass of
 the same kind issued in its place. The first pass takes the older open
@@ -752,6 +773,10 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out
      - 1
      - a close or abort command is at the host port or in E, S, D or W; key lookups wait
+   * - ``m_tx_end_ahead``, ``s_headers_ahead``
+     - out/in
+     - 1, 1
+     - a transmit end of a last sequence is at the transmit port or in E, S, D or W, so header passes wait in the lookup; the lookup has header passes issued and not yet taken, so such an end waits at issue
    * - ``s_host_valid``, ``s_host_ready``, ``s_host_opcode``, ``s_host_rx_id``, ``s_host_tag``, ``s_host_bufd``
      - in
      - 1, 1, 8, 12, 32, ``CFX_BUFD_W``

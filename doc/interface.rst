@@ -1870,6 +1870,8 @@ it, so the frame sees the tag deleted.
      - the start that comes after it in the pipeline fails (``STATE``, ``RX_ID`` after a close, ``TERMINATED``)
    * - two ``SEND_SEQUENCE`` commands of one exchange
      - the second waits until the first has ended, and its start sees the state the first left: after ``SEQ_INIT`` it fails (``INITIATIVE``), after ``LAST_SEQ`` it fails (``STATE``)
+   * - end of a ``SEND_SEQUENCE`` with ``LAST_SEQ`` and a received frame of the exchange
+     - applied in pipeline order; a frame that arrives before the end is handled in the old exchange, even when its end pass comes after the end, and a first-sequence frame of the same key that arrives after it opens a new exchange
    * - ``SEND_SEQUENCE`` and the received frame that passes the initiative to the port
      - applied in pipeline order; a start before the frame's end pass fails (``INITIATIVE``)
    * - a received frame while the port holds the initiative or sends a sequence of the exchange

@@ -237,6 +237,8 @@ module cfx_top #(
   wire [                   15:0] update_end_frame;
   wire                           update_ready;
   wire                           close_ahead;
+  wire                           tx_end_ahead;
+  wire                           headers_ahead;
 
   // ---- Sequence tracker -----------------------------------------------------------
   wire                           host_valid;
@@ -570,6 +572,8 @@ module cfx_top #(
       .s_end_frame    (update_end_frame),
       .s_update_ready (update_ready),
       .s_close_ahead  (close_ahead),
+      .s_tx_end_ahead (tx_end_ahead),
+      .headers_ahead  (headers_ahead),
       .init_done      (lookup_init_done),
       .busy           (unit_busy[UNIT_LOOKUP])
   );
@@ -614,6 +618,8 @@ module cfx_top #(
       .m_end_frame         (update_end_frame),
       .m_update_ready      (update_ready),
       .m_close_ahead       (close_ahead),
+      .m_tx_end_ahead      (tx_end_ahead),
+      .s_headers_ahead     (headers_ahead),
       .s_host_valid        (host_valid),
       .s_host_ready        (host_ready),
       .s_host_opcode       (host_opcode),

@@ -32,6 +32,8 @@ module cfx_xlookup_checker #(
     input logic                   s_end_valid,
     input logic [           15:0] s_end_frame,
     input logic                   s_close_ahead,
+    input logic                   s_tx_end_ahead,
+    input logic                   headers_ahead,
     input logic                   init_done,
     input logic                   busy,
 
@@ -50,6 +52,7 @@ module cfx_xlookup_checker #(
     input logic                            commit,
     input logic [          `CFX_ESB_W-1:0] head_esb,
     input logic                            compare_valid,
+    input logic                            compare_header,
     input logic [       `CFX_TAG_WAYS-1:0] way_hit,
     input logic [`CFX_TAG_CAM_ENTRIES-1:0] cam_hit,
     input logic [          WB_ENTRIES-1:0] wb_valid,
@@ -137,6 +140,30 @@ module cfx_xlookup_checker #(
   // A key lookup is never issued while a close or abort is ahead of it.
   a_key_after_close :
   assert property (@(posedge clk) disable iff (rst) compare_valid |-> !$past(s_close_ahead));
+
+  // ---- Transmit end ahead ------------------------------------------------------
+  // No header pass is issued while a transmit end of a last sequence is ahead,
+  // and headers_ahead is high exactly while a header pass is between its
+  // issue and the tracker. The count holds the passes that have left the
+  // compare stage, so the one in it is added.
+  logic [3:0] header_count;
+  logic       header_out;
+
+  assign header_out = m_op_fire && m_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
+
+  always_ff @(posedge clk) begin
+    if (rst) header_count <= '0;
+    else header_count <= header_count + 4'(compare_header) - 4'(header_out);
+  end
+
+  a_header_after_tx_end :
+  assert property (@(posedge clk) disable iff (rst) compare_header |-> !$past(s_tx_end_ahead));
+
+  a_headers_ahead :
+  assert property (@(posedge clk) disable iff (rst) headers_ahead == (header_count + 4'(compare_header) != 0));
+
+  a_header_count :
+  assert property (@(posedge clk) disable iff (rst) header_out |-> header_count != 0);
 
   // ---- Record order at the input ---------------------------------------------
   // A header pass is followed by the end pass of its frame before any other

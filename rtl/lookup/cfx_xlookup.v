@@ -44,6 +44,8 @@ module cfx_xlookup #(
     input  wire                      s_end_valid,
     input  wire [              15:0] s_end_frame,
     input  wire                      s_close_ahead,
+    input  wire                      s_tx_end_ahead,
+    output wire                      headers_ahead,
 
     output wire init_done,
     output wire busy
@@ -251,10 +253,17 @@ module cfx_xlookup #(
   // A header pass waits while its set has an unresolved open, so it sees the
   // outcome of that open. A key header pass also waits while a close or abort
   // command is offered to the tracker or has not left its write stage, since
-  // the command came first and may delete the tag the pass would find. An allocating pass also waits for any unresolved
-  // CAM entry or last ESB index, because the lowest free entry and the
-  // refusal depend on them. The opening frame's end pass is always ahead of
-  // the waiting pass, so the tracker can resolve it.
+  // the command came first and may delete the tag the pass would find. An
+  // allocating pass also waits for any unresolved CAM entry or last ESB
+  // index, because the lowest free entry and the refusal depend on them. The
+  // opening frame's end pass is always ahead of the waiting pass, so the
+  // tracker can resolve it.
+  //
+  // Every header pass waits while a transmit end that can end its exchange is
+  // offered to the tracker or has not left its write stage. The tracker holds
+  // that end until the header passes already issued here have reached it
+  // (headers_ahead), so a frame is looked up and handled in the pipeline
+  // on the same side of the end.
   reg                    compare_valid_reg;
   reg                    compare_key_reg;
   reg                    compare_alloc_reg;
@@ -272,6 +281,9 @@ module cfx_xlookup #(
   wire                   esb_known;
   wire                   alloc_wait;
   wire                   drain_priority;
+  wire                   input_header_pass;
+
+  assign input_header_pass = input_op_reg[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
 
   assign in_flight = {1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, compare_valid_reg} +
       {{OUT_COUNT_W{1'b0}}, decide_valid_reg};
@@ -284,7 +296,7 @@ module cfx_xlookup #(
   assign alloc_wait = alloc_in_flight || cam_reserved_any || pending_full || !esb_known;
 
   assign issue = input_valid_reg && init_done_reg && out_space &&
-      !(input_deleter && watch_full) &&
+      !(input_deleter && watch_full) && !(input_header_pass && s_tx_end_ahead) &&
       (!input_key || (!drain_priority && !pending_set_match && !set_in_flight &&
                    !watch_set_match && !s_close_ahead && !(input_alloc && alloc_wait)));
 
@@ -557,6 +569,25 @@ module cfx_xlookup #(
   assign m_op_data   = out_data[OUT_W-1-:`CFX_RXOP_W];
   assign m_op_login  = out_data[`CFX_XLU_W+:`CFX_LKL_W];
   assign m_op_lookup = out_data[`CFX_XLU_W-1:0];
+
+  // ---- Header passes in flight ------------------------------------------------
+  // Issued here and not yet taken by the tracker, at most OUT_DEPTH
+  reg  [OUT_COUNT_W-1:0] header_flight_reg;
+  wire                   header_issue;
+  wire                   header_out;
+
+  assign header_issue = issue && input_header_pass;
+  assign header_out   = m_op_valid && m_op_ready && m_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      header_flight_reg <= {OUT_COUNT_W{1'b0}};
+    end else if (header_issue != header_out) begin
+      header_flight_reg <= header_issue ? header_flight_reg + 1'b1 : header_flight_reg - 1'b1;
+    end
+  end
+
+  assign headers_ahead = |header_flight_reg;
 
   // ---- CAM -------------------------------------------------------------------
   cfx_xlookup_cam #(

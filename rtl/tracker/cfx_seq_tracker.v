@@ -50,6 +50,8 @@ module cfx_seq_tracker #(
     output wire [                  15:0] m_end_frame,
     input  wire                          m_update_ready,
     output wire                          m_close_ahead,
+    output wire                          m_tx_end_ahead,
+    input  wire                          s_headers_ahead,
     // host commands
     input  wire                          s_host_valid,
     output wire                          s_host_ready,
@@ -313,6 +315,72 @@ module cfx_seq_tracker #(
                                            s_host_opcode == `CFX_CMD_ABORT_EXCHANGE)) ||
                          e_close || s_close || d_close || (w_valid && w_close_reg);
 
+  // ---- Transmit end of a last sequence ahead ---------------------------------------------------
+  // Such an end deletes the tag. Header passes wait in the lookup while it is
+  // offered or has not left W, and the end waits until the header passes
+  // issued before it have reached the pipeline and no frame of its exchange
+  // is between its passes. A frame is then handled whole before the end, or
+  // looked up after the delete.
+  reg                   w_tx_last_reg;
+  wire                  e_tx_last;
+  wire                  s_tx_last;
+  wire                  d_tx_last;
+  wire                  tx_last_offered;
+  wire [`CFX_ESB_W-1:0] tx_last_esb;
+  wire                  e_frame_of_tx_last;
+  wire                  s_frame_of_tx_last;
+  wire                  d_frame_of_tx_last;
+  wire                  tx_last_frame_open;
+  wire                  tx_last_hold;
+  wire                  gated_start_valid;
+  wire                  gated_end_valid;
+
+  function automatic tx_last_op;
+    input [OPR_W-1:0] op;
+    reg [3:0] flags;
+    begin
+      flags = op[`CFX_OPR_TX_FLAGS];
+      tx_last_op = op[`CFX_OPR_KIND] == `CFX_TOP_TX_END && !op[`CFX_OPR_TX_FRAME_ONLY] &&
+                   flags[`CFX_TX_FLAG_LAST_SEQ] && op[`CFX_OPR_TX_STATUS] == 8'd0;
+    end
+  endfunction
+
+  function automatic header_pass_of;
+    input [OPR_W-1:0] op;
+    input [`CFX_ESB_W-1:0] index;
+    begin
+      header_pass_of = op[`CFX_OPR_KIND] == `CFX_TOP_RX_HEADER && op[`CFX_OPR_ESB] == index;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_tx_last_reg <= 1'b0;
+    end else if (advance) begin
+      w_tx_last_reg <= d_tx_last;
+    end
+  end
+
+  assign e_tx_last = e_valid_reg && tx_last_op(e_op_reg);
+  assign s_tx_last = s_valid_reg && tx_last_op(s_op_reg);
+  assign d_tx_last = d_valid_reg && tx_last_op(d_op_reg);
+  assign tx_last_offered = s_end_valid && !s_end_frame_only &&
+                           s_end_flags[`CFX_TX_FLAG_LAST_SEQ] && s_end_status == 8'd0;
+  assign m_tx_end_ahead = tx_last_offered || e_tx_last || s_tx_last || d_tx_last ||
+                          (w_valid && w_tx_last_reg);
+
+  assign tx_last_esb = s_end_rx_id[`CFX_ESB_W-1:0];
+  assign e_frame_of_tx_last = e_valid_reg && header_pass_of(e_op_reg, tx_last_esb);
+  assign s_frame_of_tx_last = s_valid_reg && header_pass_of(s_op_reg, tx_last_esb);
+  assign d_frame_of_tx_last = d_valid_reg && header_pass_of(d_op_reg, tx_last_esb);
+  assign tx_last_frame_open = e_frame_of_tx_last || s_frame_of_tx_last || d_frame_of_tx_last ||
+                              (held_valid_reg && held_esb_index == tx_last_esb);
+  assign tx_last_hold = tx_last_offered && (s_headers_ahead || tx_last_frame_open);
+
+  // A start waits with the end, which goes first.
+  assign gated_start_valid = s_start_valid && !tx_last_hold;
+  assign gated_end_valid = s_end_valid && !tx_last_hold;
+
   // ---- Issue ----------------------------------------------------------------------------------------
   wire                  issue;
   wire [     OPR_W-1:0] issue_op;
@@ -408,12 +476,12 @@ module cfx_seq_tracker #(
       .s_term_ready      (s_term_ready),
       .s_term_esb        (s_term_esb),
       .check_busy        (check_busy),
-      .s_start_valid     (s_start_valid),
+      .s_start_valid     (gated_start_valid),
       .s_start_ready     (s_start_ready),
       .s_start_slot      (s_start_slot),
       .s_start_rx_id     (s_start_rx_id),
       .s_start_tag       (s_start_tag),
-      .s_end_valid       (s_end_valid),
+      .s_end_valid       (gated_end_valid),
       .s_end_ready       (s_end_ready),
       .s_end_frame_only  (s_end_frame_only),
       .s_end_rx_id       (s_end_rx_id),

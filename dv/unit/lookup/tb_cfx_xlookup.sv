@@ -61,6 +61,8 @@ module tb_cfx_xlookup #(
   logic                         s_end_valid;
   logic [                 15:0] s_end_frame;
   logic                         s_close_ahead;
+  logic                         s_tx_end_ahead;
+  logic                         headers_ahead;
   logic                         init_done;
   logic                         busy;
 
@@ -94,12 +96,17 @@ module tb_cfx_xlookup #(
       .s_end_valid    (s_end_valid),
       .s_end_frame    (s_end_frame),
       .s_close_ahead  (s_close_ahead),
+      .s_tx_end_ahead (s_tx_end_ahead),
+      .headers_ahead  (headers_ahead),
       .init_done      (init_done),
       .busy           (busy)
   );
 
-  // A close ahead in the tracker, raised only by its own test
-  initial s_close_ahead = 1'b0;
+  // A close or a transmit end ahead in the tracker, raised only by their own tests
+  initial begin
+    s_close_ahead  = 1'b0;
+    s_tx_end_ahead = 1'b0;
+  end
 
   // ---- Knobs -----------------------------------------------------------------
   int commit_delay_min = 1;
@@ -502,6 +509,8 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .s_end_valid       (s_end_valid),
     .s_end_frame       (s_end_frame),
     .s_close_ahead     (s_close_ahead),
+    .s_tx_end_ahead    (s_tx_end_ahead),
+    .headers_ahead     (headers_ahead),
     .init_done         (init_done),
     .busy              (busy),
     .wait_resolution   (wait_resolution),
@@ -518,6 +527,7 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .commit            (commit),
     .head_esb          (head_tag[`CFX_ESB_W-1:0]),
     .compare_valid     (compare_valid_reg && compare_key_reg),
+    .compare_header    (compare_valid_reg && compare_op_reg[`CFX_RXOP_KIND] == `CFX_OP_HEADER),
     .way_hit           (way_hit),
     .cam_hit           (cam_hit),
     .wb_valid          (write_buffer.valid_reg),

@@ -724,6 +724,67 @@ task automatic test_close_then_reopen();
   end
 endtask
 
+// ---- A transmit end of a last sequence ahead ----------------------------------------
+// The tracker offers a transmit end that can end the exchange while a frame
+// of its key is still on its way to the tracker. That frame stays reported
+// in flight until the tracker takes it, no header pass leaves while the end
+// is ahead, and a first-sequence frame of the key behind the end opens a new
+// exchange once the end has deleted the tag.
+task automatic test_tx_end_ahead();
+  int stalls[$];
+  stalls = '{0, 6, 40};
+  valid_percent = 100;
+  foreach (stalls[i]) begin
+    int             set;
+    int             opened;
+    int             before_end;
+    int             reopen;
+    int             by_rx_id;
+    int             esb;
+    bit      [23:0] s_id;
+    bit      [15:0] ox_id;
+    fresh_start();
+    ready_percent = 100;
+    set_tracker(100, 0, 0, 0);
+    set    = $urandom_range(SETS - 1);
+    s_id   = s_id_of(i % SIDS);
+    ox_id  = fresh_ox(s_id, set);
+    opened = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+    wait_quiet("transmit end ahead");
+    esb = int'(esb_of(opened));
+
+    // a frame looked up before the end, not yet taken by the tracker
+    ready_percent = 0;
+    before_end = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+    while (send_queue.size() != 0 || s_op_valid) @(posedge clk);
+    wait_cycles(4);
+    if (!headers_ahead) fail("transmit end ahead: a header pass not yet taken is not reported");
+
+    @(negedge clk);
+    s_tx_end_ahead = 1'b1;
+    reopen   = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+    by_rx_id = push_frame(s_id, ox_id, 16'(esb), 1'b0, CLASS_CONTEXT);
+    wait_cycles(stalls[i]);
+    if (!headers_ahead) fail("transmit end ahead: a header pass not yet taken is not reported");
+    ready_percent = 100;
+    while (!header_result.exists(before_end)) @(posedge clk);
+    wait_cycles(stalls[i] + 8);
+    if (headers_ahead) fail("transmit end ahead: headers reported ahead with none in flight");
+    if (header_result.exists(reopen) || header_result.exists(by_rx_id))
+      fail("transmit end ahead: a header pass left while the end was ahead");
+
+    // the end deletes the tag at its write stage and then leaves
+    script.push_back(delete_item(esb_set[esb], esb_place[esb], esb_in_cam[esb], esb));
+    while (script.size() != 0 || update_held) @(posedge clk);
+    @(negedge clk);
+    s_tx_end_ahead = 1'b0;
+    wait_quiet("transmit end ahead");
+    expect_result("transmit end ahead", before_end, XLU_HIT, DROP_NONE);
+    expect_result("transmit end ahead", reopen, XLU_OPEN, DROP_NONE);
+    expect_result("transmit end ahead", by_rx_id, XLU_BY_RX_ID, DROP_NONE);
+  end
+endtask
+
 // ---- Updates offered back to back ---------------------------------------------------
 // Commits, deletes and frees come in every cycle, two returns of the free list
 // and two new write buffer rows in one cycle among them, while lookups of the
@@ -1027,6 +1088,7 @@ initial begin
     test_end_then_reopen();
     test_stalled_end();
     test_close_then_reopen();
+    test_tx_end_ahead();
     test_back_to_back();
     test_storm(4000);
     storm_percent = 80;
@@ -1035,6 +1097,7 @@ initial begin
   if (test == "storm") test_storm(random_frames);
   if (test == "stalled_end") test_stalled_end();
   if (test == "close_then_reopen") test_close_then_reopen();
+  if (test == "tx_end_ahead") test_tx_end_ahead();
   if (test == "back_to_back") test_back_to_back();
   if (test == "all" || test == "random") begin
     fresh_start();
