@@ -562,7 +562,7 @@ order a frame passes through them.
    * - Module
      - Step
    * - ``cfx_place_intake``
-     - record queue, split into frame commands, verdicts and events; verdict queue; tags each event with the number of verdicts before it
+     - record queue, split into frame commands, verdicts and events; verdict queue; tags each event with the number of frames resolved before it; stops of the frame in its window
    * - ``cfx_place_addr``
      - six-stage address pipeline: buffer position, scatter entry, scatter RAM read, first page segment, start address; frame context queue
    * - ``cfx_place_load``
@@ -580,8 +580,9 @@ order a frame passes through them.
    * - ``cfx_place_event``
      - event release order and write error marks
 
-Every event carries a tag, the number of verdicts received before it, and
-every frame gets an index, the number of frames planned before it. An event
+Every event carries a tag, the number of frames resolved before it, and
+every frame gets an index, the number of frames planned before it. A frame is
+resolved by its verdict, or earlier by a stop (below). An event
 leaves once every frame with a lower index has completed planning, every data
 burst of those frames has its response applied to the marks, and every ring
 slot of those frames is filled. A data response is applied to the marks only
@@ -595,6 +596,19 @@ ring slot is 508 or more behind. The hold is registered and the next index
 grows by at most one a cycle, so the distance never exceeds 509. Older work
 never waits for a newer verdict, so the hold always ends once the oldest write
 responses return.
+
+The context pipeline takes the end pass of a frame before the header pass of
+the next, so at most one frame record is without its verdict at the intake.
+When the ``COMMAND_DONE`` of a close, an ``ABORTED`` or a ``TERMINATED`` entry
+of that frame's exchange reaches the intake and the frame is a data frame
+written cut-through, the intake stops the frame. It holds the entry for one
+cycle, counts the frame as resolved, so the entry's tag includes it, and
+sends the frame's index to the planner. The planner emits no further burst of
+a stopped frame and sends a mark down the burst path that counts the frame as
+planned. The entry therefore follows the responses of every burst the frame
+had planned, and never waits for the rest of its payload, which the MAC can
+hold. The frame's own verdict, which drops it, is taken later to release its
+rows and is not counted again.
 
 The write error marks keep, for each exchange, the SEQ_IDs of up to two
 sequences with a failed data write and an overflow bit. Their effect on the

@@ -1178,7 +1178,11 @@ every frame written to the unsolicited ring, and the first frame of a sequence
 whose offset differs from the exchange's next offset or that arrives while
 another sequence of the exchange is open, is held until its last beat and
 written only when it is accepted. A cut-through frame that is then rejected
-can only have written bytes inside its own expected range of the buffer.
+can only have written bytes inside its own expected range of the buffer. A
+frame between its header and end pass when a close, abort or termination of
+its exchange arrives writes no byte after the ``COMMAND_DONE``, ``ABORTED`` or
+``TERMINATED`` entry, and that entry does not wait for the frame's remaining
+payload.
 
 A completion entry is written only after the write responses of all the data
 it reports have returned. The exchange's next offset, which decides the

@@ -112,10 +112,14 @@ module cfx_place #(
   wire [       `CFX_CLASS_W-1:0] verdict_class;
   wire [      `CFX_HANDLE_W-1:0] write_row;
   wire [`CFX_FRAME_NUMBER_W-1:0] write_frame;
+  wire                           stop_valid;
+  wire                           stop_ready;
+  wire [            INDEX_W-1:0] stop_frame;
   wire                           intake_busy;
 
   cfx_place_intake #(
-      .INDEX_W(INDEX_W)
+      .EXCH_LOG2(EXCH_LOG2),
+      .INDEX_W  (INDEX_W)
   ) intake (
       .clk(clk),
       .rst(rst),
@@ -141,6 +145,9 @@ module cfx_place #(
       .pbuf_write_frame(pbuf_write_frame),
       .write_row(write_row),
       .write_frame(write_frame),
+      .m_stop_valid(stop_valid),
+      .m_stop_ready(stop_ready),
+      .m_stop_frame(stop_frame),
       .verdict_hold(verdict_hold),
       .run(run),
       .busy(intake_busy)
@@ -264,6 +271,7 @@ module cfx_place #(
   wire [`CFX_FRAME_NUMBER_W-1:0] burst_number;
   wire                           burst_frame_start;
   wire                           burst_complete;
+  wire                           burst_count;
   wire [      `CFX_HANDLE_W-1:0] burst_release_row;
   wire [         SEQUENCE_W-1:0] burst_sequence;
   wire [            INDEX_W-1:0] burst_index;
@@ -339,6 +347,9 @@ module cfx_place #(
       .s_verdict_flags      (verdict_flags),
       .s_verdict_rx_id      (verdict_rx_id),
       .s_verdict_class      (verdict_class),
+      .s_stop_valid         (stop_valid),
+      .s_stop_ready         (stop_ready),
+      .s_stop_frame         (stop_frame),
       .write_row            (write_row),
       .write_frame          (write_frame),
       .cfg_uns_base         (cfg_uns_base),
@@ -353,6 +364,7 @@ module cfx_place #(
       .m_burst_number       (burst_number),
       .m_burst_frame_start  (burst_frame_start),
       .m_burst_complete     (burst_complete),
+      .m_burst_count        (burst_count),
       .m_burst_release_row  (burst_release_row),
       .m_burst_sequence     (burst_sequence),
       .m_burst_index        (burst_index),
@@ -392,6 +404,7 @@ module cfx_place #(
       .s_burst_number(burst_number),
       .s_burst_frame_start(burst_frame_start),
       .s_burst_complete(burst_complete),
+      .s_burst_count(burst_count),
       .s_burst_release_row(burst_release_row),
       .s_burst_sequence(burst_sequence),
       .s_burst_index(burst_index),

@@ -22,6 +22,7 @@ module cfx_place_command #(
     input  wire [`CFX_FRAME_NUMBER_W-1:0] s_burst_number,
     input  wire                           s_burst_frame_start,
     input  wire                           s_burst_complete,
+    input  wire                           s_burst_count,
     input  wire [      `CFX_HANDLE_W-1:0] s_burst_release_row,
     input  wire [         SEQUENCE_W-1:0] s_burst_sequence,
     input  wire [            INDEX_W-1:0] s_burst_index,
@@ -88,6 +89,7 @@ module cfx_place_command #(
   reg  [`CFX_FRAME_NUMBER_W-1:0] stage_number_reg;
   reg                            stage_frame_start_reg;
   reg                            stage_complete_reg;
+  reg                            stage_count_reg;
   reg  [      `CFX_HANDLE_W-1:0] stage_release_row_reg;
   reg  [         SEQUENCE_W-1:0] stage_sequence_reg;
   reg  [            INDEX_W-1:0] stage_index_reg;
@@ -284,7 +286,7 @@ module cfx_place_command #(
       if (stage_push && stage_write_reg) begin
         rows_fetched_reg <= (stage_high_row > stage_start_row) ? stage_high_row : stage_start_row;
       end
-      if (stage_push && stage_complete_reg) begin
+      if (stage_push && stage_count_reg) begin
         frames_completed_reg <= frames_completed_reg + 1'b1;
       end
     end
@@ -301,6 +303,7 @@ module cfx_place_command #(
       stage_number_reg      <= s_burst_number;
       stage_frame_start_reg <= s_burst_frame_start;
       stage_complete_reg    <= s_burst_complete;
+      stage_count_reg       <= s_burst_count;
       stage_release_row_reg <= s_burst_release_row;
       stage_sequence_reg    <= s_burst_sequence;
       stage_index_reg       <= s_burst_index;

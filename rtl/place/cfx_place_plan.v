@@ -37,6 +37,11 @@ module cfx_place_plan #(
     input  wire [               15:0] s_verdict_rx_id,
     input  wire [   `CFX_CLASS_W-1:0] s_verdict_class,
 
+    // ---- Cut-through frames stopped by their exchange's end ----------------
+    input  wire               s_stop_valid,
+    output wire               s_stop_ready,
+    input  wire [INDEX_W-1:0] s_stop_frame,
+
     // ---- Payload buffer progress (registered copies) -----------------------
     input wire [      `CFX_HANDLE_W-1:0] write_row,
     input wire [`CFX_FRAME_NUMBER_W-1:0] write_frame,
@@ -54,6 +59,7 @@ module cfx_place_plan #(
     output wire [`CFX_FRAME_NUMBER_W-1:0] m_burst_number,
     output wire                           m_burst_frame_start,
     output wire                           m_burst_complete,
+    output wire                           m_burst_count,
     output wire [      `CFX_HANDLE_W-1:0] m_burst_release_row,
     output wire [         SEQUENCE_W-1:0] m_burst_sequence,
     output wire [            INDEX_W-1:0] m_burst_index,
@@ -129,6 +135,8 @@ module cfx_place_plan #(
   reg  [             BYTE_W-1:0] allowed_reg;
   reg                            frame_start_reg;
   reg                            emitted_reg;
+  reg                            stopped_reg;
+  reg                            counted_reg;
   reg  [            INDEX_W-1:0] index_reg;
   reg  [            INDEX_W-1:0] next_index_reg;
 
@@ -158,6 +166,8 @@ module cfx_place_plan #(
   reg  [             BYTE_W-1:0] allowed_next;
   reg                            frame_start_next;
   reg                            emitted_next;
+  reg                            stopped_next;
+  reg                            counted_next;
 
   // ---- Known rows of a frame still being stored ------------------------------
   // While ingress stores frame f, every row from its handle up to the write
@@ -236,14 +246,15 @@ module cfx_place_plan #(
 
   // A verdict taken this cycle holds the burst back, so a discard verdict
   // reaches every burst of its frame.
-  assign emit = frame_valid_reg && !discard_reg && may_write && (burst_bytes != {BYTE_W{1'b0}}) &&
-                (shaped || end_final) && m_burst_ready && !take;
+  assign emit = frame_valid_reg && !discard_reg && !stopped_reg && may_write &&
+                (burst_bytes != {BYTE_W{1'b0}}) && (shaped || end_final) && m_burst_ready && !take;
 
   wire [     BYTE_W-1:0] position_after;
   wire [PAGE_OFFSET_W:0] addr_low_sum;
   wire                   segment_done;
   wire                   frame_end;
   wire                   complete;
+  wire                   stop_mark;
   wire                   take_slot;
   wire                   load;
 
@@ -254,12 +265,42 @@ module cfx_place_plan #(
   // allowed end. The size compare tells this without an adder.
   assign frame_end = discard_reg || (room_allowed == {BYTE_W{1'b0}}) || (emit && allowed_cut);
   assign complete = frame_valid_reg && verdict_reg && frame_end && m_burst_ready;
+  assign stop_mark = frame_valid_reg && stopped_reg && !counted_reg && !complete && m_burst_ready;
   assign take_slot = (dest_reg == `CFX_DEST_RING) && s_verdict_write;
   assign load = s_context_valid && (!frame_valid_reg || complete);
 
   assign take = frame_valid_reg && !verdict_reg && s_verdict_valid && (!take_slot || m_ring_ready);
   assign s_context_ready = load;
   assign s_verdict_ready = take;
+
+  // ---- Stopped frames --------------------------------------------------------
+  // A stopped frame emits no further burst and sends one mark down the burst
+  // path in place of its completion, which counts it as planned for the
+  // events. Its verdict, which comes later, completes it as a discard and
+  // releases its rows. Stops name frames in index order.
+  wire               stop_head_valid;
+  wire [INDEX_W-1:0] stop_head_frame;
+  wire               stop_head_current;
+  wire               stop_pop;
+  wire [        1:0] stop_count;
+
+  cfx_fifo #(
+      .DEPTH(2),
+      .WIDTH(INDEX_W)
+  ) stop_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_stop_valid),
+      .s_ready(s_stop_ready),
+      .s_data (s_stop_frame),
+      .m_valid(stop_head_valid),
+      .m_ready(stop_pop),
+      .m_data (stop_head_frame),
+      .count  (stop_count)
+  );
+
+  assign stop_head_current = frame_valid_reg && stop_head_valid && (stop_head_frame == index_reg);
+  assign stop_pop = complete && stop_head_current;
 
   // ---- Verdict ---------------------------------------------------------------
   localparam [BYTE_W-1:0] ROW_ROUND = (1 << ROW_BYTES_LOG2) - 1;
@@ -336,6 +377,8 @@ module cfx_place_plan #(
     allowed_next        = cut_data ? known_capped : {BYTE_W{1'b0}};
     frame_start_next    = frame_start_reg;
     emitted_next        = emitted_reg;
+    stopped_next        = stopped_reg || stop_head_current;
+    counted_next        = counted_reg || stop_mark;
 
     if (frame_valid_reg && frame_open) begin
       known_rows_next = open_rows;
@@ -365,7 +408,7 @@ module cfx_place_plan #(
       release_row_next = handle_reg + {{(`CFX_HANDLE_W - STORED_ROWS_W) {1'b0}}, stored_rows};
       case (dest_reg)
         `CFX_DEST_DATA: begin
-          discard_next = !s_verdict_write;
+          discard_next = !s_verdict_write || stopped_reg;
           end_next     = data_end_safe;
         end
         `CFX_DEST_RING: begin
@@ -407,12 +450,18 @@ module cfx_place_plan #(
       verdict_next        = 1'b0;
       discard_next        = 1'b0;
       end_next            = {BYTE_W{1'b0}};
-      known_rows_next     = context_closed_known ? closed_rows_of_context : {`CFX_HANDLE_W{1'b0}};
-      open_delay1_next    = 1'b1;
-      open_delay2_next    = 1'b1;
-      allowed_next        = {BYTE_W{1'b0}};
-      frame_start_next    = 1'b1;
-      emitted_next        = 1'b0;
+      if (context_closed_known) begin
+        known_rows_next = closed_rows_of_context;
+      end else begin
+        known_rows_next = {`CFX_HANDLE_W{1'b0}};
+      end
+      open_delay1_next = 1'b1;
+      open_delay2_next = 1'b1;
+      allowed_next     = {BYTE_W{1'b0}};
+      frame_start_next = 1'b1;
+      emitted_next     = 1'b0;
+      stopped_next     = 1'b0;
+      counted_next     = 1'b0;
     end
   end
 
@@ -423,7 +472,7 @@ module cfx_place_plan #(
   end
 
   // ---- Burst output ----------------------------------------------------------
-  assign m_burst_valid       = emit || complete;
+  assign m_burst_valid       = emit || complete || stop_mark;
   assign m_burst_write       = emit;
   assign m_burst_ring        = (dest_reg == `CFX_DEST_RING);
   assign m_burst_start       = position_reg;
@@ -433,6 +482,7 @@ module cfx_place_plan #(
   assign m_burst_number      = number_reg;
   assign m_burst_frame_start = frame_start_reg;
   assign m_burst_complete    = complete;
+  assign m_burst_count       = stop_mark || (complete && !counted_reg);
   assign m_burst_release_row = release_row_reg;
   assign m_burst_sequence    = sequence_reg;
   assign m_burst_index       = index_reg;
@@ -447,6 +497,7 @@ module cfx_place_plan #(
     ring_bursts_wide[BYTE_W-1:3],
     stored_round_rows[ROW_BYTES_LOG2-1:0],
     cfg_uns_base[PAGE_OFFSET_W-1:0],
+    stop_count,
     addr_low_sum[0]
     };
 
@@ -502,6 +553,8 @@ module cfx_place_plan #(
     allowed_reg        <= allowed_next;
     frame_start_reg    <= frame_start_next;
     emitted_reg        <= emitted_next;
+    stopped_reg        <= stopped_next;
+    counted_reg        <= counted_next;
 
   end
 

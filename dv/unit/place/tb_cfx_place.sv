@@ -274,6 +274,8 @@ module tb_cfx_place;
     bit probe;
     bit crosses;
     longint verdict_cycle;
+    bit stopped;
+    longint stop_cycle;
   } frame_t;
 
   frame_t frames[$];
@@ -298,6 +300,7 @@ module tb_cfx_place;
     int tag;
     int esb;
     int want;
+    int stops;
   } event_t;
 
   // Write error marks of the model: the SEQ_IDs of each exchange with a
@@ -345,6 +348,7 @@ module tb_cfx_place;
   int cover_cut;
   int cover_ring;
   int cover_early_events;
+  int cover_stops;
   int cover_shift[5];
   int outstanding_now;
   int outstanding_max;
@@ -502,17 +506,42 @@ module tb_cfx_place;
 
   // Events name the exchange of the frame they follow more often than not,
   // so that write errors meet the completions of their own exchange.
-  function automatic void push_event(int frame);
-    event_t e;
+  function automatic void push_event(int frame, bit open);
     int esb;
-    esb    = chance(60) ? frames[frame].esb : rnd(EXCHANGES);
-    e.data = random_event(esb);
-    if (esb == frames[frame].esb && chance(70)) e.data[`CFX_CPL_SEQ_ID] = 8'(frames[frame].seq_id);
-    e.tag  = verdicts_pushed;
-    e.esb  = esb;
-    e.want = -1;
+    logic [255:0] data;
+    esb  = chance(60) ? frames[frame].esb : rnd(EXCHANGES);
+    data = random_event(esb);
+    if (esb == frames[frame].esb && chance(70)) data[`CFX_CPL_SEQ_ID] = 8'(frames[frame].seq_id);
+    add_event(data, esb, open ? frame : -1, cycle + VERDICT_DELAY);
+  endfunction
+
+  // A close, abort or termination of the exchange of a cut-through data frame
+  // between its header and end pass drops that frame at its end pass, and the
+  // frame counts as resolved ahead of the entry.
+  function automatic bit event_stops(logic [255:0] data);
+    return event_of_exchange(data) || event_closes(data);
+  endfunction
+
+  function automatic void add_event(logic [255:0] data, int esb, int open_frame, longint ready);
+    event_t e;
+    e.data  = data;
+    e.esb   = esb;
+    e.want  = -1;
+    e.stops = -1;
+    if (open_frame >= 0 && event_stops(data) && esb == frames[open_frame].esb &&
+        frames[open_frame].dest == `CFX_DEST_DATA && !frames[open_frame].hold &&
+        !frames[open_frame].stopped) begin
+      frames[open_frame].stopped  = 1'b1;
+      frames[open_frame].write    = 1'b0;
+      frames[open_frame].expected = 0;
+      frames[open_frame].optional = 1'b1;
+      verdicts_pushed++;
+      e.stops = open_frame;
+      cover_stops++;
+    end
+    e.tag = verdicts_pushed;
     expected_events.push_back(e);
-    push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, cycle + VERDICT_DELAY);
+    push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, ready);
   endfunction
 
   function automatic void push_record(logic [`CFX_PLOP_W-1:0] data, longint ready,
@@ -555,6 +584,7 @@ module tb_cfx_place;
     f.slot          = -1;
     f.last_w_cycle  = -1;
     f.verdict_cycle = -1;
+    f.stop_cycle    = -1;
     f.len           = payload_length();
     f.fill          = (f.len == 0) ? 0 : rnd((f.len < 4) ? f.len + 1 : 4);
     f.header        = {rnd64(), rnd64(), rnd64()};
@@ -746,15 +776,20 @@ module tb_cfx_place;
       numbered_frames++;
       push_record(frame_record(mac_frame), cycle + FRAME_DELAY);
       if (chance(event_rate / 4)) begin
-        push_event(mac_frame);
+        push_event(mac_frame, 1'b1);
         cover_early_events++;
       end
+      if (mac_frame == stop_frame && stop_beat == 0) push_stop();
       if (frames[mac_frame].len == 0) begin
         finish_frame();
       end
       return;
     end
     f = frames[mac_frame];
+    if (mac_frame == stop_frame && stop_hold &&
+        (f.stop_cycle < 0 || cycle < f.stop_cycle + longint'(stop_hold_after))) begin
+      return;
+    end
     beats = (f.len + 31) / 32;
     row = (f.handle + mac_beat / 2) % 512;
     if (((row - int'(m_pbuf_release_row)) & 511) >= 256) begin
@@ -775,10 +810,20 @@ module tb_cfx_place;
       row_visible[longint'(f.uid)*64+longint'(mac_beat/2)] = cycle + INGRESS_DELAY;
     end
     mac_beat++;
+    if (mac_frame == stop_frame && mac_beat == stop_beat) push_stop();
     if (mac_beat == beats) begin
       finish_frame();
     end
   endtask
+
+  // the directed stop of the frame the MAC is sending
+  function automatic void push_stop();
+    logic [255:0] data;
+    data = random_event(frames[mac_frame].esb);
+    data[`CFX_CPL_TYPE] = stop_kind;
+    if (stop_kind == `CFX_CPL_COMMAND_DONE) data[`CFX_CPL_CMD_OPCODE] = `CFX_CMD_CLOSE_EXCHANGE;
+    add_event(data, frames[mac_frame].esb, mac_frame, cycle + 2);
+  endfunction
 
   task automatic finish_frame();
     int k;
@@ -789,11 +834,11 @@ module tb_cfx_place;
       commits.push_back('{cycle + INGRESS_DELAY, alloc_row, stored_frames});
     end
     push_record(verdict_record(mac_frame), cycle + VERDICT_DELAY, mac_frame);
-    verdicts_pushed++;
+    if (!frames[mac_frame].stopped) verdicts_pushed++;
     frames_since_reset++;
     for (k = 0; k < 2; k++) begin
       if (chance(event_rate)) begin
-        push_event(mac_frame);
+        push_event(mac_frame, 1'b0);
       end
     end
     mac_frame = -1;
@@ -877,6 +922,15 @@ module tb_cfx_place;
            "frame %0d written %0d cycles after its discard verdict",
            o.frame,
            cycle - frames[o.frame].verdict_cycle
+           ));
+    end
+    if (frames[o.frame].stopped && frames[o.frame].stop_cycle >= 0 &&
+        cycle > frames[o.frame].stop_cycle) begin
+      fail($sformatf(
+           "frame %0d byte %0d written %0d cycles after the entry that stopped it",
+           o.frame,
+           o.k,
+           cycle - frames[o.frame].stop_cycle
            ));
     end
     if (!o.descriptor && row_visible[longint'(o.frame)*64+longint'(o.k/64)] > burst.aw_cycle) begin
@@ -996,6 +1050,7 @@ module tb_cfx_place;
       return;
     end
     e = expected_events.pop_front();
+    if (e.stops >= 0) frames[e.stops].stop_cycle = cycle;
     for (i = 0; i < e.tag; i++) begin
       if (!frame_done(reset_base + i)) begin
         fail($sformatf(
@@ -1361,6 +1416,13 @@ module tb_cfx_place;
   int force_esb = -1;
   bit ring_hold = 1'b0;
 
+  // ---- Directed stop of a frame in its window ---------------------------------
+  int stop_frame = -1;
+  int stop_beat;
+  bit stop_hold;
+  int stop_hold_after;
+  logic [7:0] stop_kind;
+
   // ---- Held data response -----------------------------------------------------
   int held_frame = -1;
   int held_cycles;
@@ -1571,6 +1633,7 @@ module tb_cfx_place;
     e.data[`CFX_CPL_TYPE] = `CFX_CPL_SEQ_DELIVERED;
     e.tag = verdicts_pushed;
     e.want = -1;
+    e.stops = -1;
     expected_events.push_back(e);
     push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, cycle + VERDICT_DELAY);
 
@@ -1608,6 +1671,7 @@ module tb_cfx_place;
   localparam logic [7:0] DISCARDED = `CFX_CPL_SEQ_DISCARDED;
   localparam logic [7:0] ABORTED = `CFX_CPL_ABORTED;
   localparam logic [7:0] CLOSED = `CFX_CPL_COMMAND_DONE;
+  localparam logic [7:0] TERMINATED = `CFX_CPL_TERMINATED;
 
   int scenario_buffer;
 
@@ -1648,6 +1712,7 @@ module tb_cfx_place;
     e.data[`CFX_CPL_SEQ_ID] = 8'(seq_id);
     e.tag = verdicts_pushed;
     e.want = want;
+    e.stops = -1;
     expected_events.push_back(e);
     push_record({`CFX_PL_EVENT, {(`CFX_PLOP_W - 2 - 256) {1'b0}}, e.data}, cycle + VERDICT_DELAY);
   endtask
@@ -1826,6 +1891,46 @@ module tb_cfx_place;
     drain($sformatf("full ring errors, %s responses", timing));
   endtask
 
+  // ---- Stops of a frame in its window ----------------------------------------
+  // A cut-through frame of a fresh exchange follows an accepted one, and a
+  // close, abort or termination of the exchange arrives between its header
+  // and end pass: in mid-payload at full rate, or right after the header
+  // while the MAC holds the payload until the entry has left. No byte of the
+  // frame may be written after the entry, and the entry may not wait for the
+  // held payload.
+  task automatic stop_window(logic [7:0] kind, bit hold);
+    string name;
+    int uid;
+    int beats;
+    string stop_name;
+    string timing;
+    stop_name = "termination";
+    if (kind == ABORTED) stop_name = "abort";
+    if (kind == CLOSED) stop_name = "close";
+    timing = hold ? "payload held" : "full rate";
+    name = {stop_name, ", ", timing};
+    // the marks are cleared after reset before any entry leaves
+    while (dut.events.state_reg == 2'd0) @(negedge clk);
+    scenario_start(name);
+    scenario_frame(rnd(256), 1'b0);
+    uid             = frames.size();
+    beats           = (MAX_PAYLOAD + 31) / 32;
+    stop_frame      = uid;
+    stop_kind       = kind;
+    stop_hold       = hold;
+    stop_hold_after = 40;
+    stop_beat       = hold ? 0 : beats / 2;
+    scenario_frame(frames[uid-1].seq_id, 1'b0);
+    drain(name);
+    stop_frame = -1;
+    if (!frames[uid].stopped) fail($sformatf("%s: frame %0d was not stopped", name, uid));
+    if (frames[uid].stop_cycle < 0) fail($sformatf("%s: no entry stopped frame %0d", name, uid));
+    if (hold && frames[uid].last_cycle <= frames[uid].stop_cycle)
+      fail($sformatf("%s: the entry waited for the held payload", name));
+    $display("INFO tb_cfx_place: stop by %s: entry at cycle %0d, %0d bytes of the frame written, last beat at cycle %0d",
+             name, frames[uid].stop_cycle, frames[uid].written, frames[uid].last_cycle);
+  endtask
+
   int phase_first;
   int seed;
 
@@ -1911,6 +2016,35 @@ module tb_cfx_place;
           cover_empty_errors, cover_flagged);
       if (errors == 0) begin
         $display("PASS tb_cfx_place: empty bursts, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("stop_window")) begin
+      settings_default();
+      size_mode         = 1;
+      weight_hold       = 0;
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      aw_rate           = 100;
+      w_rate            = 100;
+      mac_rate          = 100;
+      plop_rate         = 100;
+      read_rate         = 100;
+      b_latency_min     = 20;
+      b_latency_max     = 40;
+      for (int hold = 0; hold < 2; hold++) begin
+        stop_window(CLOSED, hold[0]);
+        stop_window(ABORTED, hold[0]);
+        stop_window(TERMINATED, hold[0]);
+      end
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: stops in the window, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end
@@ -2121,6 +2255,7 @@ module tb_cfx_place;
     if (cover_phase0 == 0) fail("no slot written on the second ring pass");
     if (cover_limit_cut == 0) fail("no frame cut by its write limit");
     if (cover_early_events == 0) fail("no event between a frame and its verdict");
+    if (cover_stops == 0) fail("no cut-through frame stopped in its window");
     for (int i = 0; i < 5; i++)
     if (cover_shift[i] == 0) fail($sformatf("no frame in pages of %0d bytes", 4096 << i));
     $display(

@@ -21,7 +21,8 @@ place_asap7_FLAGS   := +define+CFX_ASAP7
 
 TESTS += place_default place_default_seed2 place_small place_asap7 place_span place_seq_errors \
          place_small_seq_errors \
-         place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors
+         place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors \
+         place_stop place_small_stop
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
@@ -53,3 +54,11 @@ place_empty_errors_ARGS  := +empty_errors
 
 place_small_empty_errors_MODEL := place_small
 place_small_empty_errors_ARGS  := +empty_errors
+
+# A close, abort or termination of the exchange of a cut-through frame between
+# its header and end pass, at full rate and with the payload held by the MAC
+place_stop_MODEL := place_default
+place_stop_ARGS  := +stop_window
+
+place_small_stop_MODEL := place_small
+place_small_stop_ARGS  := +stop_window
