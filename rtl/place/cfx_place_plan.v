@@ -177,6 +177,8 @@ module cfx_place_plan #(
   wire [      `CFX_HANDLE_W-1:0] open_rows;
   wire [      `CFX_HANDLE_W-1:0] closed_rows_of_context;
   wire                           context_closed_known;
+  wire                           context_storing;
+  wire [      `CFX_HANDLE_W-1:0] storing_rows_of_context;
   wire [            KNOWN_W-1:0] known_bytes;
   wire [            KNOWN_W-1:0] fill_guard;
   wire [            KNOWN_W-1:0] known_data;
@@ -192,6 +194,12 @@ module cfx_place_plan #(
   assign cut_data = (dest_reg == `CFX_DEST_DATA) && (mode_reg == `CFX_MODE_CUT);
 
   assign context_closed_known = closed_valid_reg && (closed_frame_reg == s_context_number);
+
+  // A frame that loads while it is stored, or in the cycle its final row is
+  // written and before the closed-frame register names it, takes the rows up
+  // to the last write row.
+  assign context_storing = (last_write_frame_reg == s_context_number);
+  assign storing_rows_of_context = last_write_row_reg - s_context_handle;
 
   // fill bytes can reach back fill-1 bytes into the last known row
   assign fill_guard = (fill_reg == 2'd0) ? {KNOWN_W{1'b0}} :
@@ -452,6 +460,8 @@ module cfx_place_plan #(
       end_next            = {BYTE_W{1'b0}};
       if (context_closed_known) begin
         known_rows_next = closed_rows_of_context;
+      end else if (context_storing) begin
+        known_rows_next = storing_rows_of_context;
       end else begin
         known_rows_next = {`CFX_HANDLE_W{1'b0}};
       end

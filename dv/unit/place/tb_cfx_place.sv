@@ -209,6 +209,7 @@ module tb_cfx_place;
   int align_length;
   int align_on;
   int frame_gap;
+  int frame_delay;
 
   // ---- Buffers -----------------------------------------------------------------
   typedef struct {
@@ -437,6 +438,10 @@ module tb_cfx_place;
       2: return 32 + rnd(128);
       3: return align_length;
       4: return 128;
+      5: begin
+        if (MAX_PAYLOAD >= 700) return (chance(50) ? 548 : 644) + rnd(29);
+        return MAX_PAYLOAD / 2 + rnd(MAX_PAYLOAD / 2 + 1);
+      end
       default: begin
         case (rnd(
             4
@@ -774,7 +779,7 @@ module tb_cfx_place;
       frames[mac_frame].index = numbered_frames;
       frames[mac_frame].header_cycle = cycle;
       numbered_frames++;
-      push_record(frame_record(mac_frame), cycle + FRAME_DELAY);
+      push_record(frame_record(mac_frame), cycle + longint'(frame_delay));
       if (chance(event_rate / 4)) begin
         push_event(mac_frame, 1'b1);
         cover_early_events++;
@@ -1454,6 +1459,7 @@ module tb_cfx_place;
     align_on          = 0;
     align_rotate      = 0;
     frame_gap         = 0;
+    frame_delay       = FRAME_DELAY;
   endtask
 
   task automatic do_reset(int length);
@@ -2016,6 +2022,44 @@ module tb_cfx_place;
           cover_empty_errors, cover_flagged);
       if (errors == 0) begin
         $display("PASS tb_cfx_place: empty bursts, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    // Back-to-back cut-through frames whose context reaches planning at every
+    // distance from the write of their final row, which includes the cycle in
+    // which the closed-frame register does not yet name the frame.
+    if ($test$plusargs("rows_race")) begin
+      settings_default();
+      size_mode         = 5;
+      weight_hold       = 0;
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      aw_rate           = 100;
+      w_rate            = 100;
+      mac_rate          = 100;
+      plop_rate         = 100;
+      read_rate         = 100;
+      b_latency_min     = 2;
+      b_latency_max     = 128;
+      latency_probe     = 1;
+      align_on          = 1;
+      align_rotate      = 0;
+      for (int delay = 4; delay <= 28; delay += 2) begin
+        frame_delay = delay;
+        phase_first = frames.size();
+        run_for(1500);
+        drain($sformatf("rows race, frame records %0d cycles after the header", delay));
+        report_latency(phase_first, $sformatf("frame records %0d cycles after the header", delay),
+                       1'b1);
+      end
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: rows race, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end

@@ -22,7 +22,7 @@ place_asap7_FLAGS   := +define+CFX_ASAP7
 TESTS += place_default place_default_seed2 place_small place_asap7 place_span place_seq_errors \
          place_small_seq_errors \
          place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors \
-         place_stop place_small_stop
+         place_stop place_small_stop place_rows_race
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
@@ -62,3 +62,8 @@ place_stop_ARGS  := +stop_window
 
 place_small_stop_MODEL := place_small
 place_small_stop_ARGS  := +stop_window
+
+# Back-to-back cut-through frames whose context reaches planning in every
+# cycle around the write of their final row, against the latency target
+place_rows_race_MODEL := place_default
+place_rows_race_ARGS  := +rows_race
