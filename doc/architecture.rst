@@ -610,6 +610,13 @@ had planned, and never waits for the rest of its payload, which the MAC can
 hold. The frame's own verdict, which drops it, is taken later to release its
 rows and is not counted again.
 
+The event queue also paces the timer checks. A check is offered to the
+context pipeline only while the queue has 32 free entries, which covers the
+four entries a check can give and those of the operations already in the
+pipeline. While the completion ring drains slower than the checks arrive,
+the checks wait, and the queue never fills and stalls the received frames
+behind it.
+
 The write error marks keep, for each exchange, the SEQ_IDs of up to two
 sequences with a failed data write and an overflow bit. Their effect on the
 events is listed below.

@@ -1011,7 +1011,9 @@ every ``TICK_PERIOD`` from 1 up.
   the context pipeline on the wheel's arm queue.
 
 Checks share the context pipeline with received frames, which have priority,
-and they get at least one issue slot in four. The count of checks sent by the
+and they get at least one issue slot in four. A check is sent only while fewer
+than 96 completion entries are queued in the engine ahead of the completion
+ring, so checks never hold received frames back behind the ring. The count of checks sent by the
 wheel is read in ``TIMER_CHECKS``.
 
 A timed-out sequence ends as follows.

@@ -142,6 +142,8 @@ module cfx_top #(
   wire                           timer_check_ready;
   wire [         `CFX_SSB_W-1:0] timer_check_ssb;
   wire [  `CFX_WHEEL_SLOT_W-1:0] timer_check_slot;
+  wire                           timer_check_offered;
+  wire                           place_check_room;
   wire [    `CFX_AXI_ADDR_W-1:0] cfg_cmd_base;
   wire [                    3:0] cfg_cmd_size;
   wire [                   11:0] cfg_cmd_producer;
@@ -624,7 +626,7 @@ module cfx_top #(
       .s_uns_reserve_ready (uns_reserve_ready),
       .s_uns_slot          (uns_reserve_slot),
       .timer_now           (timer_now),
-      .s_check_valid       (timer_check_valid),
+      .s_check_valid       (timer_check_offered),
       .s_check_ready       (timer_check_ready),
       .s_check_ssb         (timer_check_ssb),
       .s_check_slot        (timer_check_slot),
@@ -688,6 +690,10 @@ module cfx_top #(
   );
 
   // ---- Placement engine --------------------------------------------------------------------------
+  // Timer checks yield to received frames while the placement event queue is
+  // short of room for their entries.
+  assign timer_check_offered = timer_check_valid && place_check_room;
+
   cfx_place #(
       .MAX_PAYLOAD(MAX_PAYLOAD),
       .EXCH_LOG2  (EXCH_LOG2)
@@ -751,6 +757,7 @@ module cfx_top #(
       .m_uns_filled_valid(uns_filled_valid),
       .m_uns_filled_error(uns_filled_error),
       .cfg_uns_base      (cfg_uns_base),
+      .check_room        (place_check_room),
       .busy              (unit_busy[UNIT_PLACE])
   );
 

@@ -82,6 +82,9 @@ module cfx_place #(
 
     input wire [`CFX_ADDR_W-1:0] cfg_uns_base,
 
+    // ---- Room for the entries of a timer check -----------------------------
+    output wire check_room,
+
     output wire busy
 );
 
@@ -624,6 +627,7 @@ module cfx_place #(
       .m_event_valid     (m_event_valid),
       .m_event_ready     (m_event_ready),
       .m_event_data      (m_event_data),
+      .check_room        (check_room),
       .busy              (event_busy)
   );
 

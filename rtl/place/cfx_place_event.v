@@ -44,6 +44,9 @@ module cfx_place_event #(
     input  wire                  m_event_ready,
     output wire [`CFX_CPL_W-1:0] m_event_data,
 
+    // ---- Room for the entries of a timer check -----------------------------
+    output wire check_room,
+
     output wire busy
 );
 
@@ -354,7 +357,29 @@ module cfx_place_event #(
 
   assign s_event_ready = run && !events_full;
   assign event_write   = s_event_valid && s_event_ready;
-  assign event_read    = head_valid && !head_loaded_reg && !event_write;
+
+  // Timer checks are offered to the context pipeline only while the queue
+  // keeps CHECK_ROOM entries free. A check gives at most four entries, and
+  // the rest of the room covers the entries of the operations already in the
+  // pipeline, so the entries of checks never fill the queue and stall the
+  // received frames behind it.
+  localparam CHECK_ROOM = 32;
+  localparam [EVENT_PTR_W-1:0] CHECK_LIMIT = EVENTS - CHECK_ROOM;
+
+  reg                    check_room_reg;
+  wire [EVENT_PTR_W-1:0] events_used;
+
+  assign events_used = tail_ptr_reg - head_ptr_reg;
+  assign check_room  = check_room_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      check_room_reg <= 1'b0;
+    end else begin
+      check_room_reg <= run && (events_used < CHECK_LIMIT);
+    end
+  end
+  assign event_read = head_valid && !head_loaded_reg && !event_write;
 
   cfx_ram_sp #(
       .DEPTH(EVENTS),
