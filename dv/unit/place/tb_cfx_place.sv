@@ -606,7 +606,7 @@ module tb_cfx_place;
       b = (force_buffer >= 0) ? force_buffer : pick_buffer();
       if (b >= 0) begin
         f.dest   = `CFX_DEST_DATA;
-        f.hold   = (pick >= weight_cut);
+        f.hold   = (force_hold >= 0) ? force_hold[0] : (pick >= weight_cut);
         f.buffer = b;
         f.esb    = buffers[b].esb;
         if (chance(10)) buffers[b].seq_ids[rnd(2)] = rnd(256);
@@ -1419,6 +1419,7 @@ module tb_cfx_place;
   int force_seq_id = -1;
   bit force_error;
   int force_esb = -1;
+  int force_hold = -1;
   bit ring_hold = 1'b0;
 
   // ---- Directed stop of a frame in its window ---------------------------------
@@ -1937,6 +1938,30 @@ module tb_cfx_place;
              name, frames[uid].stop_cycle, frames[uid].written, frames[uid].last_cycle);
   endtask
 
+  // ---- Cut-through frames behind a held frame --------------------------------
+  // Two frames of the maximum size, then a held frame and three cut-through
+  // frames, back to back on one aligned buffer. The held frame is written only
+  // after its last beat, so the cut-through frames behind it meet the latency
+  // target only if they are written ahead of it.
+  task automatic held_ahead(int round);
+    int first;
+    scenario_start($sformatf("held ahead %0d", round));
+    while (buffers[scenario_buffer].length - buffers[scenario_buffer].next_offset <
+           longint'(7 * MAX_PAYLOAD + 512)) begin
+      scenario_start($sformatf("held ahead %0d", round));
+    end
+    first = frames.size();
+    for (int k = 0; k < 6; k++) begin
+      force_hold = (k == 2) ? 1 : 0;
+      scenario_frame(rnd(256), 1'b0);
+    end
+    force_hold = -1;
+    drain($sformatf("held ahead %0d", round));
+    for (int k = first; k < first + 6; k++) frames[k].probe = !frames[k].hold;
+    report_latency(first, $sformatf("cut-through frames behind a held frame, round %0d", round),
+                   1'b1);
+  endtask
+
   int phase_first;
   int seed;
 
@@ -2060,6 +2085,32 @@ module tb_cfx_place;
       end
       if (errors == 0) begin
         $display("PASS tb_cfx_place: rows race, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("held_ahead")) begin
+      settings_default();
+      size_mode         = 1;
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      aw_rate           = 100;
+      w_rate            = 100;
+      mac_rate          = 100;
+      plop_rate         = 100;
+      read_rate         = 100;
+      b_latency_min     = 2;
+      b_latency_max     = 128;
+      align_on          = 1;
+      align_rotate      = 0;
+      for (int round = 0; round < 3; round++) held_ahead(round);
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: held ahead, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end

@@ -22,7 +22,7 @@ place_asap7_FLAGS   := +define+CFX_ASAP7
 TESTS += place_default place_default_seed2 place_small place_asap7 place_span place_seq_errors \
          place_small_seq_errors \
          place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors \
-         place_stop place_small_stop place_rows_race
+         place_stop place_small_stop place_rows_race place_held_ahead
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
@@ -67,3 +67,8 @@ place_small_stop_ARGS  := +stop_window
 # cycle around the write of their final row, against the latency target
 place_rows_race_MODEL := place_default
 place_rows_race_ARGS  := +rows_race
+
+# Cut-through frames behind a held frame of the maximum size, against the
+# latency target
+place_held_ahead_MODEL := place_default
+place_held_ahead_ARGS  := +held_ahead
