@@ -133,6 +133,7 @@ typedef struct {
   uint32_t first_offset;
   unsigned scatter_base;
   unsigned page_count;
+  uint64_t *buf_pages; /* page addresses as posted */
   int cnt_started;
   uint16_t next_cnt;
   uint32_t next_offset;
@@ -381,6 +382,7 @@ static ref_completion_t *cpl_push(int type, int stream, int exch) {
   entry->stream = stream;
   entry->exch = exch;
   entry->sequence = NO_ID;
+  entry->buffer_exch = NO_ID;
   if (timing_pending) {
     entry->timed = 1;
     entry->not_before = timing_not_before;
@@ -531,10 +533,34 @@ void ref_exchange_ranges(int exch, void (*visit)(const ref_range_t *, void *),
     visit(&exchs[exch].ranges[i], context);
 }
 
+void ref_exchange_buffer(int exch,
+                         void (*visit)(uint64_t, uint32_t, int, void *),
+                         void *context) {
+  exch_t *e;
+  uint64_t position;
+  uint64_t end;
+  if (exch < 0 || exch >= exch_ids) return;
+  e = &exchs[exch];
+  if (!e->buf_valid || e->buf_pages == NULL) return;
+  position = e->first_offset;
+  end = position + e->buf_length;
+  while (position < end) {
+    uint64_t page = position >> e->page_shift;
+    uint64_t stop = (page + 1) << e->page_shift;
+    if (stop > end) stop = end;
+    visit(e->buf_pages[page] + (position & ((1ULL << e->page_shift) - 1)),
+          (uint32_t)(stop - position), exch, context);
+    position = stop;
+  }
+}
+
 /* ---- Reset and configuration -------------------------------------------- */
 static void free_state(void) {
   int i;
-  for (i = 0; i < exch_ids; i++) free(exchs[i].ranges);
+  for (i = 0; i < exch_ids; i++) {
+    free(exchs[i].ranges);
+    free(exchs[i].buf_pages);
+  }
   free(exchs);
   exchs = NULL;
   exch_ids = 0;
@@ -1136,6 +1162,7 @@ static void terminate_exchange(int id) {
   close_all_silently(e);
   entry = exch_entry(REF_CPL_TERMINATED, id);
   entry->whole_exch = 1;
+  if (e->buf_valid) entry->buffer_exch = id;
   if (!quiet) ref_tx_quiesce(id);
 }
 
@@ -1150,6 +1177,7 @@ static void abort_exchange(int id) {
   close_all_silently(e);
   entry = exch_entry(REF_CPL_ABORTED, id);
   entry->whole_exch = 1;
+  if (e->buf_valid) entry->buffer_exch = id;
   set_field(entry->bytes, entry->care, CPL_FLAGS + 6, 1,
             (uint64_t)e->delivered_valid);
   if (e->delivered_valid) {
@@ -1244,7 +1272,7 @@ static int exch_by_index(uint16_t rx_id) {
   return NO_ID;
 }
 
-static void command_entry(const ref_command_t *c, int error) {
+static ref_completion_t *command_entry(const ref_command_t *c, int error) {
   ref_completion_t *entry = cpl_push(
       error ? REF_CPL_COMMAND_ERROR : REF_CPL_COMMAND_DONE, REF_STREAM_COMMAND,
       NO_ID);
@@ -1255,6 +1283,7 @@ static void command_entry(const ref_command_t *c, int error) {
     entry->tag_care = 1;
   }
   if (error) set_field(entry->bytes, entry->care, CPL_REASON, 8, (unsigned)error);
+  return entry;
 }
 
 int ref_command(const ref_command_t *c) {
@@ -1313,6 +1342,9 @@ int ref_command(const ref_command_t *c) {
       e->first_offset = c->first_offset;
       e->scatter_base = c->scatter_base;
       e->page_count = c->page_count;
+      free(e->buf_pages);
+      e->buf_pages = (uint64_t *)malloc(c->page_count * sizeof(uint64_t));
+      memcpy(e->buf_pages, c->pages, c->page_count * sizeof(uint64_t));
     }
   }
   if (!error && c->opcode == REF_CMD_ABORT_EXCHANGE) {
@@ -1336,6 +1368,9 @@ int ref_command(const ref_command_t *c) {
     e->state = EX_CLOSED;
     e->live = 0;
     e->close_serial = op_serial;
+    if (e->buf_valid) command_entry(c, error)->buffer_exch = id;
+    else command_entry(c, error);
+    return error;
   }
   command_entry(c, error);
   return error;

@@ -241,6 +241,7 @@ typedef struct {
   uint64_t not_after;
   int after_tag_care; /* the TX_DONE of after_tag comes first */
   uint32_t after_tag;
+  int buffer_exch; /* exchange whose buffer the entry hands back, or -1 */
 } ref_completion_t;
 
 /* Expected unsolicited slot. desc and desc_care as ref_completion_t, 64
@@ -379,6 +380,11 @@ int ref_sequence_exchange(int sequence);
 int ref_sequence_ranges(int sequence, const ref_range_t **ranges);
 /* Host ranges placed for every frame of an exchange, through a callback. */
 void ref_exchange_ranges(int exch, void (*visit)(const ref_range_t *, void *),
+                         void *context);
+/* Host ranges of the buffer posted to an exchange, through a callback with
+ * address, length and exchange id. */
+void ref_exchange_buffer(int exch,
+                         void (*visit)(uint64_t, uint32_t, int, void *),
                          void *context);
 /* DROP_COUNT[index] and RX_FRAMES as the block must show them. */
 uint32_t ref_drop_count(unsigned index);

@@ -26,6 +26,7 @@ class AxiMemory;
   int                   r_latency_min;
   int                   r_latency_max;
   int                   r_latency_of_id[int];
+  bit                   r_hold_id            [int];
   longint               error_lo             [$];
   longint               error_hi             [$];
   bit                   error_on_write       [$];
@@ -46,6 +47,7 @@ class AxiMemory;
   int                   transmit_reads;
   int                   transmit_errors_sent;
   longint               first_read_cycle;
+  longint               latency_of_addr      [longint];
 
   function new(virtual cfx_tb_axi_if vif);
     this.vif = vif;
@@ -157,6 +159,7 @@ class AxiMemory;
               TbStats::latency_held_count++;
               if (latency > TbStats::latency_held_max) TbStats::latency_held_max = latency;
             end
+            latency_of_addr[beat_addr+i] = latency;
             TbStats::latency_watch.delete(beat_addr + i);
           end
         end
@@ -207,10 +210,12 @@ class AxiMemory;
     end
   endfunction
 
-  // First queued burst that is due and has no older burst of its ID
-  function int next_due(ref AxiBurst bursts[$]);
+  // First queued burst that is due and has no older burst of its ID. Reads
+  // of an ID in r_hold_id wait until it is cleared.
+  function int next_due(ref AxiBurst bursts[$], input bit reads = 1'b0);
     bit seen[int];
     foreach (bursts[i]) begin
+      if (reads && r_hold_id.exists(bursts[i].id)) continue;
       if (!seen.exists(bursts[i].id) && bursts[i].due <= TbStats::cycle) return i;
       seen[bursts[i].id] = 1;
     end
@@ -242,7 +247,7 @@ class AxiMemory;
     end
 
     if (r_current == null) begin
-      int i = next_due(ar_queue);
+      int i = next_due(ar_queue, 1'b1);
       if (i >= 0) begin
         r_current = ar_queue[i];
         ar_queue.delete(i);

@@ -115,6 +115,11 @@ package cfx_tb_pkg;
     int sof,
     int length
   );
+  import "DPI-C" function longint tb_sb_returned_at(int exch);
+  import "DPI-C" function int tb_sb_returned_writes(
+    int exch,
+    output longint last
+  );
   import "DPI-C" function int tb_sb_timeout_stats(
     output longint first,
     output longint last
@@ -232,5 +237,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_rx2.svh"
   `include "cfx_tb_tests_tx2.svh"
   `include "cfx_tb_tests_more.svh"
+  `include "cfx_tb_tests_place.svh"
 
 endpackage

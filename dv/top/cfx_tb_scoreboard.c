@@ -111,6 +111,25 @@ static uint8_t *exch_flags;
 static int exch_flags_cap;
 #define EXCH_LOSS_SEEN 0x02
 #define EXCH_LOOSE_ERROR 0x04
+#define EXCH_RETURNED 0x08
+#define EXCH_LATE_WRITE 0x10
+
+/* Host ranges of buffers handed back by a close, ABORTED or TERMINATED entry
+ * in the ring, sorted by address. A strobed data write into one is an error,
+ * because the host may reuse the buffer from that entry on. The first such
+ * beat of an exchange is reported and the later ones are counted. */
+typedef struct {
+  uint64_t lo;
+  uint64_t hi;
+  int exch;
+  int type;
+  long long since;
+  int late_beats;
+  long long late_last;
+} returned_t;
+static returned_t *returned;
+static int returned_count;
+static int returned_cap;
 
 /* Write errors by sequence serial. A failed write of a dropped cut-through
  * frame is kept by the SEQ_ID of that frame (loose), because the result of
@@ -276,6 +295,7 @@ void tb_sb_reset(int exch_log2, int login_log2, int max_payload, int timer,
   seq_state = NULL;
   seq_state_cap = 0;
   loose_count = 0;
+  returned_count = 0;
   completions_seen = 0;
   slots_seen = 0;
   race.active = 0;
@@ -310,6 +330,7 @@ void tb_sb_block_reset(int exch_log2, int login_log2, int max_payload,
   memset(exch_flags, 0, (size_t)exch_flags_cap);
   memset(seq_state, 0, (size_t)seq_state_cap);
   loose_count = 0;
+  returned_count = 0;
   for (i = 0; i < memory.slots; i++) {
     mem_page_t *page = (mem_page_t *)memory.pages[i];
     if (page != NULL) {
@@ -413,6 +434,109 @@ static int loose_of(int exch, int seq_id) {
          loose_errors[i].seq_id < 0))
       return 1;
   return 0;
+}
+
+/* ---- Returned buffers --------------------------------------------------- */
+static void returned_add(uint64_t addr, uint32_t length, int exch,
+                         void *context) {
+  int type = *(const int *)context;
+  int at = returned_count;
+  if (returned_count == returned_cap) {
+    returned_cap = returned_cap ? returned_cap * 2 : 256;
+    returned = (returned_t *)realloc(returned, returned_cap * sizeof(*returned));
+  }
+  while (at > 0 && returned[at - 1].lo > addr) at--;
+  memmove(&returned[at + 1], &returned[at],
+          (size_t)(returned_count - at) * sizeof(*returned));
+  returned[at].lo = addr;
+  returned[at].hi = addr + length;
+  returned[at].exch = exch;
+  returned[at].type = type;
+  returned[at].since = now;
+  returned[at].late_beats = 0;
+  returned[at].late_last = 0;
+  returned_count++;
+}
+
+static void buffer_returned(int exch, int type) {
+  uint8_t *flags = exch_flag(exch);
+  if (exch < 0 || (*flags & EXCH_RETURNED)) return;
+  *flags |= EXCH_RETURNED;
+  ref_exchange_buffer(exch, returned_add, &type);
+}
+
+static returned_t *returned_find(uint64_t addr) {
+  int lo = 0;
+  int hi = returned_count - 1;
+  int found = -1;
+  while (lo <= hi) {
+    int mid = (lo + hi) / 2;
+    if (returned[mid].lo <= addr) {
+      found = mid;
+      lo = mid + 1;
+    } else {
+      hi = mid - 1;
+    }
+  }
+  if (found >= 0 && addr < returned[found].hi) return &returned[found];
+  return NULL;
+}
+
+static const char *entry_name(int type) {
+  switch (type) {
+    case REF_CPL_ABORTED: return "ABORTED";
+    case REF_CPL_TERMINATED: return "TERMINATED";
+    default: return "close COMMAND_DONE";
+  }
+}
+
+/* Cycle in which the entry that handed back the exchange's buffer was
+ * written, or -1 */
+long long tb_sb_returned_at(int exch) {
+  int i;
+  for (i = 0; i < returned_count; i++)
+    if (returned[i].exch == exch) return returned[i].since;
+  return -1;
+}
+
+/* Strobed data beats into the exchange's buffer after that entry, and the
+ * cycles from the entry to the last of them */
+int tb_sb_returned_writes(int exch, long long *last) {
+  int i;
+  int beats = 0;
+  *last = 0;
+  for (i = 0; i < returned_count; i++) {
+    if (returned[i].exch != exch) continue;
+    beats += returned[i].late_beats;
+    if (returned[i].late_last > *last) *last = returned[i].late_last;
+  }
+  return beats;
+}
+
+static void check_returned(uint64_t base, const svBitVecVal *data,
+                           const svBitVecVal *strb) {
+  int i;
+  for (i = 0; i < 32 && returned_count > 0; i++) {
+    returned_t *r;
+    uint8_t *flags;
+    if (!((strb[0] >> i) & 1)) continue;
+    r = returned_find(base + (uint64_t)i);
+    if (r == NULL) continue;
+    r->late_beats++;
+    r->late_last = now - r->since;
+    flags = exch_flag(r->exch);
+    if (!(*flags & EXCH_LATE_WRITE)) {
+      *flags |= EXCH_LATE_WRITE;
+      fail("data write of %02x at %016llx (strobes %08x) into the buffer of "
+           "exchange %d (RX_ID %d) %lld cycles after the %s entry that "
+           "handed it back",
+           (unsigned)((data[i / 4] >> (8 * (i % 4))) & 0xFF),
+           (unsigned long long)(base + (uint64_t)i), (unsigned)strb[0],
+           r->exch, ref_exchange_rx_id(r->exch), now - r->since,
+           entry_name(r->type));
+    }
+    return;
+  }
 }
 
 /* ---- Entry fields ------------------------------------------------------- */
@@ -874,6 +998,7 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
     }
     p->matched = 1;
     pending_unmatched--;
+    if (p->entry.buffer_exch >= 0) buffer_returned(p->entry.buffer_exch, type);
   }
 }
 
@@ -1098,6 +1223,7 @@ void tb_axi_write_beat(int id, int serial, long long beat_addr,
   uint64_t base = (uint64_t)beat_addr & ~31ULL;
   int uns_touched = 0;
   unsigned uns_slot = 0;
+  if (id == AXI_ID_DATA) check_returned(base, data, strb);
   for (i = 0; i < 32; i++) {
     if ((strb[0] >> i) & 1) {
       uint64_t addr = base + (uint64_t)i;
