@@ -270,6 +270,7 @@ module cfx_tb_top #(
     if (!extra) Tx2Tests::run(env, test_name, extra);
     if (!extra) MoreTests::run(env, test_name, extra);
     if (!extra) SeqTests::run(env, test_name, extra);
+    if (!extra) PlaceTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end
