@@ -330,11 +330,12 @@ class PlaceTests;
     Login l;
     int beats;
     int holds[$];
+    int points[9] = '{0, 1, 2, 5, 9, 17, 33, 49, 60};
     bit [15:0] ox_id = 16'h0100;
     env.start();
     env.install(1, 24'h5A0010, env.param(), l);
     beats = payload_beats(env);
-    holds = '{0, 1, 2, 5, 9, 17, 33, 49, 60};
+    foreach (points[i]) if (points[i] < beats - 2) holds.push_back(points[i]);
     holds.push_back(beats - 2);
     holds.push_back(beats - 1);
     for (int stop = StopClose; stop <= StopRelogin; stop++)

@@ -12,3 +12,9 @@ PLACE_TESTS := quiesce_close quiesce_abort quiesce_terminate quiesce_held \
 TESTS += $(addprefix top_,$(PLACE_TESTS))
 
 $(foreach t,$(PLACE_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+
+# The held variant on the smallest build, whose frames are eight beats
+TESTS += top_min_quiesce_held
+
+top_min_quiesce_held_MODEL := top_min
+top_min_quiesce_held_ARGS  := +test=quiesce_held
