@@ -232,5 +232,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_rx2.svh"
   `include "cfx_tb_tests_tx2.svh"
   `include "cfx_tb_tests_more.svh"
+  `include "cfx_tb_tests_txstop.svh"
 
 endpackage

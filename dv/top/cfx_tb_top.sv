@@ -269,6 +269,7 @@ module cfx_tb_top #(
     if (!extra) Rx2Tests::run(env, test_name, extra);
     if (!extra) Tx2Tests::run(env, test_name, extra);
     if (!extra) MoreTests::run(env, test_name, extra);
+    if (!extra) TxStopTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end

@@ -1,0 +1,13 @@
+# ============================================================================
+# txstop.mk : transmit stop sweeps and short-frame transmit rate
+# ============================================================================
+
+# ---- Transmit stops and rate ----------------------------------------------------
+# An abort, ABTS, close or re-login at every frame of a sequence, and the
+# transmit rate of 256-byte frames with and without receive traffic
+TXSTOP_TESTS := tx_stop_abort_sweep tx_stop_abts_sweep tx_stop_close_sweep \
+                tx_stop_relogin_sweep tx_rate_256
+
+TESTS += $(addprefix top_,$(TXSTOP_TESTS))
+
+$(foreach t,$(TXSTOP_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
