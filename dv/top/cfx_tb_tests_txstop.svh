@@ -9,7 +9,7 @@ class TxStopTests;
   localparam int STOP_CLOSE = 2;
   localparam int STOP_RELOGIN = 3;
 
-  localparam int SEGMENT = 512;
+  localparam int RX_SIZE = 512;
   localparam int READY_PERCENT = 30;
   localparam int QUEUED_FRAMES = 2;
 
@@ -64,6 +64,7 @@ class TxStopTests;
     longint issued;
     longint seen;
     longint limit;
+    int segment = env.max_payload < RX_SIZE ? env.max_payload : RX_SIZE;
     string what;
     if (after_frames < 0)
       what = $sformatf("%s with frame 1 of %0d offered", stop_name(stop), frames);
@@ -75,7 +76,7 @@ class TxStopTests;
     TxSink::ready_percent = after_frames < 0 ? 0 : READY_PERCENT;
     TxTests::open_tx(env, l, ox_next, x);
     ox_next++;
-    TxTests::send_sequence(env, x, frames * SEGMENT, TxTests::TXF_RO, tag, align);
+    TxTests::send_sequence(env, x, frames * segment, TxTests::TXF_RO, tag, align);
 
     // stop point
     if (after_frames < 0) begin
@@ -236,7 +237,7 @@ class TxStopTests;
     env.mem.r_latency_min = 4;
     env.mem.r_latency_max = 4;
     cases = 0;
-    env.install(1, 24'h3E0001, env.param(.rx_size(SEGMENT)), l);
+    env.install(1, 24'h3E0001, env.param(.rx_size(RX_SIZE)), l);
     stop_case(env, l, stop, 16, -1, 0);
     for (int after = 0; after < 16; after++) stop_case(env, l, stop, 16, after, after % 32);
     foreach (lengths[i]) begin

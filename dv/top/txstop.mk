@@ -11,3 +11,10 @@ TXSTOP_TESTS := tx_stop_abort_sweep tx_stop_abts_sweep tx_stop_close_sweep \
 TESTS += $(addprefix top_,$(TXSTOP_TESTS))
 
 $(foreach t,$(TXSTOP_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+
+# Abort and close sweeps on the smallest build, with 256-byte frames
+TXSTOP_MIN_TESTS := tx_stop_abort_sweep tx_stop_close_sweep
+
+TESTS += $(addprefix top_min_,$(TXSTOP_MIN_TESTS))
+
+$(foreach t,$(TXSTOP_MIN_TESTS),$(eval top_min_$(t)_MODEL := top_min)$(eval top_min_$(t)_ARGS := +test=$(t)))
