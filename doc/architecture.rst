@@ -1453,7 +1453,7 @@ is built from the modules below, in the order a frame passes through them.
    * - ``cfx_tx_sched``
      - 16 slots in flops, start operation, stop match, login limit, frame choice
    * - ``cfx_tx_context``
-     - 48 sequence contexts in flops, frame results, segment of each exchange, end operation
+     - 48 sequence contexts in flops, stop match, frame results, segment of each exchange, end operation
    * - ``cfx_tx_fetch``
      - buffer row reservation, AXI read bursts, frame record and realignment job queues
    * - ``cfx_tx_align``
@@ -1733,17 +1733,18 @@ SEQ_CNT is the one of the last frame sent, or the first minus one when none
 was sent, and the byte count is the data bytes sent. A single frame reports
 its header's SEQ_CNT as first and last.
 
-A stop is registered and compared with the RX_ID and SEQ_ID of every active
-sequence whose start answer has arrived. A matching slot chooses no further
-frame. Frames already complete in the buffer are dropped when they reach the
-frame builder, and at most the two frames whose headers are queued still go
-out. A frame dropped after the stop reports no read error. A slot whose start
-request the tracker has taken but whose answer has not yet arrived keeps the
-SEQ_ID of a stop with its RX_ID, and the stop takes effect when the answer
-carries the same SEQ_ID. Such a sequence ends with no frame. A stop that names
-a retired sequence finds no frame left to choose and changes nothing, so that
-sequence sends every frame and ends as it would without the stop. Every other
-stop is ignored. This covers a close that found the sequence active just
+A stop is registered in the slot table and in the context table. The context
+table compares it with the RX_ID and SEQ_ID of every sequence whose start
+answer has arrived, active or retired, and marks a matching context stopped,
+because a retired sequence can still hold chosen frames that wait for their
+read data or for the MAC. The slot table compares it with the running slots,
+and a matching slot chooses no further frame. Every frame of a stopped context
+is dropped when it reaches the frame builder, and at most the two frames whose
+headers are queued still go out. A frame dropped after the stop reports no
+read error. A slot whose start request the tracker has taken but whose answer
+has not yet arrived keeps the SEQ_ID of a stop with its RX_ID, and the stop
+takes effect when the answer carries the same SEQ_ID. Such a sequence ends
+with no frame. Every other stop is ignored. This covers a close that found the sequence active just
 before its end operation was processed. Its stop names the ended SEQ_ID, so
 it cannot stop the next sequence of the exchange. After a read error the
 failing frame and every later frame of its sequence are dropped.

@@ -134,8 +134,6 @@ module cfx_tx #(
   wire                                          answer_valid;
   wire [                 `CFX_TX_CONTEXT_W-1:0] answer_context;
   wire                                          answer_stop;
-  wire                                          stop_valid;
-  wire [                 `CFX_TX_CONTEXT_W-1:0] stop_context;
   wire                                          sending_valid;
   wire [                 `CFX_TX_CONTEXT_W-1:0] sending_context;
   wire                                          push_valid;
@@ -285,8 +283,6 @@ module cfx_tx #(
       .m_answer_context    (answer_context),
       .m_answer_stop       (answer_stop),
       .m_answer_segment    (answer_segment),
-      .m_stop_valid        (stop_valid),
-      .m_stop_context      (stop_context),
       .m_sending_valid     (sending_valid),
       .m_sending_context   (sending_context),
       .m_push_valid        (push_valid),
@@ -332,8 +328,9 @@ module cfx_tx #(
       .s_answer_segment    (answer_segment),
       .s_refuse_valid      (refuse_valid),
       .s_refuse_context    (refuse_context),
-      .s_stop_valid        (stop_valid),
-      .s_stop_context      (stop_context),
+      .s_stop_valid        (s_stop_valid),
+      .s_stop_rx_id        (s_stop_rx_id),
+      .s_stop_seq_id       (s_stop_seq_id),
       .s_sending_valid     (sending_valid),
       .s_sending_context   (sending_context),
       .s_push_valid        (push_valid),

@@ -33,9 +33,12 @@ module cfx_tx_context (
     input wire                         s_refuse_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_refuse_context,
 
+    // ---- Stop ------------------------------------------------------------------
+    input wire                  s_stop_valid,
+    input wire [`CFX_ESB_W-1:0] s_stop_rx_id,
+    input wire [           7:0] s_stop_seq_id,
+
     // ---- Slot events -------------------------------------------------------------
-    input wire                         s_stop_valid,
-    input wire [`CFX_TX_CONTEXT_W-1:0] s_stop_context,
     input wire                         s_sending_valid,
     input wire [`CFX_TX_CONTEXT_W-1:0] s_sending_context,
     input wire                         s_push_valid,
@@ -148,6 +151,11 @@ module cfx_tx_context (
   reg     [   CONTEXTS*LOGIN_W-1:0] login_reg;
   reg     [   CONTEXTS*LOGIN_W-1:0] login_next;
 
+  // ---- Stop register -------------------------------------------------------------
+  reg                               stop_valid_reg;
+  reg     [            RX_ID_W-1:0] stop_rx_id_reg;
+  reg     [                    7:0] stop_seq_id_reg;
+
   // ---- End register --------------------------------------------------------------
   reg                               end_valid_reg;
   reg                               end_valid_next;
@@ -179,6 +187,7 @@ module cfx_tx_context (
   reg                               end_found;
   reg     [          CONTEXT_W-1:0] end_pick;
   reg     [                    7:0] end_status;
+  reg     [           CONTEXTS-1:0] stop_match;
   integer                           i;
 
   wire                              end_load;
@@ -230,6 +239,21 @@ module cfx_tx_context (
       end_status = `CFX_TX_END_STOPPED;
     end else begin
       end_status = `CFX_TX_END_SENT;
+    end
+  end
+
+  // ---- Stop match --------------------------------------------------------------------
+  // A stop is compared with every sequence whose start answer has arrived,
+  // retired ones included, because a sequence that gave its slot back can
+  // still hold frames that are waiting for their read data or for the MAC.
+  // The SEQ_ID keeps a late stop for the previous sequence of the exchange
+  // off the next one. A sequence still waiting for its answer is matched by
+  // its slot.
+  always @(*) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      stop_match[i] = stop_valid_reg && login_valid_reg[i] && !hold_reg[i] &&
+          (static_reg[i*TXS_W+RX_ID_LSB+:RX_ID_W] == stop_rx_id_reg) &&
+          (static_reg[i*TXS_W+SEQ_ID_LSB+:8] == stop_seq_id_reg);
     end
   end
 
@@ -313,9 +337,7 @@ module cfx_tx_context (
     end
 
     // slot events
-    if (s_stop_valid) begin
-      stop_next[s_stop_context] = 1'b1;
-    end
+    stop_next = stop_next | stop_match;
     if (s_sending_valid) begin
       sending_next[s_sending_context] = 1'b1;
     end
@@ -385,6 +407,7 @@ module cfx_tx_context (
       refused_reg       <= {CONTEXTS{1'b0}};
       chosen_reg        <= {CONTEXTS{1'b0}};
       inflight_reg      <= {(CONTEXTS * INFLIGHT_W) {1'b0}};
+      stop_valid_reg    <= 1'b0;
       end_valid_reg     <= 1'b0;
       end_pointer_reg   <= {CONTEXT_W{1'b0}};
       started_count_reg <= 6'd0;
@@ -401,6 +424,7 @@ module cfx_tx_context (
       refused_reg       <= refused_next;
       chosen_reg        <= chosen_next;
       inflight_reg      <= inflight_next;
+      stop_valid_reg    <= s_stop_valid;
       end_valid_reg     <= end_valid_next;
       end_pointer_reg   <= end_pointer_next;
       started_count_reg <= started_count_next;
@@ -416,6 +440,8 @@ module cfx_tx_context (
     login_reg         <= login_next;
     segment_reg       <= segment_next;
     end_context_reg   <= end_context_next;
+    stop_rx_id_reg    <= s_stop_rx_id;
+    stop_seq_id_reg   <= s_stop_seq_id;
   end
 
   // end operation fields

@@ -62,8 +62,6 @@ module cfx_tx_sched #(
     output wire [           `CFX_TX_CONTEXT_W-1:0] m_answer_context,
     output wire                                    m_answer_stop,
     output wire [           `CFX_TX_SEGMENT_W-1:0] m_answer_segment,
-    output wire                                    m_stop_valid,
-    output wire [           `CFX_TX_CONTEXT_W-1:0] m_stop_context,
     output wire                                    m_sending_valid,
     output wire [           `CFX_TX_CONTEXT_W-1:0] m_sending_context,
     output wire                                    m_push_valid,
@@ -206,7 +204,6 @@ module cfx_tx_sched #(
   reg     [           SLOT_W-1:0] release_slot;
   reg     [            SLOTS-1:0] stop_match;
   reg     [            SLOTS-1:0] stop_early;
-  reg     [        CONTEXT_W-1:0] stop_context;
   reg                             answer_stop;
   reg     [            SLOTS-1:0] login_match;
   reg     [         CONTEXTS-1:0] context_match;
@@ -327,21 +324,17 @@ module cfx_tx_sched #(
 
   // ---- Stop match ----------------------------------------------------------------
   // A stop names the exchange and the SEQ_ID of its sequence, so that a stop
-  // sent for an exchange's previous sequence cannot stop the next one. A slot
+  // sent for an exchange's previous sequence cannot stop the next one. A
+  // running slot stops choosing here, and its context marks itself. A slot
   // still waiting for its start answer keeps the stop and compares its SEQ_ID
-  // with the answer. A retired sequence has no frame left to choose and is not
-  // compared.
+  // with the answer.
   always @(*) begin
-    stop_context = {CONTEXT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       stop_match[i] = stop_valid_reg && asked_reg[i] && (state_reg[2*i+:2] == STATE_RUNNING) &&
           (rx_id_reg[i*RX_ID_W+:RX_ID_W] == stop_rx_id_reg) &&
           (seq_id_reg[i*8+:8] == stop_seq_reg);
       stop_early[i] = stop_valid_reg && asked_reg[i] && (state_reg[2*i+:2] == STATE_STARTING) &&
           (rx_id_reg[i*RX_ID_W+:RX_ID_W] == stop_rx_id_reg);
-      if (stop_match[i]) begin
-        stop_context = stop_context | context_reg[i*CONTEXT_W+:CONTEXT_W];
-      end
     end
     answer_stop = (stop_wait_reg[s_started_slot] &&
                    (stop_seq_id_reg[s_started_slot*8+:8] == s_started_seq_id)) ||
@@ -698,8 +691,6 @@ module cfx_tx_sched #(
   assign m_answer_context = started_context;
   assign m_answer_stop = answer_stop;
   assign m_answer_segment = started_segment[LEN_W-1:LEN_W-`CFX_TX_SEGMENT_W];
-  assign m_stop_valid = |stop_match;
-  assign m_stop_context = stop_context;
   assign m_sending_valid = pick && !frame_only_reg[pick_slot];
   assign m_sending_context = context_reg[pick_slot*CONTEXT_W+:CONTEXT_W];
   assign m_push_valid = push;

@@ -254,6 +254,8 @@ module tb_cfx_tx #(
     int           frames_seen;
     longint       bytes_seen;
     int           stop_frames;
+    int           begun;
+    int           stop_begun;
     longint       start_cycle;
     longint       end_cycle;
   } command_t;
@@ -627,7 +629,10 @@ module tb_cfx_tx #(
     if (exchanges[rx_id].active_tag >= 0) begin
       command_t c;
       c = commands[exchanges[rx_id].active_tag];
-      if (c.seq_id == seq_id && c.stop_frames < 0) c.stop_frames = c.frames_seen;
+      if (c.seq_id == seq_id && c.stop_frames < 0) begin
+        c.stop_frames = c.frames_seen;
+        c.stop_begun  = c.begun;
+      end
       commands[exchanges[rx_id].active_tag] = c;
     end
     stops_seen++;
@@ -695,6 +700,10 @@ module tb_cfx_tx #(
       if (c.frames_seen != frames)
         fail($sformatf("tag %0d ended after %0d of %0d frames", tag, c.frames_seen, frames));
     end
+    // Only the frames already queued for the MAC, two at most, begin after
+    // the stop. Headers taken in the cycle the stop is sampled count as later.
+    if (c.stop_frames >= 0 && c.begun - c.stop_begun > 2)
+      fail($sformatf("tag %0d began %0d frames after its stop", tag, c.begun - c.stop_begun));
     if (status == 8'd1) read_errors_seen++;
     if (m_end_status != status)
       fail($sformatf("tag %0d end status %0d, expected %0d", tag, m_end_status, status));
@@ -882,6 +891,7 @@ module tb_cfx_tx #(
     end
     if (m_tx_flags != decode_flags(m_tx_f_ctl))
       fail($sformatf("tag %0d flags %h for F_CTL %h", tag, m_tx_flags, m_tx_f_ctl));
+    commands[tag].begun++;
     mac_tag  = tag;
     mac_beat = 0;
     frame_order.push_back(c.frame_only ? -1 : c.rx_id);
@@ -1445,7 +1455,7 @@ module tb_cfx_tx #(
   endtask
 
   // A stop that finds its sequence retired, every frame chosen and waiting
-  // for the MAC, drops nothing, and the sequence ends as sent.
+  // for the MAC, drops the frames that are not yet queued for the MAC.
   task automatic test_stop_retired();
     int tag_a;
     int tag_b;
@@ -1463,8 +1473,43 @@ module tb_cfx_tx #(
     repeat (20) @(negedge clk);
     mac_hold = 1'b0;
     wait_done();
-    if (commands[tag_a].frames_seen != 3 || commands[tag_b].frames_seen != 1)
-      fail("a stop dropped frames of a retired sequence");
+    if (commands[tag_a].frames_seen + commands[tag_b].frames_seen > 2)
+      fail("a stop of retired sequences let more than the two queued frames go");
+    if (commands[tag_a].frames_seen == 3) fail("a stop did not cut a retired sequence");
+  endtask
+
+  // A stop swept over the whole sequence: as the start request is taken, in
+  // the cycle after the start answer and after each frame, with the MAC
+  // ready about a third of the time. With short read latencies the slot
+  // chooses every frame and retires long before the last one is sent.
+  task automatic test_stop_sweep();
+    int lengths[3] = '{8, 16, 40};
+    int round;
+    round = 0;
+    for (int x = 0; x < 3; x++) add_exchange(x, 512, x, 0, 0);
+    mac_ready_percent = 30;
+    foreach (lengths[f]) begin
+      for (int point = -2; point < lengths[f]; point++) begin
+        int tag;
+        int x;
+        x = round % 3;
+        latency_min = (round % 2 == 0) ? 4 : 100;
+        latency_max = latency_min + 4;
+        tag = new_sequence(x, 512 * lengths[f] - round % 5, buffer_address(round, round % 33),
+                           4'b1000);
+        round++;
+        while (!commands[tag].started) @(negedge clk);
+        if (point == -1) begin
+          @(posedge clk);
+          while (!(s_started_valid && int'(s_started_slot) == commands[tag].slot)) @(posedge clk);
+        end
+        while (commands[tag].frames_seen < point) @(negedge clk);
+        stop_exchange(x);
+        wait_done();
+        if (point + 3 < lengths[f] && commands[tag].frames_seen == lengths[f])
+          fail($sformatf("stop after %0d frames let all %0d go", point, lengths[f]));
+      end
+    end
   endtask
 
   // refused starts free their slot, and the next command of the exchange goes on
@@ -1714,6 +1759,7 @@ module tb_cfx_tx #(
       "stop":               test_stop();
       "stop_race":          test_stop_race();
       "stop_retired":       test_stop_retired();
+      "stop_sweep":         test_stop_sweep();
       "concurrent_retired": test_concurrent_retired();
       "order_retired":      test_order_retired();
       "start_order":        test_start_order();

@@ -13,7 +13,7 @@ tx_payload1024_SOURCES := $(tx_SOURCES)
 tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
 
 TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_order_retired tx_start_order tx_start_contexts tx_full tx_concurrent tx_concurrent_retired \
-         tx_error tx_stop tx_stop_race tx_stop_retired \
+         tx_error tx_stop tx_stop_race tx_stop_retired tx_stop_sweep \
          tx_refuse tx_reset tx_rate tx_rate_small tx_random tx_random_seed2 \
          tx_read_ahead tx_read_ahead_seed2 tx_read_ahead_wide \
          tx_payload1024_segment tx_payload1024_random
@@ -67,6 +67,10 @@ tx_stop_race_ARGS  := +test=stop_race
 
 tx_stop_retired_MODEL := tx
 tx_stop_retired_ARGS  := +test=stop_retired
+
+# a stop at every point of sequences of 8, 16 and 40 frames
+tx_stop_sweep_MODEL := tx
+tx_stop_sweep_ARGS  := +test=stop_sweep
 
 tx_refuse_MODEL := tx
 tx_refuse_ARGS  := +test=refuse
