@@ -239,5 +239,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_more.svh"
   `include "cfx_tb_tests_seq.svh"
   `include "cfx_tb_tests_place.svh"
+  `include "cfx_tb_tests_txstop.svh"
 
 endpackage
