@@ -68,8 +68,10 @@ all: lint test elab
 MODELS :=
 TESTS  :=
 
-# Tests that fail for a reason written beside them; their failure is reported
-# as XFAIL and does not fail the target. Format: "<test> <reason>" per line.
+# Expected failing messages, one line each: <test> "<message>" <reason>. A
+# listed test that fails with exactly its listed messages, no other failing
+# line, no watchdog and no time-out is reported as XFAIL and does not fail the
+# target (scripts/test_summary.py).
 KNOWN_FAILURES := $(wildcard dv/*/expected_failures.txt)
 
 include $(sort $(wildcard dv/unit/*/unit.mk)) $(sort $(wildcard dv/top/*.mk))
@@ -142,23 +144,8 @@ run-tests:
 	@rm -f $(SELECTED:%=$(RESULT_DIR)/%.result)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) \
 	  $(patsubst %,$(RESULT_DIR)/%.result,$(strip $(call ordered_tests,$(SELECTED))))
-	@passed=0; failed=0; known=0; fixed=0; \
-	for test in $(SELECTED); do \
-	  result=$(RESULT_DIR)/$$test.result; \
-	  if cat $(KNOWN_FAILURES) /dev/null | grep -q "^$$test "; then listed=1; else listed=0; fi; \
-	  if [ -f $$result ] && grep -q '^PASS' $$result; then \
-	    passed=$$((passed + 1)); \
-	    if [ $$listed -eq 1 ]; then echo "XPASS $$test is listed as a known failure"; fixed=$$((fixed + 1)); fi; \
-	  elif [ $$listed -eq 1 ]; then \
-	    echo "XFAIL $$test (known failure)"; known=$$((known + 1)); \
-	  elif [ -f $$result ]; then \
-	    failed=$$((failed + 1)); \
-	  else \
-	    echo "ERROR $$test has no result"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "$$passed passed, $$failed failed, $$known known failures, $$fixed listed but passing"; \
-	test $$failed -eq 0
+	@scripts/test_summary.py --results $(RESULT_DIR) $(addprefix --list ,$(KNOWN_FAILURES)) \
+	  $(SELECTED)
 
 # ---- lint -------------------------------------------------------------------
 lint:

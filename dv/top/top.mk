@@ -108,19 +108,8 @@ TOP_EXPECTED := dv/top/expected_failures.txt
 .PHONY: top-status
 top-status:
 	@$(MAKE) --no-print-directory test-top > /dev/null 2>&1 || true
-	@status=0; \
-	for test in $(filter top_%,$(TESTS)); do \
-	  result=$(RESULT_DIR)/$$test.result; \
-	  if grep -q "^$$test " $(TOP_EXPECTED); then listed=1; else listed=0; fi; \
-	  if [ -f $$result ] && grep -q '^PASS' $$result; then \
-	    if [ $$listed -eq 1 ]; then echo "XPASS $$test"; else echo "PASS  $$test"; fi; \
-	  elif [ $$listed -eq 1 ]; then \
-	    echo "XFAIL $$test"; \
-	  else \
-	    echo "FAIL  $$test (see $(RESULT_DIR)/$$test.log)"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@scripts/test_summary.py --verbose --results $(RESULT_DIR) --list $(TOP_EXPECTED) \
+	  $(filter top_%,$(TESTS))
 
 # ---- Middle build -------------------------------------------------------------
 # 1,024 exchanges, 64 logins, 1,024-byte payloads, with the test set of the
