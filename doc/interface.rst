@@ -503,6 +503,40 @@ phase of every other access, so every access takes two cycles. An access to an
 address that is not in the register map completes with ``pslverr`` high, reads
 zero and writes nothing.
 
+4.6 Port timing
+---------------
+
+Every port is synchronous to ``clk`` at 320 MHz (3,125 ps). The logic on the
+other side of a port sits on the same clock tree as the block, so port delays
+are measured from the clock as it arrives at the block's own flops. The clock
+insertion delay therefore enters the minimum and the maximum of every port
+alike, at the slow (WC) and the fast (BC) corner of ASAP7. The neighbours keep
+the budget below, and the block's own paths take the rest of the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Minimum
+     - Maximum
+     - Basis
+   * - inputs
+     - 20 ps
+     - 781 ps (0.25 of the period)
+     - a neighbour's flop may drive the port directly, and an ASAP7 flop
+       takes about 29 ps from clock to output at BC; the maximum is the
+       neighbour's clock-to-output and logic
+   * - outputs
+     - -15 ps
+     - 625 ps (0.20 of the period)
+     - a neighbour's flop may capture the port directly, and an ASAP7 flop
+       needs about 11 ps of hold at BC; the maximum is the neighbour's logic
+       and setup
+
+An input is thus stable from 781 ps after a clock edge until 20 ps after the
+next edge. An output must be stable 625 ps before a clock edge and must not
+change until 15 ps after it. ``rst`` is timed as an input.
+
 5 Frame Classification
 ======================
 
