@@ -251,8 +251,49 @@ synth: flow-check
 	@sed -n '1,/^Worst setup paths/p' $(SYNTH_REPORT)
 	@echo "PASS synth, report in $(SYNTH_REPORT)"
 
+# ---- pnr --------------------------------------------------------------------
+# The default block is far past 40,000 cells, so the flow lays out units of the
+# default build one by one, each from syn/config.mk and syn/constraint.sdc with
+# DESIGN_NAME set to the unit, under build/pnr/<unit>. Each layout must be
+# fully routed with no router DRC violation and no negative setup or hold
+# slack at WC and BC (syn/pnr_check.tcl). The unit netlists must then pass a
+# top-level test in place of their RTL, and the synthesized block of make
+# synth must leave reset from X with every control output known.
+PNR_UNITS ?= cfx_regs
+PNR_DIR   := $(BUILD_DIR)/pnr
+
+pnr_flow    = $(FLOW_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR))/$(1) \
+              DESIGN_NAME=$(1) NUM_CORES=$(JOBS)
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+
 pnr: flow-check
-	@$(FLOW_MAKE) finish
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  results=$(call pnr_results,$$unit); \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  if ! $(call pnr_flow,$$unit) finish > $(PNR_DIR)/$$unit/flow.log 2>&1; then \
+	    echo "FAIL pnr $$unit: the flow stopped, see $(PNR_DIR)/$$unit/flow.log"; status=1; continue; \
+	  fi; \
+	  wc=$$($(call pnr_flow,$$unit) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	  bc=$$($(call pnr_flow,$$unit) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	  CFX_UNIT=$$unit CFX_WC_LIBS="$$wc" CFX_BC_LIBS="$$bc" \
+	    CFX_ODB=$$results/6_final.odb CFX_SDC=$$results/6_final.sdc \
+	    CFX_SPEF=$$results/6_final.spef \
+	    CFX_DRC_REPORT=$(PNR_DIR)/$$unit/reports/asap7/$$unit/base/5_route_drc.rpt \
+	    openroad -no_init -no_splash -exit syn/pnr_check.tcl > $(PNR_DIR)/$$unit/check.log 2>&1; \
+	  check=$$?; \
+	  grep -E '^(PASS|FAIL) pnr' $(PNR_DIR)/$$unit/check.log; \
+	  if [ $$check -ne 0 ] || ! grep -q '^PASS pnr' $(PNR_DIR)/$$unit/check.log; then \
+	    echo "FAIL pnr $$unit: check failed, see $(PNR_DIR)/$$unit/check.log"; status=1; \
+	  fi; \
+	done; \
+	$(MAKE) --no-print-directory gate-test || status=1; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	if [ $$status -eq 0 ]; then echo "PASS pnr"; else echo "FAIL pnr"; fi; \
+	exit $$status
+
+include dv/gate/gate.mk
 
 # ---- clean ------------------------------------------------------------------
 clean:

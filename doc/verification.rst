@@ -16,8 +16,12 @@ state. Handshakes, FIFOs and invariants are checked by concurrent assertions
 in checkers bound to the RTL, which are on in every test.
 
 ``make test`` runs every test below. A test that fails for a known reason is
-listed with that reason in the expected-failure list beside its testbench and
-is still run.
+still run, and the expected-failure list beside its testbench holds one line
+for each failing message it is expected to print, with the reason. Such a test
+is reported as a known failure only when every failing line of its log carries
+one of its listed messages, every listed message appears, its closing error
+count equals the errors it printed, and it hit no watchdog or time-out. Any
+other failure of the test fails ``make test``.
 
 1.1 Builds
 ----------
@@ -730,3 +734,55 @@ job by hand, from ``dv/formal``:
 .. code-block:: sh
 
    sby -f --prefix ../../build/formal/cfx_timer_wheel cfx_timer_wheel.sby bound
+
+6 Sign-off
+==========
+
+6.1 Layout
+----------
+
+The default block maps to about 618,000 cells, far past the 40,000 up to
+which the whole block is laid out, and its transmit sequencer alone holds
+225,738 cells at every build size. ``make pnr`` therefore lays out units of
+the default build one at a time, each with the stock OpenROAD flow from
+``syn/config.mk`` and ``syn/constraint.sdc`` with ``DESIGN_NAME`` set to the
+unit. The units are named in ``PNR_UNITS``, and the default is the register
+unit ``cfx_regs`` (7,218 cells after synthesis), because a layout of about
+30,000 cells takes an hour on the project machines.
+
+Each layout is read back by ``syn/pnr_check.tcl`` in OpenROAD, which fails the
+target on any of the criteria below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Read from
+   * - every net routed
+     - the final database, where every signal net with two or more pins must
+       have a wire
+   * - no router DRC violation
+     - the detailed router's violation report
+   * - no negative setup slack at WC and BC
+     - OpenSTA on the final netlist with its extracted parasitics and
+       propagated clocks, at both corners
+   * - no negative hold slack at WC and BC
+     - the same timing run
+
+6.2 Netlist checks
+------------------
+
+The top-level smoke test runs with the netlist of every laid-out unit in
+place of its RTL (``top_gate_smoke``). The other units stay in RTL, because
+the testbench's bound checkers and observation points reach into them. The
+flops of the netlist are simulated with ``dv/gate/cfx_gate_cells.v``, because
+Verilator takes no UDP, and the combinational cells with the ASAP7 models of
+the flow.
+
+``dv/gate/cfx_gate_reset_tb.v`` runs the synthesized block of ``make synth``
+in Icarus from an unknown state, with the library's own sequential models and
+the fakeram models of ``rtl/macros``. Reset is held for 16 cycles with every
+handshake input idle and every data input unknown. Every handshake output
+(``s_rx_ready``, ``m_tx_valid``, the AXI valid and ready outputs,
+``s_apb_pready``, ``s_apb_pslverr``) and ``irq`` must then be known in each of
+the 200 cycles after reset.
