@@ -68,8 +68,10 @@ all: lint test elab
 MODELS :=
 TESTS  :=
 
-# Tests that fail for a reason written beside them; their failure is reported
-# as XFAIL and does not fail the target. Format: "<test> <reason>" per line.
+# Expected failing messages, one line each: <test> "<message>" <reason>. A
+# listed test that fails with exactly its listed messages, no other failing
+# line, no watchdog and no time-out is reported as XFAIL and does not fail the
+# target (scripts/test_summary.py).
 KNOWN_FAILURES := $(wildcard dv/*/expected_failures.txt)
 
 include $(sort $(wildcard dv/unit/*/unit.mk)) $(sort $(wildcard dv/top/*.mk))
@@ -142,23 +144,8 @@ run-tests:
 	@rm -f $(SELECTED:%=$(RESULT_DIR)/%.result)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) \
 	  $(patsubst %,$(RESULT_DIR)/%.result,$(strip $(call ordered_tests,$(SELECTED))))
-	@passed=0; failed=0; known=0; fixed=0; \
-	for test in $(SELECTED); do \
-	  result=$(RESULT_DIR)/$$test.result; \
-	  if cat $(KNOWN_FAILURES) /dev/null | grep -q "^$$test "; then listed=1; else listed=0; fi; \
-	  if [ -f $$result ] && grep -q '^PASS' $$result; then \
-	    passed=$$((passed + 1)); \
-	    if [ $$listed -eq 1 ]; then echo "XPASS $$test is listed as a known failure"; fixed=$$((fixed + 1)); fi; \
-	  elif [ $$listed -eq 1 ]; then \
-	    echo "XFAIL $$test (known failure)"; known=$$((known + 1)); \
-	  elif [ -f $$result ]; then \
-	    failed=$$((failed + 1)); \
-	  else \
-	    echo "ERROR $$test has no result"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "$$passed passed, $$failed failed, $$known known failures, $$fixed listed but passing"; \
-	test $$failed -eq 0
+	@scripts/test_summary.py --results $(RESULT_DIR) $(addprefix --list ,$(KNOWN_FAILURES)) \
+	  $(SELECTED)
 
 # ---- lint -------------------------------------------------------------------
 lint:
@@ -264,8 +251,49 @@ synth: flow-check
 	@sed -n '1,/^Worst setup paths/p' $(SYNTH_REPORT)
 	@echo "PASS synth, report in $(SYNTH_REPORT)"
 
+# ---- pnr --------------------------------------------------------------------
+# The default block is far past 40,000 cells, so the flow lays out units of the
+# default build one by one, each from syn/config.mk and syn/constraint.sdc with
+# DESIGN_NAME set to the unit, under build/pnr/<unit>. Each layout must be
+# fully routed with no router DRC violation and no negative setup or hold
+# slack at WC and BC (syn/pnr_check.tcl). The unit netlists must then pass a
+# top-level test in place of their RTL, and the synthesized block of make
+# synth must leave reset from X with every control output known.
+PNR_UNITS ?= cfx_regs
+PNR_DIR   := $(BUILD_DIR)/pnr
+
+pnr_flow    = $(FLOW_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR))/$(1) \
+              DESIGN_NAME=$(1) NUM_CORES=$(JOBS)
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+
 pnr: flow-check
-	@$(FLOW_MAKE) finish
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  results=$(call pnr_results,$$unit); \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  if ! $(call pnr_flow,$$unit) finish > $(PNR_DIR)/$$unit/flow.log 2>&1; then \
+	    echo "FAIL pnr $$unit: the flow stopped, see $(PNR_DIR)/$$unit/flow.log"; status=1; continue; \
+	  fi; \
+	  wc=$$($(call pnr_flow,$$unit) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	  bc=$$($(call pnr_flow,$$unit) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	  CFX_UNIT=$$unit CFX_WC_LIBS="$$wc" CFX_BC_LIBS="$$bc" \
+	    CFX_ODB=$$results/6_final.odb CFX_SDC=$$results/6_final.sdc \
+	    CFX_SPEF=$$results/6_final.spef \
+	    CFX_DRC_REPORT=$(PNR_DIR)/$$unit/reports/asap7/$$unit/base/5_route_drc.rpt \
+	    openroad -no_init -no_splash -exit syn/pnr_check.tcl > $(PNR_DIR)/$$unit/check.log 2>&1; \
+	  check=$$?; \
+	  grep -E '^(PASS|FAIL) pnr' $(PNR_DIR)/$$unit/check.log; \
+	  if [ $$check -ne 0 ] || ! grep -q '^PASS pnr' $(PNR_DIR)/$$unit/check.log; then \
+	    echo "FAIL pnr $$unit: check failed, see $(PNR_DIR)/$$unit/check.log"; status=1; \
+	  fi; \
+	done; \
+	$(MAKE) --no-print-directory gate-test || status=1; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	if [ $$status -eq 0 ]; then echo "PASS pnr"; else echo "FAIL pnr"; fi; \
+	exit $$status
+
+include dv/gate/gate.mk
 
 # ---- clean ------------------------------------------------------------------
 clean:
