@@ -69,9 +69,12 @@ low. Registers take their reset values.
 After ``rst`` is released the block initialises the RAMs that hold valid bits
 (exchange status blocks, tag table, login index and timer wheel). This takes
 at most 4,200 cycles at the default build. During initialisation
-``s_rx_ready`` stays low, the command ring is not fetched and login commands
-wait. ``STATUS.INIT_DONE`` is set when initialisation has finished. The APB
-port is served from the first cycle after reset, so software can poll
+``s_rx_ready`` stays low and the command ring is not fetched. Login commands
+wait only until the login table is initialised (``LOGINS/2`` cycles, 256 at
+the default build), so an install, re-login or remove written in the first
+cycles after reset is executed and can finish before ``INIT_DONE``.
+``STATUS.INIT_DONE`` is set when initialisation has finished. The APB port is
+served from the first cycle after reset, so software can poll
 ``STATUS`` and write configuration.
 
 The AXI subordinate must be reset with the block. A response that was
@@ -487,7 +490,9 @@ data it carried (flag ``WRITE_ERROR``). A data burst whose byte strobes are
 all off carries no data, and its response is reported in no completion. An
 error on a data burst that no earlier result reported is also flagged in the
 exchange's ``ABORTED`` or ``TERMINATED`` entry. A response error on a ring write sets
-``IRQ_STATUS.AXI_ERROR`` and the write error status of the slot or entry. A
+``IRQ_STATUS.AXI_ERROR``. An error on the payload of an unsolicited slot also
+sets the status of its descriptor (section 11.3). A failed completion entry
+write records nothing else, and ``CPL_PRODUCER`` still advances past it. A
 read error on a command entry produces a ``COMMAND_ERROR`` entry with reason
 ``READ``. A read error on transmit payload ends the sequence or frame with
 ``TX_DONE`` reason 1 (section 11.2). Transmit payload is read from any byte
@@ -784,8 +789,9 @@ the limits allow, and otherwise it is refused again without a second
 -----------
 
 SEQ_CNT is compared in 16-bit modular arithmetic, so ``a`` is ahead of ``b``
-when ``(a - b) mod 65536`` is between 1 and 32767. In normal mode the first
-frame of every sequence has SEQ_CNT 0. In continuously increasing mode the
+when ``(a - b) mod 65536`` is between 1 and 32767, and behind when it is
+neither equal nor ahead, so a value 32,768 away is behind. In normal mode the
+first frame of every sequence has SEQ_CNT 0. In continuously increasing mode the
 first frame of a sequence has one more than the last SEQ_CNT of the exchange,
 wrapping from FFFFh to 0000h, and the first sequence of an exchange starts at 0.
 
@@ -820,7 +826,8 @@ discarded with the exchange.
 
 With no open sequence, a flagged frame in continuously increasing mode is
 checked against the exchange's next SEQ_CNT. A gap before it is a whole
-sequence lost, reported once as a gap, and under Discard Exchange it discards
+sequence lost, reported once as a gap in a ``LOSS`` entry with the SEQ_ID of
+that frame, and under Discard Exchange it discards
 the exchange. One ``LOSS`` entry names a SEQ_CNT range, so it can cover the
 tail of one sequence and whole sequences after it.
 
@@ -839,7 +846,7 @@ it is placed at the running byte count of its sequence.
    * - continuously increasing
      - Parameter must equal the expected offset of the sequence (the first frame sets it); a mismatch rejects the frame (``OFFSET``), which is a loss
    * - random
-     - no check; frames may arrive in any order and each is placed at its own offset
+     - no check; offsets may come in any order and each frame is placed at its own offset, while SEQ_CNT is still checked as in section 8.3
    * - no offset present
      - no check; the running byte count advances by the data length of every accepted frame
 
@@ -947,7 +954,8 @@ previous tick, or since reset, reaches ``TICK_PERIOD``. A value of 1 gives a
 tick every cycle. A value of 0 stops the tick and holds the count at its
 start, so that after a write of N the first tick comes N cycles after the
 register changes. A value written below the count of the period in progress
-ends that period at once.
+ends that period at once. A write takes effect within 4 cycles, so a tick
+already on its way when 0 is written can still count.
 
 The time of a sequence (``TIME``) is ``TIMER_NOW`` at the end pass of its last
 accepted frame. A sequence is expired when a check finds
@@ -1038,7 +1046,8 @@ leaves the login's open-sequence count, and its place in the exchange keeps
 the ended record (section 8.2), so that a late frame of it is dropped
 (``STALE``). In continuously increasing mode the exchange's next SEQ_CNT moves
 past the timed-out sequence, and the gap before the next flagged frame is not
-reported again.
+reported again, unless a transmit sequence of the exchange ends in between and
+sets the next SEQ_CNT (section 11.2).
 
 9.4 Abort
 ---------
@@ -1050,11 +1059,11 @@ deleted. Each open sequence, a parked one included, is released as at a
 close. Its SSB returns to the free list, the login's count of open sequences
 drops by one and its timer is disarmed. The ``ABORTED`` entry is written
 after every accepted frame of the exchange has been written and its
-responses have returned. It gives the last delivered SEQ_ID (flag
-``SEQ_ID_VALID`` when one was delivered), the SEQ_CNT following that sequence
-and the highest SEQ_CNT counted as received (section 8.2), for firmware's
-BA_ACC. An ABTS frame that names no exchange is only written to the
-unsolicited ring.
+responses have returned. For firmware's BA_ACC it gives the last delivered
+SEQ_ID in its SEQ_ID field (flag ``SEQ_ID_VALID`` when one was delivered), the
+SEQ_CNT following that sequence as its first SEQ_CNT and the highest SEQ_CNT
+counted as received (section 8.2) as its last SEQ_CNT. An ABTS frame that
+names no exchange is only written to the unsolicited ring.
 
 The context pipeline issues the ``ABORTED`` entry when it executes the abort,
 unless a transmit sequence of the exchange is active, in which case it issues
@@ -1120,8 +1129,10 @@ cycle it is offered to the reclaim unit.
 An exchange whose opening end pass checked its login before the command was
 accepted opens with the old generation. The sequence tracker offers its map
 update no later than 8 cycles after the pass starts, so the pass always finds
-it. An exchange whose end pass comes after the acceptance is not opened after a
-remove, and belongs to the new login after a re-login.
+it. An opening frame whose header pass comes before the acceptance and whose
+end pass comes after it opens nothing and is dropped (``NO_LOGIN``, section
+8.5). After a re-login, an opening frame whose header pass follows the
+acceptance opens its exchange for the new login.
 
 From the cycle after the command is accepted, every frame of an exchange of
 the old login is dropped and counted (``NO_LOGIN``), whether the pass has
@@ -1160,8 +1171,9 @@ exceed ``N * 2^S`` and ``B + N`` must not exceed 8,192, or the command fails
 (``RANGE``).
 
 Frames of an exchange with no posted buffer are written to the unsolicited
-ring with their RX_ID. The destination of a sequence is chosen at its first
-frame, so a sequence that started in the ring stays there.
+ring with their RX_ID. The destination of a sequence is chosen at the header
+pass of its first frame, so a sequence that started in the ring stays there,
+also when its first frame is in its window when a ``POST_BUFFER`` completes.
 
 10.2 Writes
 -----------
@@ -1178,7 +1190,10 @@ every frame written to the unsolicited ring, and the first frame of a sequence
 whose offset differs from the exchange's next offset or that arrives while
 another sequence of the exchange is open, is held until its last beat and
 written only when it is accepted. A cut-through frame that is then rejected
-can only have written bytes inside its own expected range of the buffer.
+can only have written bytes inside its own expected range. That range starts
+at the frame's expected offset, holds at most the smallest of its payload
+length, ``RX_SIZE`` and ``MAX_PAYLOAD`` in bytes, lies inside the buffer and
+never includes a byte accepted before the frame.
 
 A completion entry is written only after the write responses of all the data
 it reports have returned. The exchange's next offset, which decides the
@@ -1437,10 +1452,13 @@ and that sequence's result, a ``FIRST_MISSING`` loss, ``LIMIT`` or
 ``REFUSED``, the operation's own
 ``LOSS``, its sequence's result, a held sequence released by it, another
 sequence discarded with it, ``ABORTED`` or ``TERMINATED``, and last
-``COMMAND_DONE`` or ``COMMAND_ERROR``. An abort or termination that
-finds a transmit sequence of its exchange active writes its ``ABORTED`` or
-``TERMINATED`` entry right after that sequence's ``TX_DONE``. A termination
-that comes after such an abort and before that ``TX_DONE`` replaces the
+``COMMAND_DONE`` or ``COMMAND_ERROR``. Sequences that one operation ends are
+reported older first and a held one last, which orders the ``SEQ_DISCARDED``
+entries of a discard and the ``LOSS`` entries of a close. An abort or
+termination that finds a transmit sequence of its exchange active writes its
+``ABORTED`` or ``TERMINATED`` entry right after that sequence's ``TX_DONE``,
+so the ``COMMAND_DONE`` of such an ``ABORT_EXCHANGE`` is written first. A
+termination that comes after such an abort and before that ``TX_DONE`` replaces the
 abort's entry (section 9.4), so ``TERMINATED`` alone follows the ``TX_DONE``.
 
 A ``REFUSED`` entry carries the frame header in bits 255:64 instead of the
@@ -1458,13 +1476,13 @@ D_ID, in bits 255:224, Parameter in bits 95:64).
      - an exchange opens, before any other entry of it
    * - 02h
      - ``SEQ_DELIVERED``
-     - a sequence is delivered; byte count is its data bytes, SEQ_CNT range first to last
+     - a sequence is delivered
    * - 03h
      - ``SEQ_DISCARDED``
      - a sequence is discarded
    * - 04h
      - ``LOSS``
-     - a loss is found; reason 1 gap, 2 offset, 3 rejected, 4 timeout, 5 ring full, 6 first frames missing; SEQ_CNT range of the lost frames
+     - a loss is found; reason 1 gap, 2 offset, 3 rejected, 4 timeout, 5 ring full, 6 first frames missing
    * - 05h
      - ``REFUSED``
      - an exchange is refused; reason 1 table full, 2 no ESB, 3 policy, 4 no sequence
@@ -1486,6 +1504,44 @@ D_ID, in bits 255:224, Parameter in bits 95:64).
    * - 0Bh
      - ``COMMAND_ERROR``
      - a command failed; reason 1 opcode, 2 RX_ID, 3 busy, 4 range, 5 read error, 6 terminated, 7 initiative, 8 state
+
+Besides its type, phase and reason, each entry fills the fields listed below.
+The exchange fields are RX_ID, OX_ID, S_ID and login slot of the entry's
+exchange. A field that is not listed is zero, and a field given as undefined
+can hold any value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Fields
+   * - ``NEW_EXCHANGE``
+     - exchange fields, SEQ_ID of the opening frame
+   * - ``SEQ_DELIVERED``
+     - exchange fields, SEQ_ID, first and last SEQ_CNT, byte count (data bytes), unsolicited slot (undefined with ``RING`` clear), flags ``LOSS``, ``LAST_SEQ``, ``SEQ_INIT``, ``WRITE_ERROR``, ``RING`` and ``EXCH_ENDED``
+   * - ``SEQ_DISCARDED``
+     - exchange fields, SEQ_ID, flag ``WRITE_ERROR``
+   * - ``LOSS``
+     - exchange fields, SEQ_ID, first and last SEQ_CNT of the lost frames
+   * - ``REFUSED``
+     - the frame header in bits 255:64, as given above
+   * - ``LIMIT``
+     - exchange fields, SEQ_ID of the refused frame, its SEQ_CNT as first and last SEQ_CNT
+   * - ``ABORTED``, ``TERMINATED``
+     - exchange fields, SEQ_ID and first and last SEQ_CNT as in section 9.4, flags ``SEQ_ID_VALID`` and ``WRITE_ERROR``
+   * - ``TX_DONE``
+     - as in the table below
+   * - ``COMMAND_DONE``, ``COMMAND_ERROR``
+     - RX_ID, tag and opcode of the command entry as read; OX_ID, S_ID and login slot of the exchange when the command reached the context pipeline with a valid ESB, undefined otherwise
+
+``LAST_SEQ`` and ``EXCH_ENDED`` of a ``SEQ_DELIVERED`` entry are the
+last-sequence flag of its end frame, and ``SEQ_INIT`` is the
+sequence-initiative flag of that frame. All three are clear for a sequence
+delivered without an end frame. For a sequence opened by a frame without the
+start flag, the first SEQ_CNT is the first one that the sequence counts as
+missing, also when a refused sequence opens later. That is 0 in normal mode,
+and in continuously increasing mode the exchange's next SEQ_CNT, or ``b`` of
+section 8.3.
 
 A ``TX_DONE`` entry holds the fields below. Fields that are not listed are
 zero.
@@ -1573,7 +1629,10 @@ firmware frame that finds the ring full is dropped and counted
 (``RING_FULL``). A context frame that finds it full is rejected, so its
 SEQ_CNT counts as lost (reason ``RING_FULL``). A frame that would open an
 exchange still opens it, with that loss recorded (section 7.2). The slot is
-reserved when the frame is accepted.
+reserved when the frame is accepted. The order of a write of ``UNS_CONSUMER``
+and the ring-full decision of a frame whose end pass falls in the same few
+cycles is free, so the frame takes the freed slot or is counted
+``RING_FULL``.
 
 12 Registers
 ============
@@ -1602,7 +1661,7 @@ The registers are listed below. Reset values are zero unless given.
    * - 00Ch
      - ``STATUS``
      - RO
-     - bit 0 ``INIT_DONE``, bit 1 ``IDLE``, bit 2 ``LOGIN_BUSY``
+     - bit 0 ``INIT_DONE``, bit 1 ``IDLE`` (no unit has work in progress, the condition of the idle target of section 15), bit 2 ``LOGIN_BUSY``
    * - 010h
      - ``PORT_ID``
      - RW
@@ -1715,8 +1774,10 @@ The registers are listed below. Reset values are zero unless given.
 Ring base, size and consumer registers must be written while the ring is idle.
 The alignment bits of the ring bases (``CMD_BASE_LO[5:0]``,
 ``CPL_BASE_LO[4:0]``, ``UNS_BASE_LO[11:0]``) read as zero, and so do reserved
-bits and the index bits above a ring's size. A size outside its range acts as
-the nearest limit. An access with ``paddr[1:0]`` other than zero completes with
+bits and the index bits above a ring's size. A size outside its range reads
+back as written and acts as the nearest limit. While ``RX_ENABLE`` is clear
+``s_rx_ready`` is low, also inside a frame, and that frame completes once the
+bit is set again. An access with ``paddr[1:0]`` other than zero completes with
 ``pslverr``. A write to a read-only register is ignored without an error, and
 ``LOGIN_CMD`` reads as zero. An event that increments a counter in the cycles
 of a write that clears it is counted after the clear, and an interrupt event
@@ -1796,18 +1857,24 @@ continuously increasing mode reports ``FIRST_MISSING`` before the limit check.
 With no other sequence of the exchange open, or under Discard Exchange, the
 range runs from the exchange's next SEQ_CNT to its own less one. With an open
 sequence the range is the frame's share of the split of section 8.3. A
-``LIMIT`` entry carries the refused SEQ_ID. A refused sequence under Discard
+``LIMIT`` entry carries the refused SEQ_ID. In normal mode an unflagged frame
+refused at the limit is reported by its ``LIMIT`` entry alone. Under Discard
+Exchange a frame whose loss discards the exchange at the limit is counted
+``DISCARD``. A refused sequence under Discard
 Exchange gets no ``SEQ_DISCARDED`` of its own, while the open and held
 sequences each get one. A rejected end-of-sequence frame still ends its
 sequence (delivered with ``LOSS`` under Process, with that frame's SEQ_CNT as
 the last, or ``SEQ_DISCARDED`` under Discard Sequence), and its last-sequence
-flag still ends the exchange. Frames of a held sequence are ``STALE``. The
-highest SEQ_CNT in ``ABORTED`` counts refused and discarded frames.
+flag still ends the exchange. The end frame of a sequence that is already
+discarding is dropped (``DISCARD``) and ends the sequence, and its
+last-sequence flag ends the exchange. Frames of a held sequence are
+``STALE``. The highest SEQ_CNT in ``ABORTED`` counts refused and discarded frames.
 
-A second ABTS for an aborting exchange writes no second ``ABORTED``. An ABTS
+A second ABTS for an aborting exchange is written to the unsolicited ring and
+writes no second ``ABORTED``. An ABTS
 that finds the unsolicited ring full is dropped (``RING_FULL``) and aborts
-nothing. After a timeout or a discard, the gap before the next flagged frame is
-not reported again.
+nothing. After a timeout (section 9.3) or a discard, the gap before the next
+flagged frame is not reported again.
 
 13 Requests That Meet
 =====================
@@ -1829,7 +1896,7 @@ it, so the frame sees the tag deleted.
    * - frame and ``POST_BUFFER`` on one exchange
      - frames whose sequence opened before the post go to the ring; sequences opened after it go to the buffer
    * - frame and ``CLOSE_EXCHANGE`` on one exchange
-     - a frame whose header pass comes after the close is dropped (``RX_ID`` or ``NO_EXCHANGE``); a frame in its window when the close arrives is dropped at its end pass and counted the same way
+     - a frame whose header pass comes after the close is dropped (``RX_ID`` or ``NO_EXCHANGE``); a frame in its window when the close arrives is dropped at its end pass and counted ``RX_ID``, also when it named its exchange by key
    * - timer check and the last frame of a sequence
      - a frame between its header and end pass counts as activity, so the sequence completes and is not timed out
    * - timer check and another frame of the exchange
@@ -1851,7 +1918,7 @@ it, so the frame sees the tag deleted.
    * - login command and frames
      - frames whose login check follows the command's acceptance see the new state
    * - re-login or remove and an exchange opening in the same slot
-     - an exchange whose end pass checked the login before the acceptance is opened with the old generation and terminated by the pass; a later one is not opened (remove) or belongs to the new login (re-login)
+     - an exchange whose end pass checked the login before the acceptance is opened with the old generation and terminated by the pass; a frame whose header pass comes before the acceptance and whose end pass after it is dropped (``NO_LOGIN``); after a re-login a frame whose header pass follows the acceptance opens the exchange for the new login
    * - terminate request and ``CLOSE_EXCHANGE`` on one exchange
      - applied in pipeline order; a close first frees the ESB index and the request does nothing, a request first terminates the exchange and the close then frees it
    * - terminate request and a first-sequence frame that replaces the tag of the same exchange
@@ -1998,13 +2065,13 @@ make target that measured it.
    * - Item
      - Target
    * - receive rate
-     - back-to-back frames of 128 bytes or more at one transfer per cycle, across all 4,096 exchanges
+     - back-to-back frames of 128 bytes or more at one transfer per cycle, across all 4,096 exchanges, while the payload and the ring writes that the frames cause fit the AXI write channel
    * - latency
      - at most 40 cycles from the acceptance of a frame's last payload beat to the acceptance of the last W beat of its payload, with AWREADY and WREADY always high
    * - write-response latency at full rate
      - up to 128 cycles from the last W beat of a burst to its B response
    * - transmit rate
-     - back-to-back frames of 128 bytes or more at one transfer per cycle to the MAC, with ``m_tx_ready`` high and AXI read latency up to 128 cycles, at full receive rate at the same time
+     - back-to-back frames of 128 bytes or more at one transfer per cycle to the MAC, with ``m_tx_ready`` high and AXI read latency up to 128 cycles, at full receive rate at the same time, while 16 exchanges each have a sequence to send
    * - idle
      - 1,000 cycles after the last transfer on any port, every unit clock enable is low except the timer tick
    * - clock
@@ -2013,6 +2080,14 @@ make target that measured it.
 Frames that are held until their last beat (section 10.2) and are longer than
 about 30 beats cannot meet the latency target, because their payload is
 written only after it has all arrived. This is a known miss.
+
+When the payload and ring writes of the received frames need more than the
+AXI write channel carries, the receive rate is set by the channel. Unaligned
+128-byte frames that each form a whole sequence, for example, need six W beats
+(five of payload and one completion entry) per five transfers. The transmit
+rate is lower with fewer exchanges, because a later sequence of an exchange
+starts only after the active one ends and only a single-frame one reads ahead
+(section 11.1).
 
 16 Assumptions on the Initiator and the Fabric
 ==============================================
