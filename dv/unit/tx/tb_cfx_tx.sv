@@ -758,6 +758,8 @@ module tb_cfx_tx #(
   longint mac_transfers;
   longint mac_first_cycle;
   longint mac_last_cycle;
+  longint header_cycles[$];
+  longint header_transfers[$];
   bit mac_hold;
   logic mac_valid_last;
   logic [255:0] mac_data_last;
@@ -780,6 +782,10 @@ module tb_cfx_tx #(
       mac_header_last = m_tx_header;
       if (m_tx_valid && m_tx_ready) begin
         mac_transfers++;
+        if (m_tx_header) begin
+          header_cycles.push_back(cycle);
+          header_transfers.push_back(mac_transfers - 1);
+        end
         if (mac_first_cycle < 0) mac_first_cycle = cycle;
         mac_last_cycle = cycle;
         if (m_tx_header) mac_header();
@@ -1581,7 +1587,7 @@ module tb_cfx_tx #(
     mac_hold = 1'b0;
     wait_done();
     rate = real'(mac_transfers) / real'(mac_last_cycle - mac_first_cycle + 1);
-    $display("RATE %s: %0d transfers in %0d cycles, %.3f transfers per cycle", name, mac_transfers,
+    $display("RATE %s: %0d transfers in %0d cycles, %.4f transfers per cycle", name, mac_transfers,
              mac_last_cycle - mac_first_cycle + 1, rate);
     if (required && rate < 0.99)
       fail($sformatf("MAC rate %.3f below one transfer per cycle", rate));
@@ -1610,6 +1616,47 @@ module tb_cfx_tx #(
     measure_rate("256-byte sequences unaligned", 2112, 256, 400, 13, 64);
     measure_rate("2112-byte sequences aligned", 2112, 2112, 100, 0, 64);
     measure_rate("2112-byte sequences unaligned", 2112, 2112, 100, 13, 64);
+  endtask
+
+  // The MAC is not held, and the rate is taken from the 16th frame to the
+  // 16th before the last, as a steady flow without the start and the drain.
+  task automatic measure_flow(string name, int frame_size, int length, int count, int misalign,
+                              int exchange_count, int answer_delay = 12, int gap = 0);
+    real rate;
+    int  first;
+    int  last;
+    defaults();
+    latency_min = 128;
+    latency_max = 128;
+    answer_delay_min = answer_delay;
+    answer_delay_max = answer_delay;
+    r_gap_percent = gap;
+    exchanges.delete();
+    for (int x = 0; x < exchange_count; x++) add_exchange(x, frame_size, x, 0, 0);
+    header_cycles.delete();
+    header_transfers.delete();
+    mac_transfers = 0;
+    for (int n = 0; n < count; n++)
+      void'(new_sequence(n % exchange_count, length, buffer_address(n, misalign), 4'b1000));
+    wait_done();
+    first = 16;
+    last = header_cycles.size() - 16;
+    rate = real'(header_transfers[last] - header_transfers[first]) /
+        real'(header_cycles[last] - header_cycles[first]);
+    $display("RATE %s: %0d transfers in %0d cycles, %.4f transfers per cycle", name,
+             header_transfers[last] - header_transfers[first],
+             header_cycles[last] - header_cycles[first], rate);
+    if (rate < 0.999) fail($sformatf("MAC rate %.4f below one transfer per cycle", rate));
+  endtask
+
+  task automatic test_rate_sequences();
+    measure_flow("768-byte sequences on 16 exchanges aligned", 256, 768, 96, 0, 16);
+    measure_flow("768-byte sequences on 16 exchanges unaligned", 256, 768, 96, 13, 16);
+    measure_flow("768-byte sequences on 32 exchanges aligned", 256, 768, 192, 0, 32);
+    measure_flow("768-byte sequences on 16 exchanges, answers after 80 cycles", 256, 768, 960, 0,
+                 16, 80);
+    measure_flow("768-byte sequences on 16 exchanges, read data gaps 8%", 256, 768, 960, 0, 16, 12,
+                 8);
   endtask
 
   // Queues of short sequences on a few exchanges, so that the next sequence
@@ -1768,6 +1815,7 @@ module tb_cfx_tx #(
       "reset":              test_reset();
       "rate":               test_rate();
       "rate_small":         test_rate_small();
+      "rate_sequences":     test_rate_sequences();
       "random":             test_random();
       "read_ahead":         test_read_ahead();
       "read_ahead_wide":    test_read_ahead(20);
