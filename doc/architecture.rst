@@ -1841,8 +1841,10 @@ These figures predate the read ahead, after which the whole unit was not
 synthesized again. The four modules it changed were synthesized each alone by
 the same flow, with the port delays of the constraint file on their own ports.
 Every endpoint meets the period, the worst with 596 ps of slack (an output of
-``cfx_tx_sched``), and ``cfx_tx_context`` maps to 115,991 cells with 13,539
-flops. The 48 sequence contexts hold about 13,000 flops. On the rate test a build
+``cfx_tx_sched``), and ``cfx_tx_context`` mapped to 115,991 cells with 13,539
+flops. Its stop match came later and adds about 1,600 cells, 21 of them
+flops, in a synthesis of that logic alone with Yosys and ABC on the ASAP7
+cells. The 48 sequence contexts hold about 13,000 flops. On the rate test a build
 with 32 contexts also reaches 1.000 transfers per cycle for 128-byte
 sequences, and one with 28 reaches 0.89. The larger table leaves room for
 start and end operations that take longer than the one to four cycles of the
