@@ -786,3 +786,36 @@ handshake input idle and every data input unknown. Every handshake output
 (``s_rx_ready``, ``m_tx_valid``, the AXI valid and ready outputs,
 ``s_apb_pready``, ``s_apb_pslverr``) and ``irq`` must then be known in each of
 the 200 cycles after reset.
+
+6.3 Results
+-----------
+
+The figures below come from ``make pnr`` on the default ``PNR_UNITS``. The
+layout of ``cfx_regs`` took about two hours on a machine shared with other
+builds, most of it in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - unrouted nets, ``cfx_regs``
+     - 0
+   * - router DRC violations, ``cfx_regs``
+     - 0
+   * - worst setup slack, WC and BC
+     - 1,548.90 ps and 1,950.60 ps
+   * - worst hold slack, WC and BC
+     - 35.48 ps and 29.70 ps
+   * - clock insertion delay, WC and BC
+     - 120 to 143 ps and 65 to 81 ps
+   * - core area, ``cfx_regs``
+     - 1,052 um2 at 42% utilization
+   * - ``top_gate_smoke`` with the routed netlist of ``cfx_regs``
+     - passes
+   * - reset from X, whole block
+     - not run
+
+No other unit has been laid out. The reset check from X has not run on the
+whole block, because no synthesized netlist of the block was at hand when the
+layout finished, so ``make pnr`` fails.
