@@ -2055,7 +2055,9 @@ module tb_cfx_place;
 
     // Back-to-back cut-through frames whose context reaches planning at every
     // distance from the write of their final row, which includes the cycle in
-    // which the closed-frame register does not yet name the frame.
+    // which the closed-frame register does not yet name the frame. Records
+    // later than 20 cycles after the header would reach planning after the
+    // frame's last beat, later than the context pipeline sends them.
     if ($test$plusargs("rows_race")) begin
       settings_default();
       size_mode         = 5;
@@ -2075,7 +2077,7 @@ module tb_cfx_place;
       latency_probe     = 1;
       align_on          = 1;
       align_rotate      = 0;
-      for (int delay = 4; delay <= 28; delay += 2) begin
+      for (int delay = 4; delay <= 20; delay++) begin
         frame_delay = delay;
         phase_first = frames.size();
         run_for(1500);
