@@ -210,6 +210,7 @@ module tb_cfx_place;
   int align_on;
   int frame_gap;
   int frame_delay;
+  int verdict_delay;
 
   // ---- Buffers -----------------------------------------------------------------
   typedef struct {
@@ -838,7 +839,7 @@ module tb_cfx_place;
       stored_frames++;
       commits.push_back('{cycle + INGRESS_DELAY, alloc_row, stored_frames});
     end
-    push_record(verdict_record(mac_frame), cycle + VERDICT_DELAY, mac_frame);
+    push_record(verdict_record(mac_frame), cycle + longint'(verdict_delay), mac_frame);
     if (!frames[mac_frame].stopped) verdicts_pushed++;
     frames_since_reset++;
     for (k = 0; k < 2; k++) begin
@@ -1461,6 +1462,7 @@ module tb_cfx_place;
     align_rotate      = 0;
     frame_gap         = 0;
     frame_delay       = FRAME_DELAY;
+    verdict_delay     = VERDICT_DELAY;
   endtask
 
   task automatic do_reset(int length);
@@ -2057,7 +2059,9 @@ module tb_cfx_place;
     // distance from the write of their final row, which includes the cycle in
     // which the closed-frame register does not yet name the frame. Records
     // later than 20 cycles after the header would reach planning after the
-    // frame's last beat, later than the context pipeline sends them.
+    // frame's last beat, later than the context pipeline sends them. Verdicts
+    // come 16 cycles after the last beat, as the context pipeline sends them
+    // at full rate, so a frame left waiting for its verdict misses the target.
     if ($test$plusargs("rows_race")) begin
       settings_default();
       size_mode         = 5;
@@ -2077,6 +2081,7 @@ module tb_cfx_place;
       latency_probe     = 1;
       align_on          = 1;
       align_rotate      = 0;
+      verdict_delay     = 16;
       for (int delay = 4; delay <= 20; delay++) begin
         frame_delay = delay;
         phase_first = frames.size();
