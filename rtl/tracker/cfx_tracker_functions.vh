@@ -48,14 +48,14 @@
   endfunction
 
   // The exchange's highest SEQ_CNT after a counted frame of a sequence. The
-  // frame takes the value when its sequence still holds it at the anchor
-  // (chained), and otherwise only when it is ahead of it.
+  // frame takes the value when its sequence still holds it at the anchor,
+  // and otherwise only when it is ahead of it.
   function automatic [15:0] highest_after;
     input [15:0] high;
     input [15:0] cnt;
-    input chained;
+    input at_anchor;
     begin
-      highest_after = (chained || ahead(cnt, high)) ? cnt : high;
+      highest_after = (at_anchor || ahead(cnt, high)) ? cnt : high;
     end
   endfunction
 
