@@ -48,8 +48,8 @@
   endfunction
 
   // The exchange's highest SEQ_CNT after a counted frame of a sequence. The
-  // frame takes the value when its sequence still holds it at the anchor
-  // (at_anchor), and otherwise only when it is ahead of it.
+  // frame takes the value when its sequence still holds it at the anchor,
+  // and otherwise only when it is ahead of it.
   function automatic [15:0] highest_after;
     input [15:0] high;
     input [15:0] cnt;
