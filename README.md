@@ -57,12 +57,22 @@ The test command of this repository, which CI runs, is
 | `make coverage` | line and branch coverage of the RTL over every test, the exclusions with their reasons, and the cover points of the test plan, in `build/coverage/report.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis on ASAP7 (outside CI), then `scripts/synth_report.py`: cells, area, flops and macros per unit and the setup endpoints at the slow corner, in `build/synth/report.txt` |
-| `make pnr` | the OpenROAD flow to a routed layout from `syn/config.mk` (outside CI, not run yet) |
+| `make pnr` | lays out each unit named in `PNR_UNITS` (default `cfx_regs`) of the default build with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, fails on an unrouted net, a router DRC violation or negative setup or hold slack at WC or BC (`syn/pnr_check.tcl`), then runs `make gate-test` and `make gate-reset` (outside CI) |
+| `make gate-test` | the top-level smoke test with the routed netlist of every unit in `PNR_UNITS` in place of its RTL (`top_gate_smoke`) |
+| `make gate-reset` | the synthesized block of `make synth` in Icarus from an unknown state: every handshake output and `irq` must be known after reset |
 | `make wide-long` | the wide random test with 512 logins and about 3,900 exchanges for six rounds (outside CI) |
 
 Tests listed in `dv/top/expected_failures.txt` and
-`dv/unit/expected_failures.txt` are known failures, each with its reason.
-`make test` reports them as XFAIL and does not fail on them. `make synth`
+`dv/unit/expected_failures.txt` are known failures. Each line names one
+expected failing message and its reason, as `<test> "<message>" <reason>`.
+`make test` reports such a test as XFAIL only when every failing line of its
+log holds one of its messages, every message appears, its closing error count
+equals the errors it printed, and it hit no watchdog or time-out
+(`scripts/test_summary.py`). Any other failure of a listed test fails the run.
+The block is far past 40,000 cells, and its transmit sequencer alone maps to
+225,738 cells at every build size, so `make pnr` lays out units one at a
+time. This release lays out the register unit `cfx_regs` (7,218 cells),
+because a layout of about 30,000 cells takes an hour on this machine. `make synth`
 needs `FLOW_HOME` to point at the OpenROAD flow scripts. It maps module by
 module (`SYNTH_HIERARCHICAL`), because ABC does not finish on the flattened
 netlist of the whole block.
@@ -86,8 +96,8 @@ The features below are built and run at the top level.
   a 16-entry overflow CAM, RX_ID equal to the ESB index, provisional opens
   resolved at the end pass, refused exchanges reported with their header, key
   lookups held behind a frame that may delete their tag until its end pass
-  and behind a close or abort ahead of them, and flow control on the
-  tracker's commits, deletes and frees.
+  and behind a close, an abort or a last-sequence transmit end ahead of them,
+  and flow control on the tracker's commits, deletes and frees.
 - Context pipeline with one operation per cycle, full forwarding, a held
   register for the frame between its passes, SEQ_CNT normal and continuously
   increasing modes with wrap, continuously increasing and random relative
@@ -99,7 +109,8 @@ The features below are built and run at the top level.
   slots of SSB bitmaps in one RAM, two-pass timer checks in the context
   pipeline under RX priority, a frame in its window counted as activity, and
   late arms read again ahead of the due slots, so one timeout bound holds for
-  every tick period.
+  every tick period. Checks are offered only while the placement's event
+  queue has room, so a burst of timeouts never stalls received frames.
 - ABTS and host abort with the highest SEQ_CNT received for BA_ACC, host close
   with the ESB index kept until the close.
 - Placement through a per-exchange scatter list with realignment, WSTRB
@@ -107,7 +118,10 @@ The features below are built and run at the top level.
   bursts split at 16 beats, pages and 4 KB, up to 32 data bursts in flight,
   cut-through for frames that match, completions released only after
   their data's write responses, and write errors reported on the result of
-  the sequence whose bytes failed.
+  the sequence whose bytes failed. A cut-through frame in its window when a
+  close, abort or termination of its exchange arrives writes no byte after
+  the entry that hands the buffer back, and that entry does not wait for
+  payload the MAC still holds.
 - Transmit sequencer: `SEND_SEQUENCE` segments a host buffer at the smaller of
   the peer's receive data field size and the build maximum, with SEQ_ID and
   SEQ_CNT from the exchange, fill bytes, relative offset and the sequence
@@ -115,8 +129,9 @@ The features below are built and run at the top level.
   interleave sequences frame by frame, a later sequence of an exchange waits
   in order while a single-frame one reads its payload ahead, the login's
   concurrent-sequence limit holds, payload is read ahead over AXI from any
-  byte address, and an abort, close or termination stops a sequence at a
-  frame boundary.
+  byte address, and an abort, ABTS, close or termination stops a sequence at
+  a frame boundary, also one that has given its slot back and holds only
+  frames read ahead.
 - Command ring (post buffer, send sequence, send frame, abort, close) read
   up to 64 entries ahead in bursts, completion ring with phase bits, unsolicited ring of 4 KB slots, interrupt,
   drop counters by reason, and the registers `TICK_PERIOD`, `TIMER_NOW`,
