@@ -70,7 +70,7 @@ The findings of the first review are listed below.
      - The initiator reuses an OX_ID after the response with the last-sequence flag but before the host's close; the new command hits the old ESB and is written over delivered data.
      - high
      - The exchange ends and its tag is deleted when a last-sequence sequence completes; the index is freed by the host's close.
-     - top_r9_oxid_reuse (passes)
+     - top_r9_oxid_reuse, top_last_seq_tx_key_sweep (a first-sequence frame of the key swept across the last-sequence transmit end) (pass)
    * - R10
      - Counting every per-exchange RAM as context gives four accesses for a middle frame.
      - accepted

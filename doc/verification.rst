@@ -93,21 +93,25 @@ every feature and are not repeated in each row.
        ``top_r6_tag_forwarding``, ``top_r9_oxid_reuse``,
        ``top_lookup_stall_delete``
      - ``lookup_*`` (stalled end passes, back-to-back updates, a close
-       before a reopen)
+       before a reopen, a last-sequence transmit end ahead)
    * - Sequences
      - ``top_duplicates``, ``top_seqcnt_wrap``, ``top_offset_modes``,
        ``top_random_reverse``, ``top_limits``, ``top_seq_rules``,
-       ``top_c5_first_frame_offset``, ``top_model_s1`` to ``top_model_s12``,
-       the ``top_park_`` tests
+       ``top_c5_first_frame_offset``, ``top_ci_first_missing_limit``,
+       ``top_initiative_rejected_end``, ``top_model_s1`` to
+       ``top_model_s12``, the ``top_park_`` tests
      - ``tracker_directed``, ``tracker_wrap``, ``tracker_random*``,
-       ``tracker_reference*``, ``tracker_full``, ``tracker_park``
+       ``tracker_reference*``, ``tracker_full``, ``tracker_park``,
+       ``tracker_report``
    * - Error policy and delivery
      - ``top_policy_refused``, ``top_loss_process``,
        ``top_loss_discard_seq``, ``top_loss_discard_exch``,
        ``top_c1_ring_full_loss``, ``top_c3_boundary_loss``,
        ``top_wide_c3_gap_before_limit``, ``top_wide_c4_gap_after_discard``,
-       ``top_wide_c5_write_error_held``, ``top_wide_c6_refused_copy``
-     - ``tracker_reference*``
+       ``top_wide_c5_write_error_held``, ``top_wide_c6_refused_copy``,
+       ``top_discard_exch_single_order``,
+       ``top_discard_exch_missing_first_limit``
+     - ``tracker_reference*``, ``tracker_report``
    * - Timeout
      - ``top_timeout_policies``, ``top_timeout_edge``,
        ``top_timeout_tick1``, ``top_timeout_tick_max``,
@@ -118,20 +122,25 @@ every feature and are not repeated in each row.
        bound), ``tracker_timer``
    * - Abort
      - ``top_abort``, ``top_timeout_abort_close``, ``top_aborted_highest``,
-       ``top_aborted_discarding``, ``top_abort_terminate``,
+       ``top_aborted_highest_two_leading``, ``top_aborted_discarding``,
+       ``top_abort_terminate``, ``top_quiesce_abort``,
        ``top_wide_c1_abts_discarding``, ``top_wide_c2_aborted_highest``
-     - ``tracker_directed``
+     - ``tracker_directed``, ``tracker_report``
    * - Termination
      - ``top_close``, ``top_close_open``, ``top_reclaim_remove``,
-       ``top_reclaim_relogin``, ``top_reclaim_window``
+       ``top_reclaim_relogin``, ``top_reclaim_window``,
+       ``top_quiesce_close``, ``top_quiesce_terminate``
      - ``tracker_timer``, ``reclaim_*``
    * - Placement
      - ``top_fill_bytes``, ``top_page_shift``, ``top_axi_errors``,
        ``top_backpressure``, ``top_r8_axi_headroom``,
        ``top_write_error_sequence``, ``top_write_error_results``,
-       ``top_write_error_exchanges``
+       ``top_write_error_exchanges``, ``top_quiesce_held``,
+       ``top_min_quiesce_held``
      - ``place_*`` (``place_seq_errors``, ``place_ring_errors`` and
-       ``place_empty_errors`` for write errors), ``axi_manager*``
+       ``place_empty_errors`` for write errors, ``place_stop`` and
+       ``place_small_stop`` for stops in a frame's window),
+       ``axi_manager*``
    * - Host rings
      - ``top_commands``, ``top_cmd_precedence``, ``top_c2_command_reuse``,
        ``top_ring_full``, ``top_cpl_ring_full``
@@ -142,29 +151,42 @@ every feature and are not repeated in each row.
    * - Requests that meet
      - ``top_cmd_precedence``, ``top_close_open``, ``top_timeout_edge``,
        ``top_timeout_abort_close``, ``top_model_p1`` to ``top_model_p5``,
-       ``top_r2_late_frame``, ``top_reclaim_window``
+       ``top_r2_late_frame``, ``top_reclaim_window``,
+       ``top_abts_stale_login``, ``top_last_seq_tx_key_sweep``
      - ``tracker_reference*``, ``lookup_*``
    * - Context accesses
      - ``top_ctx_access``, ``top_r10_ram_access``, and the RAM monitor in
        every top-level test
      - ``tracker_*``
    * - Performance
-     - ``top_rate``, ``top_latency``, ``top_r11_write_latency``,
-       ``top_idle``, ``top_min_rate``, ``top_mid_rate``
-     -
+     - ``top_rate``, ``top_latency``, ``top_latency_held_first``,
+       ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
+       ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``
+     - ``place_rows_race``, ``place_held_ahead``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
        fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
        latency and errors, abort, close, termination, reset, command errors,
-       rate, random), ``top_tx_rate_short``, ``top_tx_abort_terminate``,
-       ``top_tx_start_open_receive``
+       rate, random), ``top_tx_rate_short``, ``top_tx_rate_256``,
+       ``top_tx_abort_terminate``, ``top_tx_start_open_receive``, the
+       ``top_tx_stop_`` and ``top_min_tx_stop_`` sweeps
      - ``tx_*`` (``tx_read_ahead*``, ``tx_start_order`` and
-       ``tx_start_contexts`` for the read ahead), ``tracker_transmit``
+       ``tx_start_contexts`` for the read ahead, ``tx_stop_sweep`` and
+       ``tx_stop_retired`` for stops, ``tx_rate*`` for the rate),
+       ``tracker_transmit``
    * - RAM, FIFO and clock-gate wrappers
      -
      - ``common_*``, the ``_asap7`` unit tests
 
 The reference model has a self-test of its own (``top_model_selftest``).
+
+Five of these tests fail today and run as known failures. Cut-through frames
+behind a frame held until its verdict miss the 40-cycle latency target in
+``top_latency_held_first`` and ``place_held_ahead``. The transmit rate falls
+short of one transfer per cycle in ``top_tx_rate_256`` (0.9914 aligned,
+0.9846 at offset 13) and in ``top_tx_rate_short`` (0.8232 aligned). In
+``tx_start_contexts`` a command read ahead starts before older commands of
+other exchanges while every sequence context is in use.
 
 1.3 Cover Points
 ----------------
@@ -506,6 +528,18 @@ whose correctness rests on ownership, order or a bounded wait. The top-level
 testbench compares every completion and placed byte with the reference model.
 The checkers are bound with ``bind`` to every instance of their module, in the
 unit testbenches and in the top-level testbench.
+
+The top-level scoreboard also fails a data write with any strobe set into an
+exchange's buffer after the entry that handed the buffer back (the
+``COMMAND_DONE`` of its close, ``ABORTED`` or ``TERMINATED``), as the
+Interface Specification, section 10.2, requires. The transmit unit testbench
+fails a stopped sequence of which more than two frames begin after the stop,
+because only the frames already queued for the MAC may still go out
+(Interface Specification, section 13). The exchange lookup checker asserts
+that no header pass is issued while the sequence tracker has a transmit end
+of a last sequence ahead, and that ``headers_ahead`` is high exactly while a
+header pass is between its issue and the tracker (``a_header_after_tx_end``,
+``a_headers_ahead``, ``a_header_count``).
 
 The checkers that carry the proved properties are listed below.
 
