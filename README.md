@@ -155,24 +155,30 @@ otherwise. Targets are those of the interface specification, section 15.
 | Receive rate, 256 exchanges, 16 logins, 256-byte payloads | 1 transfer per cycle | 1.0000 aligned, 0.8709 unaligned | `make test-top_min_rate` |
 | Transmit rate at full receive rate, AXI read latency 128 cycles, 2,112-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
 | Transmit rate, same, 256-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
-| Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.995 and 0.987 for 160 and 200-byte sequences over 16 exchanges (known issue 2) | `make test-tx_rate_small` |
-| Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8232 aligned, 0.7175 unaligned, 0.8288 on 64 exchanges (known issue 2) | `make test-top_tx_rate_short` |
+| Transmit rate, six three-frame 256-byte sequences on each of 16 exchanges, read latency 128 cycles | 1 transfer per cycle | 0.9914 aligned, 0.9846 at offset 13; 0.9918 and 0.9846 beside full-rate receive traffic (known issue 4) | `make test-top_tx_rate_256` |
+| Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.995 and 0.987 for 160 and 200-byte sequences over 16 exchanges (known issue 1) | `make test-tx_rate_small` |
+| Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8232 aligned, 0.7175 unaligned, 0.8288 on 64 exchanges (known issue 1) | `make test-top_tx_rate_short` |
 | Command intake, one 64-byte entry per command, ring reads at 0, 16 and 128 cycles | one entry per 4 cycles | one entry per 3.00 cycles at each latency | `make test-host_queues_rate` |
 | Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 32.1 | `make test-top_latency` |
-| Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 89 (known miss past 30 beats) | `make test-top_latency` |
+| Last beat to last W beat, two-frame sequences of 548 to 576 and 644 to 672 bytes, write-response latency 2 to 128 cycles | 40 cycles | at most 33 | `make test-top_latency_sizes` |
+| Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 86 to 88 (known issue 3) | `make test-top_latency_held_first` |
+| Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 89 (known issue 9) | `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9969 while they drained | `make test-top_timeout_full_slot` |
+| Receive rate, back-to-back 128-byte frames while 1,020 sequences time out | 1 transfer per cycle | 1.0000, every timeout within the bound | `make test-top_rate_timeouts` |
+| Strobed W beats into a buffer after the close, abort or termination entry that hands it back, stop swept over a cut-through frame at full rate and with the payload held | none | none (33 held and 51 full-rate cases) | `make test-top_quiesce` |
+| Frames begun after an abort, ABTS, close or re-login reaches a transmit sequence, 47 stop points each | at most 2 | at most 1 | `make test-top_tx_stop` |
 | Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
 | Tests | | 267 pass, 4 known failures (`top_tx_rate_short`, `top_aborted_highest`, `top_aborted_discarding`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers), 81 s in the CI run | `make formal` |
-| Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, on the RTL before the last changes of this release (known issue 18) | `make coverage` |
-| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 22 min 36 s with a synthesis run on the same machine for its first 20 minutes, over the aim (known issue 22) | `.ci/run` |
+| Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 22) | `make coverage` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 22 min 36 s with a synthesis run on the same machine for its first 20 minutes, over the aim (known issue 26) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error (not run again this release) | `make model` |
 | Murphi context pipeline model | no error | 5,682,349 states, no error (not run again this release) | `make model` |
-| Clock on ASAP7 | 320 MHz | one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim; every other unit meets the period (known issue 4) | `make synth` |
+| Clock on ASAP7 | 320 MHz | one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim; every other unit meets the period (known issue 5) | `make synth` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -222,115 +228,136 @@ found by a test, a probe, a review or reading. Failing tests are also listed
 in `dv/top/expected_failures.txt` and `dv/unit/expected_failures.txt` with
 their reasons.
 
-1. `top_aborted_highest`, `top_aborted_discarding`: when Discard Exchange
-   closes an open sequence without reading its record (the other open
-   sequence of a frame or a timeout that discards the exchange), the highest
-   SEQ_CNT of `ABORTED` misses the SEQ_CNTs that sequence received after the
-   last ESB write (0003 instead of 001E, and 0003 instead of 000A). Reading
-   that record on the frame's path would be a fourth context access. The
-   placed bytes and every other entry are correct. `make wide-long` (seed 12)
-   ends with two more `ABORTED` entries whose highest SEQ_CNT is below the
-   model's (0000 instead of 0003 and 0004); they were not traced, so they may
-   be this case or another.
-2. `top_tx_rate_short`: single-frame 128-byte transmit sequences on 16
+1. `top_tx_rate_short`: single-frame 128-byte transmit sequences on 16
    exchanges with 128-cycle payload reads reach 0.8232 transfers per cycle at
    the top level (0.7175 unaligned, 0.8288 on 64 exchanges), against one. The
    sequencer alone reaches 1.000 (`make test-tx_rate_small`), so the limit is
    the round trip of an exchange's end and next start through the context
-   pipeline. One exchange alone is bounded by that round trip (0.33 in a
-   unit run), and 160 and 200-byte sequences reach 0.995 and 0.987 in the
-   sequencer alone, because their last row fills the buffer port.
-3. `tx_start_contexts`: when all 48 places of the transmit sequencer are in
+   pipeline. One exchange alone is bounded by that round trip (0.33 in a unit
+   run), and 160 and 200-byte sequences reach 0.995 and 0.987 in the sequencer
+   alone, because their last row fills the buffer port.
+2. `tx_start_contexts`: when all 48 places of the transmit sequencer are in
    use, a command that has read its frame ahead can start ahead of older
-   waiting commands of other exchanges, which breaks the ring order of
-   section 11.1. Waiting for a free place instead could deadlock, because the
-   places are freed only behind the frame read ahead. The transmit model
-   checks ring order only at the 48-place bound, and no longer checks the 16
-   slots or round-robin interleaving.
-4. Timing before placement (`make synth`): one endpoint of the sequence
-   tracker misses the 3.125 ns period at the slow corner by 30 ps (3,155 ps,
-   from the write stage's delete index through the operand refresh and the
-   end pass of the decide stage to the held ESB register), and 87 tracker
-   endpoints arrive after the 2.6 ns aim. The RTL before this release met the
-   period at 3,033 ps (2,919 ps in an earlier run), and this release added
-   the generation compare and the highest SEQ_CNT anchor to that stage. The
-   decide stage computes the whole end pass in one cycle and is not split
-   into pipelined steps; that split is the fix, and it was not made. The last
-   two RTL changes were not synthesized. No layout has been made, so wire
-   delay and the buffering of high-fanout nets are not in these figures.
-5. `make pnr` has not been run, so there is no routed layout, hold figure or
-   gate-level test of the synthesized netlist.
-6. The transmit fields take the ESB row to 473 bits, which the RAM wrapper
-   builds from 32 fakeram7_256x256 macros instead of the 24
-   fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to 166 bits
-   for the highest SEQ_CNT anchor. The command entry buffer adds 19
+   waiting commands of other exchanges, which breaks the ring order of section
+   11.1. Waiting for a free place instead could deadlock, because the places
+   are freed only behind the frame read ahead. The transmit model checks ring
+   order only at the 48-place bound, and no longer checks the 16 slots or
+   round-robin interleaving.
+3. `top_latency_held_first`, `place_held_ahead`: cut-through frames that
+   follow a frame held until its verdict take 86 to 88 cycles from their last
+   beat to their last W beat at the top level (81 to 83 in the unit test),
+   against 40. The planner writes frames in their order, so they wait behind
+   the held frame's 66 W beats. Meeting the target needs the planner to write
+   cut-through frames ahead of a held one and to release completions out of
+   order, which is not built.
+4. `top_tx_rate_256`: six three-frame 256-byte sequences on each of 16
+   exchanges with 128-cycle reads reach 0.9914 transfers per cycle aligned
+   (0.9918 beside full-rate receive traffic) and 0.9846 with the payload at
+   byte offset 13, against one. Every lost cycle falls at the start, where the
+   first sequences of all exchanges end together and each exchange's next
+   sequence waits about 180 cycles for its start and its first read, while the
+   32-frame queue of fetch records stays full. At offset 13 each frame also
+   reads again the beat it shares with the previous frame. Reading a later
+   multi-frame sequence ahead of the end of the active one would close the gap
+   and is not built. The sequencer alone reaches 1.0000 on the same load
+   (`make test-tx_rate_sequences`), and why its testbench does not show the
+   start-up gap was not traced.
+5. @@TIMING@@
+6. @@PNR@@
+7. The transmit fields and the unread-record fields take the ESB row to 475
+   bits, which the RAM wrapper builds from 32 fakeram7_256x256 macros instead
+   of the 24 fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to
+   166 bits for the highest SEQ_CNT anchor. The command entry buffer adds 19
    fakeram7_64x28 macros to the host queues.
-7. The transmit sequencer maps to 225,738 cells, 27,182 of them flops
-   (`make synth`), most of them the 48 sequence contexts in flops.
-8. Frames held until their CRC result and longer than about 30 beats miss the
+8. The transmit sequencer maps to 225,738 cells, 27,182 of them flops (`make
+   synth`), most of them the 48 sequence contexts in flops.
+9. Frames held until their CRC result and longer than about 30 beats miss the
    40-cycle latency target (89 cycles measured), as the specification states.
-9. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
-   the default build, 0.8525 at the middle build and 0.8709 at the smallest.
-10. The timeout bound of section 9.3 assumes that sequences open no faster
+10. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
+    the default build, 0.8525 at the middle build and 0.8709 at the smallest.
+11. The timeout bound of section 9.3 assumes that sequences open no faster
     than back-to-back 128-byte frames arrive. The reference model still adds
     one revolution below 64 cycles per tick, so only `top_timeout_bound` and
     the timer unit tests check the bound exactly.
-11. Section 9.5 bounds a reclaim pass by its map updates and terminate
-    requests, but not the time the context pipeline holds a terminate
-    request: 1,504 requests took 5,532 cycles with no other traffic.
-12. A transmit end with the last-sequence flag deletes a tag from an
-    operation that no key lookup waits behind, unlike a frame, a close or an
-    abort, so a first-sequence frame of the same key in that window could
-    find the old tag. No test covers it. An ABTS that names no exchange and
-    whose login goes stale in its window is written to the unsolicited ring,
-    while the model drops it (`NO_LOGIN`); no test covers that either.
-13. Placement keeps the write-error marks of at most two sequences per
+12. Section 9.5 bounds a reclaim pass by its map updates and terminate
+    requests, but not the time the context pipeline holds a terminate request:
+    1,504 requests took 5,532 cycles with no other traffic.
+13. A termination by the login reclaim pass deletes a tag from an operation
+    that no key lookup waits behind. A frame of the re-logged slot that is not
+    a first-sequence frame can then be counted `NO_LOGIN` where the pipeline
+    order gives `NO_EXCHANGE`. A first-sequence frame opens a new exchange
+    either way. No test covers it. Header passes also wait a few cycles at
+    every exchange that a transmitted last sequence ends, longer while a frame
+    of that exchange is between its passes, and the receive rate under such
+    transmit traffic was not measured.
+14. When Discard Exchange closes an open sequence without reading its record,
+    the exchange keeps that record's index, and an abort reads it to count the
+    sequence's SEQ_CNTs in `ABORTED`. The record returns to the free list at
+    the discard, so if another exchange takes it before the abort, its
+    SEQ_CNTs are missing from the highest SEQ_CNT. The free list is first in,
+    first out, so this needs about as many new sequences as there were free
+    records. No test covers it. `make wide-long` was not run on this release;
+    its last run (seed 12) ended with two `ABORTED` entries whose highest
+    SEQ_CNT was below the model's, which were not traced.
+15. In normal mode a flagged first frame with a SEQ_CNT above 0 is reported
+    `LOSS` reason 6 (`FIRST_MISSING`) by the design and reason 1 (`GAP`) by
+    the reference model. The specification names neither for this case, and no
+    test reaches it.
+16. Placement stops only a cut-through frame when a close, abort or
+    termination of its exchange arrives. A held frame or a ring frame in that
+    window relies on the context pipeline dropping it at its end pass. The
+    stop reaches the planner one cycle late after a load, so one more burst of
+    the stopped frame can be issued, and the entry waits for its response.
+    Timer checks are offered while 32 entries of the placement's event queue
+    are free, on the argument, not proved, that a check writes at most four
+    entries. Entries of received frames alone can still fill the queue and
+    stall frames, and with a completion ring that drains slower than about one
+    entry in 8 cycles the per-check figure of the timeout bound in section 9.3
+    is not guaranteed. `place_rows_race` passes with its worst frame at
+    exactly 40 cycles.
+17. Placement keeps the write-error marks of at most two sequences per
     exchange. A third marked SEQ_ID can come only from a frame written
     cut-through that is dropped for a bad CRC after a write of it failed. It
     sets an overflow bit, and every later result of the exchange then carries
-    `WRITE_ERROR` until an abort, termination or close. Marks change in
-    record order, so a result waiting for a full completion ring holds back
-    the responses of later frames in the 256-entry burst table.
-14. The 512 per-login sequence counters sit in flops (about 48,000 cells after
+    `WRITE_ERROR` until an abort, termination or close. Marks change in record
+    order, so a result waiting for a full completion ring holds back the
+    responses of later frames in the 256-entry burst table.
+18. The 512 per-login sequence counters sit in flops (about 48,000 cells after
     mapping).
-15. Mutants: M033 of the sequence tracker survives its unit suite and is
+19. Mutants: M033 of the sequence tracker survives its unit suite and is
     waived (the write-stage register's value in the first cycle after reset
     drives no port and no RAM), and M012 of the exchange lookup is waived (the
     age of a merged write-buffer row only sets when it drains). Both waivers
     rest on reading, not on a proof. M036, M040 and M048 survive and are
     proved equivalent in each run of `make mutants`. Several rows sit on lines
     that moved, and the runner finds them by their text.
-16. The unit tests of the RAM macro view run with ungated clocks, because the
+20. The unit tests of the RAM macro view run with ungated clocks, because the
     ASAP7 clock-gate cell has no simulation model here. The command fetch
     checker is bound in the host unit test only.
-17. The context pipeline model keeps one SSB per exchange, and no model checks
+21. The context pipeline model keeps one SSB per exchange, and no model checks
     the SEQ_CNT state of a parked sequence. The Murphi models were not run
-    again after this release's rule changes (drop precedence at the end pass,
-    the timeout of a discarding sequence), which they do not contain.
-18. `make coverage` is not in CI, because it runs every test a second time
+    again after the rule changes of this and the previous release (drop
+    precedence at the end pass, the timeout of a discarding sequence, the
+    held delivery of a sequence that opens and ends in one frame, the
+    initiative of a rejected end frame), which they do not contain.
+22. `make coverage` is not in CI, because it runs every test a second time
     with instrumented models. Its figures (99.70% of lines, 99.21% of
-    branches, every cover point reached) were measured before the last
-    changes of this release, and that run failed on a missing exclusion and a
-    cover point missing from the plan, both added since without a new run.
-19. The formal proofs use the behavioural RAM model at small sizes. The wait
+    branches, every cover point reached) were measured on the RTL of an
+    earlier release, and that run failed on a missing exclusion and a cover
+    point missing from the plan, both added since without a new run. It was
+    not run on this release.
+23. The formal proofs use the behavioural RAM model at small sizes. The wait
     of the timer wheel from a slot coming due to the read of its row is not
     bounded by a proof, its drain bound is proved only with the check output
     always ready, and its slot choice only with the lag under one revolution.
-20. The top-level AXI memory model fails a whole burst when an error range
-    touches it, while the engine fails only the command entry whose beats
-    have the error. The scoreboard does not handle an abort that reaches the
-    model after a transmit sequence's last frame left but before the block
-    ended the sequence, followed by a termination; no test hits it.
-21. Review rows A1 and A7 (design review record, section 4): a delete and an
+24. The top-level AXI memory model fails a whole burst when an error range
+    touches it, while the engine fails only the command entry whose beats have
+    the error. The scoreboard does not handle an abort that reaches the model
+    after a transmit sequence's last frame left but before the block ended the
+    sequence, followed by a termination; no test hits it.
+25. Review rows A1 and A7 (design review record, section 4): a delete and an
     open of another set may meet on the last free CAM entry with either
     outcome, as the specification now allows, and no test forces it; a
-    transmit load that mixes exchanges that read ahead with one long
-    sequence is estimated to idle the MAC at every single-frame sequence.
-22. `.ci/run` took 22 min 36 s on a clean clone with 8 cores, over the
-    ten-minute aim, while a synthesis run used four cores for its first 20
-    minutes. Lint and the tests took about 14 minutes of it, the mutants
-    about 7 and the proofs 1.5. The slowest models and tests now start first,
-    the quick unit models build without optimization and the sequence
-    tracker's at -O1, and the AXI memory model writes its ports only on a
-    change (a fifth less simulation time on idle cycles), but the run was
-    not measured on an idle machine.
+    transmit load that mixes exchanges that read ahead with one long sequence
+    is estimated to idle the MAC at every single-frame sequence.
+26. @@CI@@
