@@ -1965,7 +1965,7 @@ it, so the frame sees the tag deleted.
    * - terminate request and an ESB index closed and opened again
      - the request acts on the exchange that holds the index when it is executed, and leaves it unless that exchange's login is stale too
    * - ABTS or ``ABORT_EXCHANGE`` and an active transmit sequence of the exchange
-     - the exchange is aborting as in section 9.4 and the sequence stops at a frame boundary, after at most the two frames already queued for the MAC; its ``TX_DONE`` (reason 2, or 0 when its last frame had been chosen) is followed by ``ABORTED``
+     - the exchange is aborting as in section 9.4 and the sequence stops at a frame boundary, after at most the two frames already queued for the MAC; its ``TX_DONE`` (reason 2, or 0 when every frame was sent) is followed by ``ABORTED``
    * - termination and an active transmit sequence of the exchange
      - as for an abort, with ``TERMINATED`` after the ``TX_DONE``
    * - ABTS or ``ABORT_EXCHANGE``, then a termination, both before the ``TX_DONE`` of an active transmit sequence of the exchange
