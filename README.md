@@ -178,7 +178,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 22 min 36 s with a synthesis run on the same machine for its first 20 minutes, over the aim (known issue 26) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error (not run again this release) | `make model` |
 | Murphi context pipeline model | no error | 5,682,349 states, no error (not run again this release) | `make model` |
-| Clock on ASAP7 | 320 MHz | one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim; every other unit meets the period (known issue 5) | `make synth` |
+| Clock on ASAP7 | 320 MHz | previous release: one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim. This release, units alone: the tracker meets the period (worst register-to-register 2,890 ps, 343 endpoints over the aim), placement and lookup meet the aim (known issue 5) | `make synth` with `DESIGN_NAME` set to the unit |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -187,11 +187,11 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
-The run below was made on the RTL of this release before its last two RTL
-changes (the start order of the transmit command queue and the strobe flag of
-the placement's burst table), which were not synthesized again. The rows of
-other endpoints are endpoints that the report script could not assign to a
-unit.
+The run below was made on the RTL of the previous release. The sequence
+tracker, placement engine and exchange lookup of this release were
+synthesized and timed alone (known issue 5), and the transmit sequencer was
+not synthesized again. The rows of other endpoints are endpoints that the
+report script could not assign to a unit.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
@@ -262,8 +262,30 @@ their reasons.
    and is not built. The sequencer alone reaches 1.0000 on the same load
    (`make test-tx_rate_sequences`), and why its testbench does not show the
    start-up gap was not traced.
-5. @@TIMING@@
-6. @@PNR@@
+5. Timing before placement: the whole block of this release was not timed.
+   `make synth` on the default block of the previous release's RTL missed the
+   3.125 ns period at the slow corner at one tracker endpoint by 30 ps (3,155
+   ps, the write stage's delete index through the operand refresh and the
+   decide stage's end pass to the held ESB register), with 87 tracker
+   endpoints after the 2.6 ns aim. The units changed in this release were
+   synthesized and timed alone with the same flow, configuration and
+   constraints (`make synth` with `DESIGN_NAME` set to the unit, so their
+   ports take the port delays of the block): every endpoint of the sequence
+   tracker meets the period, its worst register-to-register arrival is 2,890
+   ps (the placement event record's delete index) and its worst path at all is
+   3,105 ps from the `m_plop_ready` input with the 781 ps input delay, and 343
+   of its 19,770 endpoints arrive after the aim. The placement engine (worst
+   2,035 ps) and the exchange lookup (1,695 ps) meet the aim. The transmit
+   sequencer's stop compare was mapped alone (about 1,600 cells, one compare
+   between flops) but the sequencer was not synthesized again. The decide
+   stage still computes the whole end pass in one cycle; splitting it is the
+   fix and was not made. No layout of these units has been made, so wire delay
+   and the buffering of high-fanout nets are not in these figures.
+6. `make pnr` fails. The only unit laid out, `cfx_regs`, meets every criterion
+   (0 unrouted nets, 0 router DRC violations, worst setup slack 1,548.90 ps at
+   WC and 1,950.60 ps at BC, worst hold slack 35.48 ps at WC and 29.70 ps at
+   BC), and `top_gate_smoke` passes with its routed netlist. No other unit has
+   been laid out. @@GATERESET@@
 7. The transmit fields and the unread-record fields take the ESB row to 475
    bits, which the RAM wrapper builds from 32 fakeram7_256x256 macros instead
    of the 24 fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to
