@@ -222,14 +222,22 @@ mutants:
 # ---- synth and pnr ----------------------------------------------------------
 # OpenROAD flow on syn/config.mk, with its output under build/flow. ABC hangs
 # where TERM is unset or dumb and where TMPDIR is long, so both are set here.
+# SYNTH_TOP names one unit to synthesize and time alone, under
+# build/flow_<unit> and build/synth_<unit>, with the ports of that unit under the block's port delays.
+SYNTH_TOP ?= $(TOP)
+SYNTH_UNIT = $(if $(filter-out $(TOP),$(SYNTH_TOP)),_$(SYNTH_TOP))
+SYNTH_DIR  = $(BUILD_DIR)/flow$(SYNTH_UNIT)
+SYNTH_OUT  = $(BUILD_DIR)/synth$(SYNTH_UNIT)
+
 FLOW_ENV  := TMPDIR=/tmp TERM=xterm
 FLOW_MAKE := $(FLOW_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) \
-             WORK_HOME=$(abspath $(BUILD_DIR)/flow) \
+             WORK_HOME=$(abspath $(SYNTH_DIR)) \
+             DESIGN_NAME=$(SYNTH_TOP) \
              NUM_CORES=$(JOBS)
-FLOW_RESULTS = $(BUILD_DIR)/flow/results/asap7/$(TOP)/base
-FLOW_REPORTS = $(BUILD_DIR)/flow/reports/asap7/$(TOP)/base
-SYNTH_REPORT = $(BUILD_DIR)/synth/report.txt
+FLOW_RESULTS = $(SYNTH_DIR)/results/asap7/$(SYNTH_TOP)/base
+FLOW_REPORTS = $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base
+SYNTH_REPORT = $(SYNTH_OUT)/report.txt
 
 flow-check:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
@@ -238,15 +246,15 @@ flow-check:
 # of the synthesized netlist at the slow corner, read by scripts/synth_report.py
 synth: flow-check
 	@$(FLOW_MAKE) synth
-	@mkdir -p $(BUILD_DIR)/synth
+	@mkdir -p $(SYNTH_OUT)
 	@libs=$$($(FLOW_MAKE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	  test -n "$$libs" || { echo "FAIL synth: no slow-corner libraries"; exit 1; }; \
-	  CFX_LIBS="$$libs" CFX_NETLIST=$(FLOW_RESULTS)/1_2_yosys.v CFX_TOP=$(TOP) \
+	  CFX_LIBS="$$libs" CFX_NETLIST=$(FLOW_RESULTS)/1_2_yosys.v CFX_TOP=$(SYNTH_TOP) \
 	  CFX_SDC=$(FLOW_RESULTS)/1_synth.sdc CFX_ENDPOINT_COUNT=1000000 CFX_PATH_COUNT=10 \
-	  sta -no_init -exit syn/synth_timing.tcl > $(BUILD_DIR)/synth/timing.log 2>&1 \
-	  || { echo "FAIL synth: sta failed, see $(BUILD_DIR)/synth/timing.log"; exit 1; }
-	@python3 scripts/synth_report.py $(FLOW_REPORTS)/synth_stat.txt \
-	  $(BUILD_DIR)/synth/timing.log > $(SYNTH_REPORT) \
+	  sta -no_init -exit syn/synth_timing.tcl > $(SYNTH_OUT)/timing.log 2>&1 \
+	  || { echo "FAIL synth: sta failed, see $(SYNTH_OUT)/timing.log"; exit 1; }
+	@python3 scripts/synth_report.py --top $(SYNTH_TOP) $(FLOW_REPORTS)/synth_stat.txt \
+	  $(SYNTH_OUT)/timing.log > $(SYNTH_REPORT) \
 	  || { cat $(SYNTH_REPORT); exit 1; }
 	@sed -n '1,/^Worst setup paths/p' $(SYNTH_REPORT)
 	@echo "PASS synth, report in $(SYNTH_REPORT)"

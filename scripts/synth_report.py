@@ -44,7 +44,7 @@ def fail(message):
 
 
 # ---- Cell statistics ----------------------------------------------------------
-def read_stat(path):
+def read_stat(path, top):
     modules = {}
     current = None
     in_submodules = False
@@ -104,8 +104,8 @@ def read_stat(path):
                 current["macros"][what] = current["macros"].get(what, 0) + value
             continue
         fail(f"{path}:{number}: unparsed line: {raw!r}")
-    if "cfx_top" not in modules:
-        fail(f"{path}: no cfx_top module")
+    if top not in modules:
+        fail(f"{path}: no {top} module")
     for name, module in modules.items():
         if module["area"] is None:
             fail(f"{path}: module {name} has no chip area line")
@@ -122,19 +122,19 @@ def read_stat(path):
     return modules
 
 
-def unit_of_module(name):
-    if name == "cfx_top":
+def unit_of_module(name, top):
+    if name == top:
         return "top"
     path = name.split("$", 1)[1] if "$" in name else ""
-    if not path.startswith("cfx_top."):
+    if not path.startswith(top + "."):
         fail(f"module {name} has no instance path")
-    return path[len("cfx_top."):].split(".")[0]
+    return path[len(top) + 1:].split(".")[0]
 
 
-def sum_units(modules):
+def sum_units(modules, top):
     units = {}
     for name, module in modules.items():
-        unit = units.setdefault(unit_of_module(name),
+        unit = units.setdefault(unit_of_module(name, top),
                                 {"cells": 0, "area": 0.0, "flops": 0, "macros": {}})
         unit["cells"] += module["cells"]
         unit["area"] += module["area"]
@@ -173,22 +173,23 @@ def read_timing(path):
 
 
 def unit_of_endpoint(name):
-    head = re.split(r"[/.]", name, 1)[0]
     if "/" not in name and "." not in name:
         return "ports"
-    if head.startswith("g_clock"):
+    cell = name.rsplit("/", 1)[0]
+    if "/" not in cell:
         return "top"
-    return head
+    return re.split(r"[/.]", name, 1)[0]
 
 
 # ---- Report -------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--top", default="cfx_top", help="synthesized module")
     parser.add_argument("stat")
     parser.add_argument("timing")
     args = parser.parse_args()
 
-    units = sum_units(read_stat(args.stat))
+    units = sum_units(read_stat(args.stat, args.top), args.top)
     endpoints, paths = read_timing(args.timing)
     slack = {}
     for name, value in endpoints:
