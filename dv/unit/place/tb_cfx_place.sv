@@ -123,6 +123,7 @@ module tb_cfx_place;
   ) dut (
       .clk               (clk),
       .rst               (rst),
+      .check_room        (),
       .s_plop_valid      (s_plop_valid),
       .s_plop_ready      (s_plop_ready),
       .s_plop_data       (s_plop_data),
