@@ -56,7 +56,7 @@ The test command of this repository, which CI runs, is
 | `make formal` | SymbiYosys proofs of the FIFO, both free lists, the unsolicited slot allocator, the AXI arbiter, the exchange lookup's write buffer, the timer wheel and its slot choice, and the login map (`dv/formal`) |
 | `make coverage` | line and branch coverage of the RTL over every test, the exclusions with their reasons, and the cover points of the test plan, in `build/coverage/report.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
-| `make synth` | full-size synthesis on ASAP7 (outside CI), then `scripts/synth_report.py`: cells, area, flops and macros per unit and the setup endpoints at the slow corner, in `build/synth/report.txt` |
+| `make synth` | full-size synthesis on ASAP7 (outside CI), then `scripts/synth_report.py`: cells, area, flops and macros per unit and the setup endpoints at the slow corner, in `build/synth/report.txt`; `SYNTH_TOP=<unit>` synthesizes one unit alone into `build/synth_<unit>/report.txt` |
 | `make pnr` | lays out each unit named in `PNR_UNITS` (default `cfx_regs`) of the default build with the OpenROAD flow from `syn/config.mk` and `syn/constraint.sdc`, fails on an unrouted net, a router DRC violation or negative setup or hold slack at WC or BC (`syn/pnr_check.tcl`), then runs `make gate-test` and `make gate-reset` (outside CI) |
 | `make gate-test` | the top-level smoke test with the routed netlist of every unit in `PNR_UNITS` in place of its RTL (`top_gate_smoke`) |
 | `make gate-reset` | the synthesized block of `make synth` in Icarus from an unknown state: every handshake output and `irq` must be known after reset |
@@ -178,7 +178,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 22 min 36 s with a synthesis run on the same machine for its first 20 minutes, over the aim (known issue 26) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error (not run again this release) | `make model` |
 | Murphi context pipeline model | no error | 5,682,349 states, no error (not run again this release) | `make model` |
-| Clock on ASAP7 | 320 MHz | previous release: one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim. This release, units alone: the tracker meets the period (worst register-to-register 2,890 ps, 343 endpoints over the aim), placement and lookup meet the aim (known issue 5) | `make synth` with `DESIGN_NAME` set to the unit |
+| Clock on ASAP7 | 320 MHz | previous release, whole block: one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim. This release, units alone: the tracker meets the period (2,898 ps between flops, 375 endpoints over the aim), placement and lookup meet the aim (known issue 5) | `make synth`, `make synth SYNTH_TOP=<unit>` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -187,11 +187,9 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
-The run below was made on the RTL of the previous release. The sequence
-tracker, placement engine and exchange lookup of this release were
-synthesized and timed alone (known issue 5), and the transmit sequencer was
-not synthesized again. The rows of other endpoints are endpoints that the
-report script could not assign to a unit.
+The run below was made on the RTL of the previous release. The rows of
+other endpoints are endpoints that the report script could not assign to a
+unit.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
@@ -220,6 +218,17 @@ fakeram7_256x32, 19 fakeram7_64x28, 7 fakeram7_64x256, 5 fakeram7_128x64 and
 out the fakeram7_64x28 of the host queues). Synthesis of the whole block took
 76 minutes on this machine while other work ran, most of it in ABC on the
 per-login sequence counters and the transmit sequence contexts.
+
+The sequence tracker, placement engine and exchange lookup of this release
+were synthesized and timed alone, each as the top of the same flow with the
+block's constraints (`make synth SYNTH_TOP=<unit>`). Their figures are listed
+below, with the ports of each unit counted among its endpoints.
+
+| Unit alone | Cells | Area (um2) | Flops | Macros | Worst (ps) | Endpoints | Failing | Over aim |
+|---|---|---|---|---|---|---|---|---|
+| Sequence tracker (`cfx_seq_tracker`) | 135,953 | 115,916 | 10,452 | 40 | 3,125 (input port), 2,898 between flops | 19,760 | 0 | 375 |
+| Placement engine (`cfx_place`) | 56,624 | 41,458 | 9,255 | 16 | 2,054 | 11,271 | 0 | 0 |
+| Exchange lookup (`cfx_xlookup`) | 39,654 | 28,696 | 5,021 | 7 | 1,702 | 5,642 | 0 | 0 |
 
 ## Known issues
 
@@ -268,19 +277,18 @@ their reasons.
    ps, the write stage's delete index through the operand refresh and the
    decide stage's end pass to the held ESB register), with 87 tracker
    endpoints after the 2.6 ns aim. The units changed in this release were
-   synthesized and timed alone with the same flow, configuration and
-   constraints (`make synth` with `DESIGN_NAME` set to the unit, so their
-   ports take the port delays of the block): every endpoint of the sequence
-   tracker meets the period, its worst register-to-register arrival is 2,890
-   ps (the placement event record's delete index) and its worst path at all is
-   3,105 ps from the `m_plop_ready` input with the 781 ps input delay, and 343
-   of its 19,770 endpoints arrive after the aim. The placement engine (worst
-   2,035 ps) and the exchange lookup (1,695 ps) meet the aim. The transmit
-   sequencer's stop compare was mapped alone (about 1,600 cells, one compare
-   between flops) but the sequencer was not synthesized again. The decide
-   stage still computes the whole end pass in one cycle; splitting it is the
-   fix and was not made. No layout of these units has been made, so wire delay
-   and the buffering of high-fanout nets are not in these figures.
+   synthesized and timed alone (`make synth SYNTH_TOP=<unit>`, table below),
+   so their ports carry the block's port delays and paths between units are
+   not timed as in the block. Every endpoint of the sequence tracker meets the
+   period, its worst register-to-register path takes 2,898 ps, its worst path
+   at all is the `m_plop_ready` input (781 ps input delay) to the ESB RAM's
+   bank register, which meets by 0.4 ps, and 375 of its 19,760 endpoints are
+   after the aim. The transmit sequencer was not synthesized again; its new
+   stop compare was mapped alone to about 1,600 cells with one compare between
+   flops. The decide stage still computes the whole end pass in one cycle;
+   splitting it is the fix and was not made. No layout of these units has been
+   made, so wire delay and the buffering of high-fanout nets are not in these
+   figures.
 6. `make pnr` fails. The only unit laid out, `cfx_regs`, meets every criterion
    (0 unrouted nets, 0 router DRC violations, worst setup slack 1,548.90 ps at
    WC and 1,950.60 ps at BC, worst hold slack 35.48 ps at WC and 29.70 ps at
