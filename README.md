@@ -293,7 +293,11 @@ their reasons.
    (0 unrouted nets, 0 router DRC violations, worst setup slack 1,548.90 ps at
    WC and 1,950.60 ps at BC, worst hold slack 35.48 ps at WC and 29.70 ps at
    BC), and `top_gate_smoke` passes with its routed netlist. No other unit has
-   been laid out. @@GATERESET@@
+   been laid out. The reset check from X (`make gate-reset`) has not run,
+   because it needs the netlist of the whole block. A `make synth` of the
+   whole block on this release's RTL, and one of the transmit sequencer alone,
+   were started and stopped unfinished after about an hour, to free the
+   machine for the CI run.
 7. The transmit fields and the unread-record fields take the ESB row to 475
    bits, which the RAM wrapper builds from 32 fakeram7_256x256 macros instead
    of the 24 fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to
