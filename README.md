@@ -296,8 +296,8 @@ their reasons.
    been laid out. The reset check from X (`make gate-reset`) has not run,
    because it needs the netlist of the whole block. A `make synth` of the
    whole block on this release's RTL, and one of the transmit sequencer alone,
-   were started and stopped unfinished after about an hour, to free the
-   machine for the CI run.
+   were started and stopped unfinished after one hour and half an hour, to
+   free the machine for the CI run.
 7. The transmit fields and the unread-record fields take the ESB row to 475
    bits, which the RAM wrapper builds from 32 fakeram7_256x256 macros instead
    of the 24 fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to
