@@ -159,19 +159,19 @@ otherwise. Targets are those of the interface specification, section 15.
 | Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.995 and 0.987 for 160 and 200-byte sequences over 16 exchanges (known issue 1) | `make test-tx_rate_small` |
 | Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8232 aligned, 0.7175 unaligned, 0.8288 on 64 exchanges (known issue 1) | `make test-top_tx_rate_short` |
 | Command intake, one 64-byte entry per command, ring reads at 0, 16 and 128 cycles | one entry per 4 cycles | one entry per 3.00 cycles at each latency | `make test-host_queues_rate` |
-| Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 32.1 | `make test-top_latency` |
+| Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 31.1 | `make test-top_latency` |
 | Last beat to last W beat, two-frame sequences of 548 to 576 and 644 to 672 bytes, write-response latency 2 to 128 cycles | 40 cycles | at most 33 | `make test-top_latency_sizes` |
 | Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 86 to 88 (known issue 3) | `make test-top_latency_held_first` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 89 (known issue 9) | `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
-| 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9969 while they drained | `make test-top_timeout_full_slot` |
+| 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9983 while they drained | `make test-top_timeout_full_slot` |
 | Receive rate, back-to-back 128-byte frames while 1,020 sequences time out | 1 transfer per cycle | 1.0000, every timeout within the bound | `make test-top_rate_timeouts` |
 | Strobed W beats into a buffer after the close, abort or termination entry that hands it back, stop swept over a cut-through frame at full rate and with the payload held | none | none (33 held and 51 full-rate cases) | `make test-top_quiesce` |
 | Frames begun after an abort, ABTS, close or re-login reaches a transmit sequence, 47 stop points each | at most 2 | at most 1 | `make test-top_tx_stop` |
 | Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
-| Tests | | 267 pass, 4 known failures (`top_tx_rate_short`, `top_aborted_highest`, `top_aborted_discarding`, `tx_start_contexts`) | `make test` |
+| Tests | | 295 pass, 5 known failures (`top_tx_rate_short`, `top_tx_rate_256`, `top_latency_held_first`, `place_held_ahead`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers), 81 s in the CI run | `make formal` |
 | Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 22) | `make coverage` |
