@@ -173,9 +173,9 @@ otherwise. Targets are those of the interface specification, section 15.
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
 | Tests | | 295 pass, 5 known failures (`top_tx_rate_short`, `top_tx_rate_256`, `top_latency_held_first`, `place_held_ahead`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
-| Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers), 81 s in the CI run | `make formal` |
+| Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers), 146 s in the CI run | `make formal` |
 | Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 22) | `make coverage` |
-| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 22 min 36 s with a synthesis run on the same machine for its first 20 minutes, over the aim (known issue 26) | `.ci/run` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 37 min 59 s with two synthesis runs on the same machine for its first 10 minutes, over the aim (known issue 26) | `.ci/run` |
 | Murphi sequence rules model | no error | 7,939,248 states, no error (not run again this release) | `make model` |
 | Murphi context pipeline model | no error | 5,682,349 states, no error (not run again this release) | `make model` |
 | Clock on ASAP7 | 320 MHz | previous release, whole block: one tracker endpoint fails by 30 ps before placement (3,155 ps), 87 over the 2.6 ns aim. This release, units alone: the tracker meets the period (2,898 ps between flops, 375 endpoints over the aim), placement and lookup meet the aim (known issue 5) | `make synth`, `make synth SYNTH_TOP=<unit>` |
@@ -394,4 +394,8 @@ their reasons.
     outcome, as the specification now allows, and no test forces it; a
     transmit load that mixes exchanges that read ahead with one long sequence
     is estimated to idle the MAC at every single-frame sequence.
-26. @@CI@@
+26. `.ci/run` took 37 min 59 s on a clean clone with 8 cores, over the
+    ten-minute aim. Lint took under a minute, the tests about 19 minutes, of
+    which the first 10 shared the machine with two synthesis runs, elaboration
+    4, the mutants about 12 and the proofs 2.5. The run was not measured on an
+    idle machine.
