@@ -425,13 +425,22 @@ module tb_cfx_tx #(
   // ---- Command driver ------------------------------------------------------------------------
   int cmd_gap_percent;
 
+  // With ring_reads set, a command is presented only once its ring entry
+  // has been read through the read channel that the payload uses, and at
+  // most one every four cycles, the pace of the command intake.
+  bit ring_reads;
+  longint ring_taken_cycle;
+  longint ring_taken;
+  longint ring_issued;
+  longint ring_read;
+
   // Commands are presented from the negative edge and taken at the positive edge.
   task automatic drive_commands();
     forever begin
       @(negedge clk);
-      if (!rst && send_queue.size() > 0 && !s_cmd_valid && $urandom_range(
-              99
-          ) >= cmd_gap_percent) begin
+      if (!rst && send_queue.size() > 0 && !s_cmd_valid &&
+          (!ring_reads || (ring_read > ring_taken && cycle >= ring_taken_cycle + 4)) &&
+          $urandom_range(99) >= cmd_gap_percent) begin
         s_cmd_data  = encode(commands[send_queue[0]]);
         s_cmd_valid = 1'b1;
       end
@@ -441,29 +450,64 @@ module tb_cfx_tx #(
   always @(posedge clk) begin
     if (!rst && s_cmd_valid && s_cmd_ready) begin
       void'(send_queue.pop_front());
+      ring_taken++;
+      ring_taken_cycle = cycle;
       #1 s_cmd_valid = 1'b0;
     end
   end
 
   // ---- AXI read subordinate --------------------------------------------------------------------
+  // The channel returns bursts in order, one beat a cycle. With ring_reads
+  // set it also carries the command ring reads of the host queues, two beats
+  // an entry: up to RING_AHEAD entries read and not yet taken, in bursts of up
+  // to eight entries, one burst a cycle. Their beats are not offered to the
+  // unit, but they hold the channel as they do at the top level.
+  localparam int RING_AHEAD = 64;
+
   typedef struct {
     longint addr;
     int     beats;
     longint due;
+    int     entries;
   } burst_t;
 
   burst_t bursts[$];
   int beat_index;
   longint ar_count;
   longint r_beats;
+  bit ring_beat;
 
   always @(posedge clk) begin
     if (rst) begin
       bursts.delete();
       beat_index = 0;
     end else begin
+      if (ring_beat) begin
+        beat_index++;
+        if (beat_index == bursts[0].beats) begin
+          ring_read += longint'(bursts[0].entries);
+          void'(bursts.pop_front());
+          beat_index = 0;
+        end
+      end
+      if (ring_reads && ring_issued < ring_taken + longint'(send_queue.size()) &&
+          ring_issued - ring_taken < RING_AHEAD) begin
+        burst_t b;
+        longint room;
+        room = RING_AHEAD - (ring_issued - ring_taken);
+        b.entries = int'(ring_taken + longint'(send_queue.size()) - ring_issued);
+        if (b.entries > 8) b.entries = 8;
+        if (longint'(b.entries) > room) b.entries = int'(room);
+        b.addr  = -1;
+        b.beats = 2 * b.entries;
+        b.due   = cycle + longint'($urandom_range(latency_min, latency_max));
+        if (bursts.size() > 0 && bursts[$].due > b.due) b.due = bursts[$].due;
+        bursts.push_back(b);
+        ring_issued += longint'(b.entries);
+      end
       if (m_tr_ar_valid && m_tr_ar_ready) begin
         burst_t b;
+        b.entries = 0;
         b.addr  = longint'(m_tr_ar_addr);
         b.beats = int'(m_tr_ar_len) + 1;
         b.due   = cycle + longint'($urandom_range(latency_min, latency_max));
@@ -490,9 +534,9 @@ module tb_cfx_tx #(
 
   always @(negedge clk) begin
     m_tr_ar_ready = !rst && ($urandom_range(99) < ar_ready_percent);
-    if (!rst && bursts.size() > 0 && cycle >= bursts[0].due && ($urandom_range(
-            99
-        ) >= r_gap_percent)) begin
+    ring_beat = !rst && bursts.size() > 0 && cycle >= bursts[0].due && bursts[0].entries > 0;
+    if (!rst && bursts.size() > 0 && cycle >= bursts[0].due && bursts[0].entries == 0 &&
+        ($urandom_range(99) >= r_gap_percent)) begin
       longint a;
       a = bursts[0].addr + beat_index * 32;
       m_tr_r_valid = 1'b1;
@@ -1659,6 +1703,57 @@ module tb_cfx_tx #(
                  8);
   endtask
 
+  // Every command is read from the ring on the payload's read channel and
+  // answered four cycles after its start request, as at the top level, and
+  // the first RING_AHEAD entries are read before the unit takes any. The
+  // rate is taken from the 17th frame to the 17th before the last.
+  task automatic measure_ring(string name, int frame_size, int length, int each, int misalign,
+                              int exchange_count);
+    real rate;
+    int  first;
+    int  last;
+    defaults();
+    latency_min = 128;
+    latency_max = 128;
+    answer_delay_min = 4;
+    answer_delay_max = 4;
+    exchanges.delete();
+    for (int x = 0; x < exchange_count; x++) add_exchange(x, frame_size, x, 0, 0);
+    header_cycles.delete();
+    header_transfers.delete();
+    mac_transfers = 0;
+    ring_taken = 0;
+    ring_taken_cycle = 0;
+    ring_issued = 0;
+    ring_read = 0;
+    ring_reads = 1'b1;
+    for (int n = 0; n < each; n++) begin
+      for (int x = 0; x < exchange_count; x++)
+        void'(new_sequence(x, length, buffer_address(next_tag, misalign), 4'b1000));
+    end
+
+    // the host queues read the first entries while software posted them
+    ring_issued = (send_queue.size() < RING_AHEAD) ? send_queue.size() : RING_AHEAD;
+    ring_read = ring_issued;
+    wait_done();
+    ring_reads = 1'b0;
+    first = 16;
+    last = header_cycles.size() - 17;
+    rate = real'(header_transfers[last] - header_transfers[first]) /
+        real'(header_cycles[last] - header_cycles[first]);
+    $display("RATE %s: %0d transfers in %0d cycles, %.4f transfers per cycle", name,
+             header_transfers[last] - header_transfers[first],
+             header_cycles[last] - header_cycles[first], rate);
+    if (rate < 0.999) fail($sformatf("%s: MAC rate %.4f below one transfer per cycle", name, rate));
+  endtask
+
+  // Six three-frame sequences queued on each exchange at once
+  task automatic test_rate_ring();
+    measure_ring("768-byte sequences from the ring on 16 exchanges aligned", 256, 768, 6, 0, 16);
+    measure_ring("768-byte sequences from the ring on 16 exchanges unaligned", 256, 768, 6, 13, 16);
+    measure_ring("768-byte sequences from the ring on 32 exchanges aligned", 256, 768, 6, 0, 32);
+  endtask
+
   // Queues of short sequences on a few exchanges, so that the next sequence
   // of an exchange reads its frame ahead, with refused starts, stops, read
   // errors and a login limit of one.
@@ -1816,6 +1911,7 @@ module tb_cfx_tx #(
       "rate":               test_rate();
       "rate_small":         test_rate_small();
       "rate_sequences":     test_rate_sequences();
+      "rate_ring":          test_rate_ring();
       "random":             test_random();
       "read_ahead":         test_read_ahead();
       "read_ahead_wide":    test_read_ahead(20);
