@@ -885,15 +885,20 @@ class TxRateTests;
   localparam int AHEAD_WAIT = 400;
   localparam int HOLD_CYCLES = 64;
 
-  // A of frames sends, B of next_frames waits behind it. The stop goes out
-  // with A's first frame offered (after -1), at its start (0) or after frame
-  // after, once the MAC has been held off for AHEAD_WAIT cycles. B's read can
-  // fail in frame next_error.
+  // A of frames sends, B of next_frames and C of third_frames (none when 0)
+  // wait behind it. The stop goes out with A's first frame offered (after
+  // -1), at its start (0) or after frame after, once the MAC has been held
+  // off for wait_cycles. B's read can fail in frame next_error.
   static task stop_case(Env env, Login l, int stop, int frames, int next_frames, int after,
-                        int latency, int next_error = -1);
+                        int latency, int next_error = -1, int third_frames = 0,
+                        int wait_cycles = AHEAD_WAIT);
     Xchg x;
     int tag;
     int next_tag;
+    int third_tag;
+    int third_result;
+    int third_sent;
+    int third_want;
     int stop_tag;
     int result;
     int next_result;
@@ -930,7 +935,14 @@ class TxRateTests;
     );
     if (next_error >= 0)
       what = $sformatf("%s with a read error in its frame %0d", what, next_error + 1);
-    what = $sformatf("%s, %s mode, reads at %0d cycles", what, mode, latency);
+    if (third_frames > 0) what = $sformatf("%s, C of %0d waiting", what, third_frames);
+    what = $sformatf(
+        "%s, %s mode, reads at %0d cycles, stop %0d cycles after the MAC halts",
+        what,
+        mode,
+        latency,
+        wait_cycles
+    );
     cases++;
     TxSink::clear_log();
     TxSink::ready_percent = after < 0 ? 0 : STOP_READY;
@@ -941,6 +953,8 @@ class TxRateTests;
     TxTests::send_sequence(env, x, frames * segment, TxTests::TXF_RO, tag, align);
     next_lo = next_address(align + 5);
     send_failing(env, x, next_frames * segment, TxTests::TXF_RO, next_error, next_tag, align + 5);
+    if (third_frames > 0)
+      TxTests::send_sequence(env, x, third_frames * segment, TxTests::TXF_RO, third_tag, align + 9);
 
     // stop point
     if (after < 0) begin
@@ -959,17 +973,19 @@ class TxRateTests;
       TxTests::wait_frames(env, 16'(x.rx_id), after);
     end
     TxSink::ready_percent = 0;
-    repeat (AHEAD_WAIT) @(negedge env.ctrl.clk);
+    repeat (wait_cycles) @(negedge env.ctrl.clk);
     issued = TbStats::cycle;
     if (read_before(next_lo, next_lo + next_frames * segment - 1, issued)) read_ahead = "yes";
     begin
       bit [31:0] status;
+      int waiting = third_frames > 0 ? 2 : 1;
       env.reg_read(`CFX_REG_TX_STATUS, status);
-      env.check(status[21:16] == 6'd1 && status[13:8] == 6'd1, $sformatf(
-                "%s: TX_STATUS shows %0d sequences started and %0d commands waiting before the stop, expected 1 and 1",
+      env.check(status[21:16] == 6'd1 && status[13:8] == 6'(waiting), $sformatf(
+                "%s: TX_STATUS shows %0d sequences started and %0d commands waiting before the stop, expected 1 and %0d",
                 what,
                 status[21:16],
-                status[13:8]
+                status[13:8],
+                waiting
                 ));
     end
     issued = TbStats::cycle;
@@ -1016,10 +1032,13 @@ class TxRateTests;
     // results and frames
     env.wait_command(tag, result, 400000);
     env.wait_command(next_tag, next_result, 400000);
+    third_result = -1;
+    if (third_frames > 0) env.wait_command(third_tag, third_result, 400000);
     begun_before = 0;
     begun_after = 0;
     sent = 0;
     next_sent = 0;
+    third_sent = 0;
     other = 0;
     foreach (TxSink::log[i]) begin
       if (TxSink::log[i].rx_id != 16'(x.rx_id)) continue;
@@ -1029,6 +1048,8 @@ class TxRateTests;
         else begun_before++;
       end else if (TxSink::log[i].seq_id == 8'h02) begin
         next_sent++;
+      end else if (TxSink::log[i].seq_id == 8'h03) begin
+        third_sent++;
       end else begin
         other++;
       end
@@ -1038,6 +1059,7 @@ class TxRateTests;
       STOP_RELOGIN: next_want = TxTests::ERR_TERMINATED;
       default: next_want = TxTests::ERR_STATE;
     endcase
+    third_want = stop == STOP_CLOSE ? TxTests::TX_SENT : next_want;
     if (stop != STOP_CLOSE) next_frames_want = 0;
     else if (next_error >= 0) next_frames_want = next_error;
     else next_frames_want = next_frames;
@@ -1085,6 +1107,24 @@ class TxRateTests;
               other,
               next_frames_want
               ));
+    if (third_frames > 0) begin
+      env.check(third_result == third_want, $sformatf(
+                "%s: C ended with %s, expected %s",
+                what,
+                result_name(
+                    third_result
+                ),
+                result_name(
+                    third_want
+                )
+                ));
+      env.check(third_sent == (stop == STOP_CLOSE ? third_frames : 0), $sformatf(
+                "%s: %0d frames of C sent, expected %0d",
+                what,
+                third_sent,
+                stop == STOP_CLOSE ? third_frames : 0
+                ));
+    end
 
     // entries of the exchange
     env.wait_quiet();
@@ -1143,20 +1183,22 @@ class TxRateTests;
     env.install(2, 24'h3F5002, env.param(.rx_size(512), .ci(1)), ci);
   endtask
 
-  // Stop points across A for four shapes of A and B, the logins and read
-  // latencies taken in turn
+  // Stop points across A for five shapes of A, B and C. The logins and read
+  // latencies are taken in turn, and two shapes stop 24 cycles after the MAC
+  // halts, while a read of B can still be in flight.
   static task stop_sweep(Env env, int stop);
     Login normal;
     Login ci;
-    int shapes[4][2] = '{'{8, 1}, '{8, 3}, '{12, 2}, '{6, 6}};
+    int shapes[5][3] = '{'{8, 1, 0}, '{8, 3, 0}, '{12, 2, 0}, '{6, 6, 0}, '{8, 2, 2}};
     int turn = 0;
     stop_begin(env, normal, ci);
     foreach (shapes[k]) begin
       int frames = shapes[k][0];
       int points[5] = '{-1, 0, 2, frames - 2, frames - 1};
       foreach (points[p]) begin
+        int wait_cycles = p >= 2 && k % 2 == 1 ? 24 : AHEAD_WAIT;
         stop_case(env, turn % 2 ? ci : normal, stop, frames, shapes[k][1], points[p],
-                  (turn / 2) % 2 ? 128 : 4);
+                  (turn / 2) % 2 ? 128 : 4, -1, shapes[k][2], wait_cycles);
         turn++;
       end
     end
