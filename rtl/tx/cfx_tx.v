@@ -6,7 +6,7 @@
 
 module cfx_tx #(
     parameter MAX_PAYLOAD = 2112,
-    parameter FRAME_DEPTH = 32
+    parameter FRAME_DEPTH = 64
 ) (
     input wire clk,
     input wire rst,

@@ -35,8 +35,9 @@
 `define CFX_FCTL_FILL           1:0
 
 // ---- Frame descriptor -----------------------------------------------------------
-// Scheduler to fetch. The upper part travels on to the frame builder.
-`define CFX_TXD_W               132
+// Scheduler to fetch. The frame part travels on to the frame builder.
+`define CFX_TXD_W               136
+`define CFX_TXD_SLOT            135:132
 `define CFX_TXD_FRAME           131:64
 `define CFX_TXD_CONTEXT         131:126
 `define CFX_TXD_FIRST           125
@@ -56,7 +57,9 @@
 `define CFX_TXF_LENGTH          11:0
 
 // Realignment job, fetch to realigner
-`define CFX_TXJ_W               24
+`define CFX_TXJ_W               29
+`define CFX_TXJ_SLOT            28:25
+`define CFX_TXJ_SHARED          24
 `define CFX_TXJ_TAIL            23:19
 `define CFX_TXJ_SHIFT           18:14
 `define CFX_TXJ_RAW_BEATS       13:7

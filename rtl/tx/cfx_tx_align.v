@@ -37,12 +37,15 @@ module cfx_tx_align #(
   localparam BEAT_W = `CFX_BEAT_W;
   localparam RAW_W = `CFX_TX_RAW_BEATS_W;
   localparam COUNT_W = $clog2(FRAME_DEPTH) + 1;
+  localparam SLOTS = `CFX_TX_SLOTS;
+  localparam SLOT_W = `CFX_TX_SLOT_W;
 
   reg     [   RAW_W-1:0] raw_index_reg;
   reg     [   RAW_W-1:0] raw_index_next;
   reg                    job_error_reg;
   reg                    job_error_next;
   reg     [  BEAT_W-1:0] previous_reg;
+  reg     [  BEAT_W-1:0] slot_last_reg   [0:SLOTS-1];
   reg                    flush_reg;
   reg                    flush_next;
   reg     [         4:0] flush_shift_reg;
@@ -71,6 +74,10 @@ module cfx_tx_align #(
   wire    [         4:0] job_tail;
   wire    [   RAW_W-1:0] job_raw_beats;
   wire    [   RAW_W-1:0] job_beats;
+  wire                   job_shared;
+  wire    [  SLOT_W-1:0] job_slot;
+  wire                   shared_first;
+  wire    [   RAW_W-1:0] raw_index;
   wire                   beat_error;
   wire                   raw_last;
   wire    [   RAW_W-1:0] aligned_index;
@@ -81,6 +88,8 @@ module cfx_tx_align #(
   assign job_tail      = s_job_data[`CFX_TXJ_TAIL];
   assign job_raw_beats = s_job_data[`CFX_TXJ_RAW_BEATS];
   assign job_beats     = s_job_data[`CFX_TXJ_BEATS];
+  assign job_shared    = s_job_data[`CFX_TXJ_SHARED];
+  assign job_slot      = s_job_data[`CFX_TXJ_SLOT];
 
   // ---- Raw beats ----------------------------------------------------------------------
   // Space for every beat was reserved before its read was issued, so read data
@@ -88,9 +97,14 @@ module cfx_tx_align #(
   assign m_tr_r_ready  = !rst;
   assign beat          = m_tr_r_valid && m_tr_r_ready;
   assign beat_error    = (m_tr_r_resp != `CFX_AXI_RESP_OKAY);
-  assign raw_last      = (raw_index_reg == job_raw_beats - 1'b1);
-  assign aligned_index = raw_index_reg - 1'b1;
+  assign raw_last      = (raw_index == job_raw_beats - 1'b1);
+  assign aligned_index = raw_index - 1'b1;
   assign s_job_ready   = beat && raw_last && s_job_valid;
+
+  // A job whose first raw beat was read for the frame before it in its slot
+  // starts at raw beat 1, with that beat taken from the slot's copy.
+  assign shared_first  = job_shared && (raw_index_reg == {RAW_W{1'b0}});
+  assign raw_index     = shared_first ? {{(RAW_W - 1) {1'b0}}, 1'b1} : raw_index_reg;
 
   // Aligned beat j is bytes shift + 32 j onwards, so it is complete once raw
   // beat j + 1 has arrived. A last aligned beat that ends within the last raw
@@ -106,7 +120,7 @@ module cfx_tx_align #(
     emit_error     = job_error_reg || beat_error;
     emit_shift     = job_shift;
     emit_tail      = job_tail;
-    combined       = {m_tr_r_data, previous_reg};
+    combined       = {m_tr_r_data, shared_first ? slot_last_reg[job_slot] : previous_reg};
 
     if (flush_reg) begin
       emit       = 1'b1;
@@ -119,9 +133,9 @@ module cfx_tx_align #(
     end
 
     if (beat) begin
-      raw_index_next = raw_index_reg + 1'b1;
+      raw_index_next = raw_index + 1'b1;
       job_error_next = job_error_reg || beat_error;
-      if (raw_index_reg != {RAW_W{1'b0}}) begin
+      if (raw_index != {RAW_W{1'b0}}) begin
         emit      = 1'b1;
         emit_last = (aligned_index == job_beats - 1'b1);
       end
@@ -165,6 +179,9 @@ module cfx_tx_align #(
       flush_tail_reg  <= job_tail;
       flush_odd_reg   <= !job_beats[0];
       flush_error_reg <= job_error_reg || beat_error;
+    end
+    if (beat && raw_last) begin
+      slot_last_reg[job_slot] <= m_tr_r_data;
     end
     if (emit) begin
       emit_odd_reg   <= emit_odd;

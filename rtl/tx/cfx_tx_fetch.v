@@ -58,6 +58,7 @@ module cfx_tx_fetch #(
   reg  [            7:0] ar_len_next;
   reg  [ROW_COUNT_W-1:0] free_rows_reg;
   reg  [ROW_COUNT_W-1:0] free_rows_next;
+  reg                    flush_last_reg;
   reg  [            7:0] burst_count;
   reg  [            7:0] page_left;
 
@@ -68,6 +69,8 @@ module cfx_tx_fetch #(
   wire [      RAW_W-1:0] beats;
   wire [     ROWS_W-1:0] rows_needed;
   wire                   empty;
+  wire                   shared;
+  wire [      RAW_W-1:0] read_beats;
   wire                   record_ready;
   wire                   job_ready;
   wire                   accept;
@@ -86,6 +89,19 @@ module cfx_tx_fetch #(
   assign beats = length[LEN_W-1:5] + {{(RAW_W - 1) {1'b0}}, (length[4:0] != 5'd0)};
   assign rows_needed = length[LEN_W-1:6] + {{(ROWS_W - 1) {1'b0}}, (length[5:0] != 6'd0)};
 
+  // ---- Shared first beat ---------------------------------------------------------
+  // A later frame of a sequence that starts within a beat begins in the last
+  // beat read for the frame before it, which the realigner keeps per slot, so
+  // that beat is not read again. The realigner takes its first beat from the
+  // slot's copy as the first read beat arrives, so the frame must not follow
+  // a job whose last aligned beat is written in the cycle after its last read
+  // beat.
+  assign shared = !s_frame_data[`CFX_TXD_FIRST] && (addr[4:0] != 5'd0) &&
+      (raw_beats > {{(RAW_W - 1) {1'b0}}, 1'b1}) && !flush_last_reg;
+  assign read_beats = raw_beats - {{(RAW_W - 1) {1'b0}}, shared};
+
+  assign job[`CFX_TXJ_SLOT] = s_frame_data[`CFX_TXD_SLOT];
+  assign job[`CFX_TXJ_SHARED] = shared;
   assign job[`CFX_TXJ_TAIL] = length[4:0];
   assign job[`CFX_TXJ_SHIFT] = addr[4:0];
   assign job[`CFX_TXJ_RAW_BEATS] = raw_beats;
@@ -151,8 +167,8 @@ module cfx_tx_fetch #(
     free_rows_next  = free_rows_reg + {{(ROW_COUNT_W - ROWS_W) {1'b0}}, rows_released};
 
     if (accept) begin
-      burst_addr_next = addr[ADDR_W-1:5];
-      burst_left_next = raw_beats;
+      burst_addr_next = addr[ADDR_W-1:5] + {{(BEAT_ADDR_W - 1) {1'b0}}, shared};
+      burst_left_next = read_beats;
       free_rows_next  = free_rows_next - {{(ROW_COUNT_W - ROWS_W) {1'b0}}, rows_needed};
     end
 
@@ -171,10 +187,14 @@ module cfx_tx_fetch #(
       burst_left_reg <= {RAW_W{1'b0}};
       ar_valid_reg   <= 1'b0;
       free_rows_reg  <= ROWS;
+      flush_last_reg <= 1'b0;
     end else begin
       burst_left_reg <= burst_left_next;
       ar_valid_reg   <= ar_valid_next;
       free_rows_reg  <= free_rows_next;
+      if (accept && !empty) begin
+        flush_last_reg <= (beats == raw_beats);
+      end
     end
   end
 

@@ -415,6 +415,7 @@ module cfx_tx_sched #(
   assign frame_length = frame_last ? compute_remaining_reg[LEN_W-1:0] : compute_segment_reg;
   assign push = compute_valid_reg;
 
+  assign frame_record[`CFX_TXD_SLOT] = compute_slot_reg;
   assign frame_record[`CFX_TXD_CONTEXT] = compute_context_reg;
   assign frame_record[`CFX_TXD_FIRST] = compute_fresh_reg;
   assign frame_record[`CFX_TXD_LAST] = frame_last;

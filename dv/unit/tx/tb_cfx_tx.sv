@@ -440,7 +440,9 @@ module tb_cfx_tx #(
       @(negedge clk);
       if (!rst && send_queue.size() > 0 && !s_cmd_valid &&
           (!ring_reads || (ring_read > ring_taken && cycle >= ring_taken_cycle + 4)) &&
-          $urandom_range(99) >= cmd_gap_percent) begin
+          $urandom_range(
+              99
+          ) >= cmd_gap_percent) begin
         s_cmd_data  = encode(commands[send_queue[0]]);
         s_cmd_valid = 1'b1;
       end
@@ -462,7 +464,7 @@ module tb_cfx_tx #(
   // an entry: up to RING_AHEAD entries read and not yet taken, in bursts of up
   // to eight entries, one burst a cycle. Their beats are not offered to the
   // unit, but they hold the channel as they do at the top level.
-  localparam int RING_AHEAD = 64;
+  localparam longint RING_AHEAD = 64;
 
   typedef struct {
     longint addr;
@@ -508,9 +510,9 @@ module tb_cfx_tx #(
       if (m_tr_ar_valid && m_tr_ar_ready) begin
         burst_t b;
         b.entries = 0;
-        b.addr  = longint'(m_tr_ar_addr);
+        b.addr = longint'(m_tr_ar_addr);
         b.beats = int'(m_tr_ar_len) + 1;
-        b.due   = cycle + longint'($urandom_range(latency_min, latency_max));
+        b.due = cycle + longint'($urandom_range(latency_min, latency_max));
         if (m_tr_ar_addr[4:0] != 0)
           fail($sformatf("read address %h not beat aligned", m_tr_ar_addr));
         if (b.beats > 16) fail($sformatf("read burst of %0d beats", b.beats));
@@ -536,7 +538,9 @@ module tb_cfx_tx #(
     m_tr_ar_ready = !rst && ($urandom_range(99) < ar_ready_percent);
     ring_beat = !rst && bursts.size() > 0 && cycle >= bursts[0].due && bursts[0].entries > 0;
     if (!rst && bursts.size() > 0 && cycle >= bursts[0].due && bursts[0].entries == 0 &&
-        ($urandom_range(99) >= r_gap_percent)) begin
+        ($urandom_range(
+            99
+        ) >= r_gap_percent)) begin
       longint a;
       a = bursts[0].addr + beat_index * 32;
       m_tr_r_valid = 1'b1;
@@ -643,6 +647,13 @@ module tb_cfx_tx #(
       s_started_concurrent = 8'(login_limit[exchanges[c.rx_id].login]);
       slot_busy[a.slot] = 1'b0;
     end
+  end
+
+  // A frame that starts in the beat read for the frame before it emits at
+  // its first read beat, so it must never meet the flush of the job before.
+  always @(posedge clk) begin
+    if (!rst && dut.align.flush_reg && dut.align.beat && dut.align.shared_first)
+      fail("shared first beat meets the flush of the job before");
   end
 
   // Started sequences count from the accepted start to the accepted end.
@@ -1728,12 +1739,13 @@ module tb_cfx_tx #(
     ring_read = 0;
     ring_reads = 1'b1;
     for (int n = 0; n < each; n++) begin
-      for (int x = 0; x < exchange_count; x++)
+      for (int x = 0; x < exchange_count; x++) begin
         void'(new_sequence(x, length, buffer_address(next_tag, misalign), 4'b1000));
+      end
     end
 
     // the host queues read the first entries while software posted them
-    ring_issued = (send_queue.size() < RING_AHEAD) ? send_queue.size() : RING_AHEAD;
+    ring_issued = (longint'(send_queue.size()) < RING_AHEAD) ? longint'(send_queue.size()) : RING_AHEAD;
     ring_read = ring_issued;
     wait_done();
     ring_reads = 1'b0;
