@@ -1521,9 +1521,9 @@ is built from the modules below, in the order a frame passes through them.
    * - ``cfx_tx_context``
      - 48 sequence contexts in flops, stop match, frame results, segment of each exchange, end operation
    * - ``cfx_tx_fetch``
-     - buffer row reservation, AXI read bursts, frame record and realignment job queues
+     - buffer row reservation, AXI read bursts, frame record and realignment job queues (64 entries each)
    * - ``cfx_tx_align``
-     - read data realignment and row assembly
+     - read data realignment, row assembly and the last read beat of each slot
    * - ``cfx_tx_buffer``
      - payload buffer (one ``cfx_ram_sp`` of 256 x 512 bits)
    * - ``cfx_tx_frame``
@@ -1724,17 +1724,32 @@ into bursts of at most 16 beats that do not cross a 4 KB boundary. Bursts are
 issued back to back, and the number outstanding is bounded only by the free
 rows and the frame record queue. For every frame
 fetch queues a frame record for the frame builder and a realignment job,
-each in a 32-entry queue.
+each in a 64-entry queue, so the buffer can fill with frames of 256 bytes.
+
+A later frame of a sequence whose first byte is not beat aligned starts in
+the beat that ended the frame before it. That beat is not read again. The
+realigner keeps the last raw beat of every job in a 256-bit register per slot,
+and a job marked shared takes its first raw beat from the register
+of its slot and the rest from the read channel. Frames of a slot are fetched
+in sequence order and a slot holds one sequence until its last frame is
+chosen, so the register holds the beat of the frame before. A read error on
+the shared beat has already failed the frame before, which drops every later
+frame of the sequence. The mark is not set on a job that follows a job whose
+last aligned beat needs the flush cycle described below, because a shared job
+emits at its first read beat, and it is not set on a frame that lies within
+the shared beat alone. At offset 13 a sequence of 256-byte frames then reads
+25 beats per three frames instead of 27.
 
 The realigner takes read beats in order. Aligned beat ``j`` of a frame is the
 32 bytes from the buffer offset plus ``32 j``, so it is complete when raw beat
 ``j + 1`` arrives. A last aligned beat that ends within the last raw beat is
-written in the next cycle, which is always free, because the next frame's
-first raw beat emits nothing. Bytes past the frame length are zero, which
-gives the fill bytes. Aligned beats are paired into rows, every frame starts
-on a new row, and the read error flag of the frame is queued when its last row
-is written. Row writes take the single RAM port whenever they come, and row
-reads take the other cycles.
+written in the next cycle, which is free, because the next frame's first raw
+beat emits nothing unless that frame is shared, and fetch does not mark it so.
+Bytes past the frame length are zero, which gives the fill bytes. Aligned
+beats are paired into rows, every frame starts on a new row, and the read
+error flag of the frame is queued when its last row is written. Row writes
+take the single RAM port whenever they come, and row reads take the other
+cycles.
 
 3.12.5 Header and transmit
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1871,6 +1886,48 @@ and all single-frame sizes on 64 exchanges. The results are listed below.
      - offset 13
      - 1.000
 
+At the top level the command entries are read on the same AXI read channel
+as the payload, two beats each, and the host queues read a new entry each time
+the sequencer takes a command. ``make test-tx_rate_ring`` reads every command
+entry through the read model of the testbench in this way. The model serves
+bursts in order, keeps 64 entries read ahead of the sequencer and offers at
+most one command every four cycles, and the start answer follows four cycles
+after the request. Six sequences of three 256-byte frames are queued on each
+exchange at once, and the rate is taken from the 17th frame to the 17th
+before the last. The results are listed below. The target is not met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exchanges
+     - Buffer alignment
+     - Transfers per cycle
+   * - 16
+     - 32-byte aligned
+     - 0.997
+   * - 16
+     - offset 13
+     - 0.993
+   * - 32
+     - 32-byte aligned
+     - 0.990
+
+Every lost cycle is a frame whose payload has not arrived, and from the first
+payload beat the read channel is never idle. A 256-byte frame needs 8 read
+beats for its 9 transfers aligned, and 25 beats per three frames at offset 13
+once the shared beat is not read again, so the MAC gains one beat per frame
+aligned and two per sequence at offset 13. While the sequencer fills its 32
+command places and 16 slots, one command every four cycles, the entry reads
+take two beats per command, which is more than that margin, and the MAC waits.
+The next sequences of the exchanges are started and fetched long before their
+frames are due, so the round trip of the end and start operations does not
+show in this traffic. With 32-entry frame queues fetch stopped issuing payload
+reads once 32 frames were queued, the entry reads behind them came in a group
+and the aligned figure was 0.990 (0.991 at the top level). Single-frame
+sequences of 128 bytes read 4 payload beats and one 2-beat entry for 5
+transfers, so the read channel bounds them to 0.83 transfers per cycle aligned
+and 0.71 at offset 13.
+
 An exchange starts its next sequence only after the end operation of the one
 before, so without the read ahead single-frame sequences of 128 bytes needed
 about 30 exchanges with commands waiting to cover the read latency (0.51
@@ -1881,8 +1938,11 @@ trip of its end and start operations, because its next frame waits for its
 start answer. Frames whose last 64-byte row holds a single 32-byte beat use
 every cycle of the single buffer port, and the realigner's write pattern still
 costs an occasional cycle. Single-frame sequences of 160 bytes on 16
-exchanges reach 0.995 transfers per cycle from aligned buffers and 1.000 at
-offset 13, and those of 200 bytes 0.986 aligned. The read ahead adds 558 flops to the unit (21,403 against 20,845
+exchanges reach 0.987 transfers per cycle from aligned buffers and those of
+200 bytes 0.982, measured with the MAC held while the buffer fills. With 64
+frames of reads outstanding when the MAC is released, the realigner's row
+writes meet more of the frame builder's row reads on the single buffer port
+(0.995 and 0.986 with 32-entry frame queues). The read ahead adds 558 flops to the unit (21,403 against 20,845
 in a Yosys count of the elaborated unit before mapping), most of them the
 segment bits of the contexts and the context index of each queue entry.
 
@@ -1903,8 +1963,13 @@ corner, before placement, are listed below.
    * - worst setup slack at 3,125 ps
      - +1,166 ps (start answer port to the context fields)
 
-These figures predate the read ahead, after which the whole unit was not
-synthesized again. The four modules it changed were synthesized each alone by
+These figures predate the read ahead, the 64-entry frame queues and the
+shared beat, after which the whole unit was not synthesized again. The frame
+queues add 3,296 flops (64 entries of 68, 29 and 1 bits against 32 of 68, 24
+and 1) and the slot registers of the realigner 4,096, counted from the
+widths. The slot register read is a 16-way multiplexer on the data input of
+the realigner's byte shifter, beside the shift selection from the same job
+queue head, and was not timed. The four modules it changed were synthesized each alone by
 the same flow, with the port delays of the constraint file on their own ports.
 Every endpoint meets the period, the worst with 596 ps of slack (an output of
 ``cfx_tx_sched``), and ``cfx_tx_context`` mapped to 115,991 cells with 13,539
