@@ -112,6 +112,9 @@ def read_stat(path, top):
         for child in module["children"]:
             if child not in modules:
                 fail(f"{path}: module {name} instantiates {child}, which has no block")
+    # Yosys prints hierarchy totals only for a design of more than one module.
+    if not hierarchy and len(modules) == 1 and top in modules and not modules[top]["children"]:
+        hierarchy = {"cells": modules[top]["cells"], "area": modules[top]["area"]}
     if "cells" not in hierarchy or "area" not in hierarchy:
         fail(f"{path}: no design hierarchy totals")
     cells = sum(module["cells"] for module in modules.values())
