@@ -887,11 +887,13 @@ class TxRateTests;
 
   // A of frames sends, B of next_frames and C of third_frames (none when 0)
   // wait behind it. The stop goes out with A's first frame offered (after
-  // -1), at its start (0) or after frame after, once the MAC has been held
-  // off for wait_cycles. B's read can fail in frame next_error.
+  // -1), at its start (0), after frame after, or with A's last frame begun
+  // (after equal to frames), once the MAC has been held off for wait_cycles.
+  // The MAC resumes hold_cycles after the stop's own result. B's read can
+  // fail in frame next_error.
   static task stop_case(Env env, Login l, int stop, int frames, int next_frames, int after,
                         int latency, int next_error = -1, int third_frames = 0,
-                        int wait_cycles = AHEAD_WAIT);
+                        int wait_cycles = AHEAD_WAIT, int hold_cycles = HOLD_CYCLES);
     Xchg x;
     int tag;
     int next_tag;
@@ -923,7 +925,8 @@ class TxRateTests;
     if (l.seqcnt_ci()) mode = "continuously increasing";
     if (after < 0) what = "with frame 1 of A offered";
     else if (after == 0) what = "at the start of A";
-    else what = $sformatf("after frame %0d of A", after);
+    else if (after < frames) what = $sformatf("after frame %0d of A", after);
+    else what = "with the last frame of A begun";
     what = $sformatf(
         "%s %s, A of %0d frames, B of %0d waiting",
         TxStopTests::stop_name(
@@ -943,6 +946,8 @@ class TxRateTests;
         latency,
         wait_cycles
     );
+    if (hold_cycles != HOLD_CYCLES)
+      what = $sformatf("%s, MAC resumes %0d cycles after the stop's result", what, hold_cycles);
     cases++;
     TxSink::clear_log();
     TxSink::ready_percent = after < 0 ? 0 : STOP_READY;
@@ -970,9 +975,17 @@ class TxRateTests;
         if (TbStats::cycle > limit) env.fatal($sformatf("%s: the sequence never started", what));
       end while (started == 0);
     end else begin
-      TxTests::wait_frames(env, 16'(x.rx_id), after);
+      TxTests::wait_frames(env, 16'(x.rx_id), after < frames ? after : frames - 1);
     end
     TxSink::ready_percent = 0;
+    if (after >= frames) begin
+      limit = TbStats::cycle + 20000;
+      while (!TxSink::waiting) begin
+        @(negedge env.ctrl.clk);
+        if (TbStats::cycle > limit)
+          env.fatal($sformatf("%s: the last frame of A was not offered", what));
+      end
+    end
     repeat (wait_cycles) @(negedge env.ctrl.clk);
     issued = TbStats::cycle;
     if (read_before(next_lo, next_lo + next_frames * segment - 1, issued)) read_ahead = "yes";
@@ -1026,8 +1039,8 @@ class TxRateTests;
       end
     endcase
     seen = TbStats::cycle;
-    repeat (HOLD_CYCLES) @(negedge env.ctrl.clk);
-    TxSink::ready_percent = STOP_READY;
+    repeat (hold_cycles) @(negedge env.ctrl.clk);
+    TxSink::ready_percent = after >= frames ? 100 : STOP_READY;
 
     // results and frames
     env.wait_command(tag, result, 400000);
@@ -1077,7 +1090,17 @@ class TxRateTests;
               seen,
               QUEUED_FRAMES
               ));
-    if (frames - begun_before > QUEUED_FRAMES)
+    if (after >= frames)
+      env.check(result == TxTests::TX_SENT && sent == frames, $sformatf(
+                "%s: A ended with %s after %0d of %0d frames, expected TX_DONE reason 0 with its offered last frame sent",
+                what,
+                result_name(
+                    result
+                ),
+                sent,
+                frames
+                ));
+    else if (frames - begun_before > QUEUED_FRAMES)
       env.check(result == TxTests::TX_STOPPED, $sformatf(
                 "%s: A ended with %s, expected TX_DONE reason 2 (%0d frames had not begun at the stop)",
                 what,
@@ -1207,6 +1230,26 @@ class TxRateTests;
     TxTests::check_registers(env);
   endtask
 
+  // Stops that reach the block while the last frame of A is held at the MAC,
+  // after which A ends within a few cycles of the stop and the waiting
+  // sequence, read ahead or with its read in flight, would start next
+  static task stop_edge(Env env);
+    Login normal;
+    Login ci;
+    int   holds  [6] = '{0, 2, 5, 9, 17, 33};
+    stop_begin(env, normal, ci);
+    for (int stop = 0; stop < 4; stop++) begin
+      foreach (holds[h]) begin
+        int turn = 6 * stop + h;
+        stop_case(env, turn % 2 ? ci : normal, stop, 6, 1 + turn % 3, 6, turn % 4 < 2 ? 4 : 128, -1,
+                  turn % 5 == 0 ? 2 : 0, turn % 3 == 0 ? 0 : 40, holds[h]);
+      end
+    end
+    $display("RESULT tx_ahead_stop_edge: %0d stop points", cases);
+    TxSink::ready_percent = 100;
+    TxTests::check_registers(env);
+  endtask
+
   // ============================================================================
   // Read errors of a sequence waiting behind another
   // ============================================================================
@@ -1257,6 +1300,7 @@ class TxRateTests;
       "tx_ahead_stop_abts": stop_sweep(env, STOP_ABTS);
       "tx_ahead_stop_close": stop_sweep(env, STOP_CLOSE);
       "tx_ahead_stop_relogin": stop_sweep(env, STOP_RELOGIN);
+      "tx_ahead_stop_edge": stop_edge(env);
       "tx_ahead_read_error": ahead_read_error(env);
       default: found = 1'b0;
     endcase
