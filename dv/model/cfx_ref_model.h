@@ -474,6 +474,20 @@ int ref_tx_quiesce(int exch);
 /* A close of exch: returns 1 when it meets an active sequence (BUSY). */
 int ref_tx_close(int exch);
 
+/* A start and a stop that meet at the end of the sequence before are in
+ * pipeline order, which the block reveals by its entries and frames.
+ * ref_tx_unstart (by tag) and ref_tx_unstart_exch (by exchange) undo a start
+ * that the model took before the stop while no frame of it was sent, so it
+ * fails; they return 1 when they did. A frame or TX_DONE of a start that the
+ * model failed behind such a stop takes that start back, and
+ * ref_tx_revived then gives its tag once, whose start error is no longer
+ * expected. ref_tx_error_seen tells the model that a start error was
+ * written. */
+int ref_tx_unstart(uint32_t tag);
+int ref_tx_unstart_exch(int exch);
+int ref_tx_revived(uint32_t *tag);
+void ref_tx_error_seen(uint32_t tag);
+
 /* Exchange view for the transmit model */
 typedef struct {
   int live;

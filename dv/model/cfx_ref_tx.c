@@ -37,6 +37,7 @@
 #define FCTL_RO (1u << 3)
 
 #define MAX_ERRORS 16
+#define MAX_LATE 8
 
 enum tx_state { TX_WAITING = 0, TX_ACTIVE = 1 };
 
@@ -56,6 +57,7 @@ typedef struct {
   uint32_t bytes_sent;
   int fail_frame; /* first frame whose payload read fails, or -1 */
   int stopped;
+  int follows; /* waited behind an earlier sequence of its exchange */
   int deferred_valid;
   ref_completion_t deferred;
 } tx_cmd_t;
@@ -77,6 +79,19 @@ static uint64_t error_hi[MAX_ERRORS];
 static int error_count;
 static uint32_t frames_seen;
 static char message[512];
+
+/* A start and a stop of one exchange that meet while the sequence before it
+ * ends are applied in pipeline order (Interface Specification, section 13),
+ * which the ports do not show, while the model takes every start as early as
+ * it can. A start taken before a stop that the block reports as failed is
+ * undone, and a start that failed behind a stop that met only the last frame
+ * of the sequence before can be taken back (late[]) when the block shows it
+ * started. */
+static tx_cmd_t late[MAX_LATE];
+static int late_count;
+static int stop_end_exch = -1;
+static int revived_valid;
+static uint32_t revived_tag;
 
 static void start_waiting(void);
 
@@ -222,7 +237,10 @@ static void finish(int index, int reason) {
     entry->after_tag_care = 1;
     entry->after_tag = c.cmd.tag;
   }
+  if (c.stopped && reason == REF_TX_SENT && c.cmd.opcode == REF_CMD_SEND_SEQUENCE)
+    stop_end_exch = c.exch;
   start_waiting();
+  stop_end_exch = -1;
 }
 
 /* ---- Starts ------------------------------------------------------------- */
@@ -273,6 +291,7 @@ static int start_check(tx_cmd_t *c) {
  * earliest time the design can make it. */
 static void start_waiting(void) {
   int i;
+  int kept = 0;
   for (i = 0; i < held_count; i++) {
     tx_cmd_t *c = &held[i];
     int j;
@@ -290,10 +309,20 @@ static void start_waiting(void) {
     for (j = 0; j < i && !blocked; j++)
       blocked = held[j].cmd.opcode == REF_CMD_SEND_SEQUENCE &&
                 held[j].cmd.rx_id == c->cmd.rx_id;
-    if (blocked) continue;
+    if (blocked) {
+      c->follows = 1;
+      continue;
+    }
     error = start_check(c);
     if (error) {
       command_error(&c->cmd, error, REF_STREAM_TX);
+      if (c->follows && !kept && stop_end_exch >= 0 &&
+          ref_exch_by_index(c->cmd.rx_id) == stop_end_exch &&
+          (error == REF_CMDERR_STATE || error == REF_CMDERR_TERMINATED) &&
+          late_count < MAX_LATE) {
+        late[late_count++] = *c;
+        kept = 1;
+      }
       remove_held(i);
       i--;
       continue;
@@ -305,6 +334,9 @@ static void start_waiting(void) {
 /* ---- Interface ---------------------------------------------------------- */
 void ref_tx_reset(void) {
   held_count = 0;
+  late_count = 0;
+  stop_end_exch = -1;
+  revived_valid = 0;
   if (exch_tx != NULL) memset(exch_tx, 0, exch_tx_cap * sizeof(tx_exch_t));
   error_count = 0;
   frames_seen = 0;
@@ -352,6 +384,117 @@ int ref_tx_command(const ref_tx_command_t *cmd) {
   c->fail_frame = -1;
   start_waiting();
   return 0;
+}
+
+/* ---- Starts that meet a stop ------------------------------------------- */
+/* The start of late[index] came before the stop in the block: it is taken
+ * now, without the state checks the stop made fail, and the stop meets it */
+static void revive(int index) {
+  tx_cmd_t c = late[index];
+  ref_exch_view_t view;
+  tx_exch_t *t;
+  unsigned k;
+  uint64_t offset;
+  memmove(&late[index], &late[index + 1],
+          (size_t)(late_count - index - 1) * sizeof(tx_cmd_t));
+  late_count--;
+  c.exch = ref_exch_by_index(c.cmd.rx_id);
+  ref_exch_view(c.exch, &view);
+  t = exch_state(c.exch);
+  t->seq_id = (uint8_t)(t->seq_id + 1);
+  c.peer_id = view.s_id;
+  c.ox_id = view.ox_id;
+  c.login_slot = view.slot;
+  c.seq_id = t->seq_id;
+  c.first_cnt = LP_SEQCNT_CI(view.param) && view.cnt_started ? view.next_cnt : 0;
+  c.segment = (LP_RX_SIZE(view.param) & ~3u) < ref_max_payload()
+                  ? (LP_RX_SIZE(view.param) & ~3u)
+                  : ref_max_payload();
+  if (c.segment == 0) c.segment = ref_max_payload();
+  c.frames = (c.cmd.length + c.segment - 1) / c.segment;
+  c.fail_frame = -1;
+  for (k = 0, offset = 0; k < c.frames; k++, offset += c.segment) {
+    if (read_fails(c.cmd.addr + offset, frame_length(&c, k))) {
+      c.fail_frame = (int)k;
+      break;
+    }
+  }
+  c.state = TX_ACTIVE;
+  c.stopped = 1;
+  c.sent = 0;
+  c.bytes_sent = 0;
+  c.deferred_valid = 0;
+  if (held_count == held_cap) {
+    held_cap = held_cap ? held_cap * 2 : 64;
+    held = (tx_cmd_t *)realloc(held, held_cap * sizeof(tx_cmd_t));
+  }
+  held[held_count++] = c;
+  revived_valid = 1;
+  revived_tag = c.cmd.tag;
+}
+
+static int late_of_frame(const ref_header_t *h) {
+  int i;
+  for (i = 0; i < late_count; i++) {
+    int exch = ref_exch_by_index(late[i].cmd.rx_id);
+    if (late[i].cmd.rx_id == h->rx_id && exch >= 0 &&
+        h->seq_id == (uint8_t)(exch_state(exch)->seq_id + 1))
+      return i;
+  }
+  return -1;
+}
+
+/* The start of held[index] came after the stop in the block */
+static int unstart(int index) {
+  tx_cmd_t c = held[index];
+  ref_exch_view_t view;
+  int reason = REF_CMDERR_STATE;
+  if (c.state != TX_ACTIVE || c.cmd.opcode != REF_CMD_SEND_SEQUENCE || !c.stopped ||
+      !c.follows || c.sent != 0)
+    return 0;
+  remove_held(index);
+  exch_state(c.exch)->seq_id = (uint8_t)(exch_state(c.exch)->seq_id - 1);
+  if (ref_exch_view(c.exch, &view) != 0 || !view.live)
+    reason = REF_CMDERR_RX_ID;
+  else if (view.state == REF_EX_TERMINATED)
+    reason = REF_CMDERR_TERMINATED;
+  if (c.deferred_valid) ref_cpl_push_copy(&c.deferred);
+  command_error(&c.cmd, reason, REF_STREAM_TX);
+  start_waiting();
+  return 1;
+}
+
+int ref_tx_unstart(uint32_t tag) {
+  int i;
+  for (i = 0; i < held_count; i++)
+    if (held[i].cmd.tag == tag) return unstart(i);
+  return 0;
+}
+
+int ref_tx_unstart_exch(int exch) {
+  int i;
+  for (i = 0; i < held_count; i++)
+    if (held[i].exch == exch && held[i].state == TX_ACTIVE &&
+        held[i].cmd.opcode == REF_CMD_SEND_SEQUENCE)
+      return unstart(i);
+  return 0;
+}
+
+int ref_tx_revived(uint32_t *tag) {
+  if (!revived_valid) return 0;
+  revived_valid = 0;
+  *tag = revived_tag;
+  return 1;
+}
+
+void ref_tx_error_seen(uint32_t tag) {
+  int i;
+  for (i = 0; i < late_count; i++) {
+    if (late[i].cmd.tag != tag) continue;
+    memmove(&late[i], &late[i + 1], (size_t)(late_count - i - 1) * sizeof(tx_cmd_t));
+    late_count--;
+    return;
+  }
 }
 
 /* ---- Frames ------------------------------------------------------------- */
@@ -502,6 +645,15 @@ int ref_tx_frame(const ref_header_t *h, int sof, const uint8_t *payload,
     if (c->sent == c->frames) finish(i, REF_TX_SENT);
     return 0;
   }
+  i = late_of_frame(h);
+  if (i >= 0) {
+    tx_cmd_t *c;
+    revive(i);
+    c = &held[held_count - 1];
+    if (sequence_frame(c, h, sof, payload, length)) return -1;
+    if (c->sent == c->frames) finish(held_count - 1, REF_TX_SENT);
+    return 0;
+  }
   if (early_frame(h)) return -1;
   return fail("unexpected frame: R_CTL %02x D_ID %06x OX_ID %04x RX_ID %04x "
               "SEQ_ID %02x SEQ_CNT %04x, %u payload bytes",
@@ -511,6 +663,11 @@ int ref_tx_frame(const ref_header_t *h, int sof, const uint8_t *payload,
 
 void ref_tx_done_seen(uint32_t tag) {
   int i;
+  for (i = 0; i < late_count; i++) {
+    if (late[i].cmd.tag != tag) continue;
+    revive(i);
+    break;
+  }
   for (i = 0; i < held_count; i++) {
     tx_cmd_t *c = &held[i];
     if (c->state != TX_ACTIVE || c->cmd.tag != tag) continue;

@@ -616,6 +616,23 @@ static int tx_pending_of(uint32_t tag) {
   return -1;
 }
 
+/* A start the transmit model took back: its start error is no longer
+ * expected */
+static void drop_revived(void) {
+  uint32_t tag;
+  int i;
+  if (!ref_tx_revived(&tag)) return;
+  pull_expected();
+  for (i = 0; i < pending_count; i++) {
+    if (pending[i].matched || pending[i].entry.stream != REF_STREAM_TX ||
+        pending[i].entry.tag != tag || pending[i].entry.bytes[0] != REF_CPL_COMMAND_ERROR)
+      continue;
+    pending[i].matched = 1;
+    pending_unmatched--;
+    return;
+  }
+}
+
 static int tx_done_written(uint32_t tag) {
   int i;
   for (i = command_count - 1; i >= 0; i--)
@@ -821,13 +838,23 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
     /* transmit entries keep no ring order; the tag names the command */
     uint32_t tag = (uint32_t)bits_of(bytes, 192, 32);
     ref_tx_done_seen(tag);
+    drop_revived();
     pull_expected();
     chosen = tx_pending_of(tag);
     if (chosen >= 0) record_command(tag, TX_DONE_RESULT + bytes[2]);
+  } else if (type == REF_CPL_COMMAND_ERROR &&
+             tx_pending_of((uint32_t)bits_of(bytes, 192, 32)) < 0 &&
+             ref_tx_unstart((uint32_t)bits_of(bytes, 192, 32))) {
+    /* a start that came after a stop in the block */
+    uint32_t tag = (uint32_t)bits_of(bytes, 192, 32);
+    pull_expected();
+    chosen = tx_pending_of(tag);
+    record_command(tag, bytes[2]);
   } else if ((type == REF_CPL_COMMAND_DONE || type == REF_CPL_COMMAND_ERROR) &&
              tx_pending_of((uint32_t)bits_of(bytes, 192, 32)) >= 0) {
     uint32_t tag = (uint32_t)bits_of(bytes, 192, 32);
     chosen = tx_pending_of(tag);
+    if (type == REF_CPL_COMMAND_ERROR) ref_tx_error_seen(tag);
     record_command(tag, type == REF_CPL_COMMAND_DONE ? 0 : bytes[2]);
   } else if (type == REF_CPL_COMMAND_DONE || type == REF_CPL_COMMAND_ERROR) {
     /* one entry per command, in ring order */
@@ -883,6 +910,15 @@ static void match_completion(const uint8_t *bytes, unsigned index) {
       if (ref_exchange_rx_id(e) == rx_id) {
         int first = first_pending_of_exch(e);
         if (first >= 0) chosen = first;
+      }
+    }
+    /* an abort or termination that came before a start the model took */
+    for (e = 0; e < exch_ids && chosen < 0 &&
+                (type == REF_CPL_ABORTED || type == REF_CPL_TERMINATED);
+         e++) {
+      if (ref_exchange_rx_id(e) == rx_id && ref_tx_unstart_exch(e)) {
+        pull_expected();
+        chosen = first_pending_of_exch(e);
       }
     }
     /* TERMINATED in place of an ABORTED held behind a TX_DONE. The model
@@ -1298,6 +1334,7 @@ void tb_sb_tx_frame(int r_ctl, int d_id, int cs_ctl, int s_id, int type,
   if (ref_tx_frame(&h, sof, ref_dpi_staged_payload((unsigned)length),
                    (unsigned)length) != 0)
     fail("transmit %s", ref_tx_message());
+  drop_revived();
 }
 
 /* ---- Status and final checks -------------------------------------------- */
