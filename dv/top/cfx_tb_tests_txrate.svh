@@ -1250,6 +1250,155 @@ class TxRateTests;
     TxTests::check_registers(env);
   endtask
 
+  // A stop issued delay cycles after the MAC takes up the last frame of A
+  // again, so that it reaches the block around the end of A and the start of
+  // B. Their order is free (Interface Specification, section 13): B fails its
+  // start and sends nothing, or starts and is stopped, with at most the two
+  // frames queued for the MAC begun after the stop's own result.
+  static task race_case(Env env, Login l, int stop, int next_frames, int delay, int latency);
+    Xchg x;
+    int tag;
+    int next_tag;
+    int stop_tag;
+    int result;
+    int next_result;
+    int sent = 0;
+    int next_sent = 0;
+    int next_after = 0;
+    int done_at;
+    int aborted_at;
+    longint issued;
+    longint seen;
+    longint limit;
+    int segment = segment_of(env, l);
+    string mode = "normal";
+    string what;
+    if (l.seqcnt_ci()) mode = "continuously increasing";
+    what = $sformatf(
+        "%s %0d cycles after the last frame of A resumes, B of %0d waiting, %s mode, reads at %0d cycles",
+        TxStopTests::stop_name(
+            stop
+        ),
+        delay,
+        next_frames,
+        mode,
+        latency
+    );
+    cases++;
+    TxSink::clear_log();
+    TxSink::ready_percent = STOP_READY;
+    env.mem.r_latency_min = latency;
+    env.mem.r_latency_max = latency;
+    TxTests::open_tx(env, l, ox_next, x);
+    ox_next++;
+    TxTests::send_sequence(env, x, 6 * segment, TxTests::TXF_RO, tag, cases % 32);
+    TxTests::send_sequence(env, x, next_frames * segment, TxTests::TXF_RO, next_tag,
+                           (cases + 11) % 32);
+
+    // last frame of A offered and held, then taken up at full rate
+    TxTests::wait_frames(env, 16'(x.rx_id), 5);
+    TxSink::ready_percent = 0;
+    limit = TbStats::cycle + 20000;
+    while (!TxSink::waiting) begin
+      @(negedge env.ctrl.clk);
+      if (TbStats::cycle > limit)
+        env.fatal($sformatf("%s: the last frame of A was not offered", what));
+    end
+    repeat (AHEAD_WAIT) @(negedge env.ctrl.clk);
+    TxSink::ready_percent = 100;
+    repeat (delay) @(negedge env.ctrl.clk);
+    issued = TbStats::cycle;
+    if (stop == STOP_ABORT) begin
+      stop_tag = env.tag_next;
+      env.exchange_command(`CFX_CMD_ABORT_EXCHANGE, x, result, 1'b0);
+      env.wait_command(stop_tag, result);
+      env.check(result == 0, $sformatf("%s: the abort ended with %s", what, result_name(result)));
+    end else begin
+      int slots = env.host.slots_taken;
+      env.send(TestLib::abts(env, x));
+      limit = TbStats::cycle + 20000;
+      while (env.host.slots_taken == slots) begin
+        @(negedge env.ctrl.clk);
+        if (TbStats::cycle > limit)
+          env.fatal($sformatf("%s: the ABTS never reached the unsolicited ring", what));
+      end
+    end
+    seen = TbStats::cycle;
+    env.wait_command(tag, result, 400000);
+    env.wait_command(next_tag, next_result, 400000);
+    env.wait_quiet();
+    foreach (TxSink::log[i]) begin
+      if (TxSink::log[i].rx_id != 16'(x.rx_id)) continue;
+      if (TxSink::log[i].seq_id == 8'h01) sent++;
+      else next_sent++;
+      if (TxSink::log[i].seq_id != 8'h01 && TxSink::log[i].header_cycle > seen) next_after++;
+    end
+    $display(
+        "RESULT tx_ahead_stop_race %s: A %s, B %s with %0d frames, %0d begun after the stop's result",
+        what, result_name(result), result_name(next_result), next_sent, next_after);
+
+    // A was offered whole before the stop
+    env.check(result == TxTests::TX_SENT && sent == 6, $sformatf(
+              "%s: A ended with %s after %0d of 6 frames, expected TX_DONE reason 0",
+              what,
+              result_name(
+                  result
+              ),
+              sent
+              ));
+
+    // B fails its start, or starts and stops
+    if (next_result == TxTests::ERR_STATE)
+      env.check(next_sent == 0, $sformatf(
+                "%s: B failed its start (STATE) but sent %0d frames", what, next_sent));
+    else
+      env.check(
+          (next_result == TxTests::TX_STOPPED || next_result == TxTests::TX_SENT) &&
+                    next_after <= QUEUED_FRAMES,
+          $sformatf(
+          "%s: B ended with %s and %0d of its frames began after the stop's result, expected COMMAND_ERROR STATE, or TX_DONE with at most %0d",
+          what,
+          result_name(
+              next_result
+          ),
+          next_after,
+          QUEUED_FRAMES
+          ));
+
+    // one ABORTED, right after B's TX_DONE when B started
+    env.check(Tx2Tests::count_seen(`CFX_CPL_ABORTED, x.rx_id) == 1, $sformatf(
+              "%s: %0d ABORTED entries for RX_ID %04h, expected 1",
+              what,
+              Tx2Tests::count_seen(
+                  `CFX_CPL_ABORTED, x.rx_id
+              ),
+              x.rx_id
+              ));
+    done_at = TxStopTests::entry_of_tag(`CFX_CPL_TX_DONE, next_tag);
+    aborted_at = Tx2Tests::find_entry(`CFX_CPL_ABORTED, x.rx_id);
+    if (done_at >= 0)
+      env.check(aborted_at == done_at + 1, $sformatf(
+                "%s: ABORTED is entry %0d, B's TX_DONE entry %0d", what, aborted_at, done_at));
+    env.close_exchange(x);
+    env.wait_quiet();
+  endtask
+
+  static task stop_race(Env env);
+    Login normal;
+    Login ci;
+    stop_begin(env, normal, ci);
+    for (int delay = 0; delay <= 80; delay += 4) begin
+      int turn = delay / 4;
+      race_case(env, turn % 2 ? ci : normal, STOP_ABORT, 1 + turn % 3, delay,
+                turn % 4 < 2 ? 4 : 128);
+      race_case(env, turn % 2 ? normal : ci, STOP_ABTS, 1 + (turn + 1) % 3, delay,
+                turn % 4 < 2 ? 128 : 4);
+    end
+    $display("RESULT tx_ahead_stop_race: %0d stop points", cases);
+    TxSink::ready_percent = 100;
+    TxTests::check_registers(env);
+  endtask
+
   // ============================================================================
   // Read errors of a sequence waiting behind another
   // ============================================================================
@@ -1301,6 +1450,7 @@ class TxRateTests;
       "tx_ahead_stop_close": stop_sweep(env, STOP_CLOSE);
       "tx_ahead_stop_relogin": stop_sweep(env, STOP_RELOGIN);
       "tx_ahead_stop_edge": stop_edge(env);
+      "tx_ahead_stop_race": stop_race(env);
       "tx_ahead_read_error": ahead_read_error(env);
       default: found = 1'b0;
     endcase
