@@ -1250,64 +1250,11 @@ class TxRateTests;
     TxTests::check_registers(env);
   endtask
 
-  // A stop issued delay cycles after the MAC takes up the last frame of A
-  // again, so that it reaches the block around the end of A and the start of
-  // B. Their order is free (Interface Specification, section 13): B fails its
-  // start and sends nothing, or starts and is stopped, with at most the two
-  // frames queued for the MAC begun after the stop's own result.
-  static task race_case(Env env, Login l, int stop, int next_frames, int delay, int latency);
-    Xchg x;
-    int tag;
-    int next_tag;
+  // ABORT_EXCHANGE or ABTS, up to its own result at cycle seen
+  static task race_stop(Env env, Xchg x, int stop, string what, output longint seen);
     int stop_tag;
     int result;
-    int next_result;
-    int sent = 0;
-    int next_sent = 0;
-    int next_after = 0;
-    int done_at;
-    int aborted_at;
-    longint issued;
-    longint seen;
     longint limit;
-    int segment = segment_of(env, l);
-    string mode = "normal";
-    string what;
-    if (l.seqcnt_ci()) mode = "continuously increasing";
-    what = $sformatf(
-        "%s %0d cycles after the last frame of A resumes, B of %0d waiting, %s mode, reads at %0d cycles",
-        TxStopTests::stop_name(
-            stop
-        ),
-        delay,
-        next_frames,
-        mode,
-        latency
-    );
-    cases++;
-    TxSink::clear_log();
-    TxSink::ready_percent = STOP_READY;
-    env.mem.r_latency_min = latency;
-    env.mem.r_latency_max = latency;
-    TxTests::open_tx(env, l, ox_next, x);
-    ox_next++;
-    TxTests::send_sequence(env, x, 6 * segment, TxTests::TXF_RO, tag, cases % 32);
-    TxTests::send_sequence(env, x, next_frames * segment, TxTests::TXF_RO, next_tag,
-                           (cases + 11) % 32);
-
-    // last frame of A offered and held, then taken up at full rate
-    TxTests::wait_frames(env, 16'(x.rx_id), 5);
-    TxSink::ready_percent = 0;
-    limit = TbStats::cycle + 20000;
-    while (!TxSink::waiting) begin
-      @(negedge env.ctrl.clk);
-      if (TbStats::cycle > limit)
-        env.fatal($sformatf("%s: the last frame of A was not offered", what));
-    end
-    repeat (AHEAD_WAIT) @(negedge env.ctrl.clk);
-    TxSink::ready_percent = 100;
-    repeat (delay) @(negedge env.ctrl.clk);
-    issued = TbStats::cycle;
     if (stop == STOP_ABORT) begin
       stop_tag = env.tag_next;
       env.exchange_command(`CFX_CMD_ABORT_EXCHANGE, x, result, 1'b0);
@@ -1324,6 +1271,18 @@ class TxRateTests;
       end
     end
     seen = TbStats::cycle;
+  endtask
+
+  // A sent whole; B failed its start with no frame, or started and stopped;
+  // one ABORTED, right after B's TX_DONE when B started
+  static task race_results(Env env, Xchg x, int tag, int next_tag, longint seen, string what);
+    int result;
+    int next_result;
+    int sent = 0;
+    int next_sent = 0;
+    int next_after = 0;
+    int done_at;
+    int aborted_at;
     env.wait_command(tag, result, 400000);
     env.wait_command(next_tag, next_result, 400000);
     env.wait_quiet();
@@ -1381,6 +1340,116 @@ class TxRateTests;
                 "%s: ABORTED is entry %0d, B's TX_DONE entry %0d", what, aborted_at, done_at));
     env.close_exchange(x);
     env.wait_quiet();
+  endtask
+
+  // A stop issued delay cycles after the MAC takes up the last frame of A
+  // again, so that it reaches the block around the end of A and the start of
+  // B. Their order is free (Interface Specification, section 13): B fails its
+  // start and sends nothing, or starts and is stopped, with at most the two
+  // frames queued for the MAC begun after the stop's own result.
+  static task race_case(Env env, Login l, int stop, int next_frames, int delay, int latency);
+    Xchg x;
+    int tag;
+    int next_tag;
+    longint seen;
+    longint limit;
+    int segment = segment_of(env, l);
+    string mode = "normal";
+    string what;
+    if (l.seqcnt_ci()) mode = "continuously increasing";
+    what = $sformatf(
+        "%s %0d cycles after the last frame of A resumes, B of %0d waiting, %s mode, reads at %0d cycles",
+        TxStopTests::stop_name(
+            stop
+        ),
+        delay,
+        next_frames,
+        mode,
+        latency
+    );
+    cases++;
+    TxSink::clear_log();
+    TxSink::ready_percent = STOP_READY;
+    env.mem.r_latency_min = latency;
+    env.mem.r_latency_max = latency;
+    TxTests::open_tx(env, l, ox_next, x);
+    ox_next++;
+    TxTests::send_sequence(env, x, 6 * segment, TxTests::TXF_RO, tag, cases % 32);
+    TxTests::send_sequence(env, x, next_frames * segment, TxTests::TXF_RO, next_tag,
+                           (cases + 11) % 32);
+
+    // last frame of A offered and held, then taken up at full rate
+    TxTests::wait_frames(env, 16'(x.rx_id), 5);
+    TxSink::ready_percent = 0;
+    limit = TbStats::cycle + 20000;
+    while (!TxSink::waiting) begin
+      @(negedge env.ctrl.clk);
+      if (TbStats::cycle > limit)
+        env.fatal($sformatf("%s: the last frame of A was not offered", what));
+    end
+    repeat (AHEAD_WAIT) @(negedge env.ctrl.clk);
+    TxSink::ready_percent = 100;
+    repeat (delay) @(negedge env.ctrl.clk);
+    race_stop(env, x, stop, what, seen);
+    race_results(env, x, tag, next_tag, seen, what);
+  endtask
+
+  // The same stops delay cycles after the last frame of A has gone, while
+  // long sequences of 16 other exchanges hold the sequencer slots, so that
+  // the start of B can wait for a free slot
+  static task busy_case(Env env, Login l, Xchg others[$], int stop, int delay);
+    Xchg x;
+    int tag;
+    int next_tag;
+    int other_tags[$];
+    longint seen;
+    int segment = segment_of(env, l);
+    string what = $sformatf(
+        "%s %0d cycles after the last frame of A, B of 2 waiting, %0d other exchanges sending",
+        TxStopTests::stop_name(
+            stop
+        ),
+        delay,
+        others.size()
+    );
+    cases++;
+    TxSink::clear_log();
+    TxSink::ready_percent = 100;
+    env.mem.r_latency_min = 64;
+    env.mem.r_latency_max = 128;
+    TxTests::open_tx(env, l, ox_next, x);
+    ox_next++;
+    TxTests::send_sequence(env, x, 6 * segment, TxTests::TXF_RO, tag, cases % 32);
+    TxTests::send_sequence(env, x, 2 * segment, TxTests::TXF_RO, next_tag, (cases + 11) % 32);
+    foreach (others[i]) begin
+      int other_tag;
+      TxTests::send_sequence(env, others[i], 40 * segment_of(env, others[i].login), TxTests::TXF_RO,
+                             other_tag, i);
+      other_tags.push_back(other_tag);
+    end
+    TxTests::wait_frames(env, 16'(x.rx_id), 6);
+    repeat (delay) @(negedge env.ctrl.clk);
+    race_stop(env, x, stop, what, seen);
+    race_results(env, x, tag, next_tag, seen, what);
+    foreach (other_tags[i])
+      TxTests::expect_result(env, other_tags[i], TxTests::TX_SENT, $sformatf(
+                             "%s: sequence of another exchange", what), 400000);
+  endtask
+
+  static task stop_busy(Env env);
+    Login normal;
+    Login ci;
+    Xchg  others [$];
+    int   delays [4] = '{0, 8, 32, 128};
+    stop_begin(env, normal, ci);
+    open_many(env, normal, 16'h6700, 16, others);
+    foreach (delays[d]) begin
+      busy_case(env, d % 2 ? ci : normal, others, STOP_ABORT, delays[d]);
+      busy_case(env, d % 2 ? normal : ci, others, STOP_ABTS, delays[d]);
+    end
+    $display("RESULT tx_ahead_stop_busy: %0d stop points", cases);
+    TxSink::ready_percent = 100;
+    TxTests::check_registers(env);
   endtask
 
   static task stop_race(Env env);
@@ -1451,6 +1520,7 @@ class TxRateTests;
       "tx_ahead_stop_relogin": stop_sweep(env, STOP_RELOGIN);
       "tx_ahead_stop_edge": stop_edge(env);
       "tx_ahead_stop_race": stop_race(env);
+      "tx_ahead_stop_busy": stop_busy(env);
       "tx_ahead_read_error": ahead_read_error(env);
       default: found = 1'b0;
     endcase

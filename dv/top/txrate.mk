@@ -12,7 +12,7 @@ TXRATE_TESTS := tx_rate_512 tx_rate_2112 tx_rate_mixed tx_rate_exchanges
 # errors that meet a sequence waiting behind another of its exchange
 TXRATE_TESTS += tx_ahead_order tx_ahead_state tx_ahead_peer_open tx_ahead_stop_abort tx_ahead_stop_abts \
                 tx_ahead_stop_close tx_ahead_stop_relogin tx_ahead_stop_edge \
-                tx_ahead_stop_race tx_ahead_read_error
+                tx_ahead_stop_race tx_ahead_stop_busy tx_ahead_read_error
 
 TESTS += $(addprefix top_,$(TXRATE_TESTS))
 
