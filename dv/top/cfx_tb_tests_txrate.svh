@@ -887,11 +887,13 @@ class TxRateTests;
 
   // A of frames sends, B of next_frames and C of third_frames (none when 0)
   // wait behind it. The stop goes out with A's first frame offered (after
-  // -1), at its start (0) or after frame after, once the MAC has been held
-  // off for wait_cycles. B's read can fail in frame next_error.
+  // -1), at its start (0), after frame after, or with A's last frame begun
+  // (after equal to frames), once the MAC has been held off for wait_cycles.
+  // The MAC resumes hold_cycles after the stop's own result. B's read can
+  // fail in frame next_error.
   static task stop_case(Env env, Login l, int stop, int frames, int next_frames, int after,
                         int latency, int next_error = -1, int third_frames = 0,
-                        int wait_cycles = AHEAD_WAIT);
+                        int wait_cycles = AHEAD_WAIT, int hold_cycles = HOLD_CYCLES);
     Xchg x;
     int tag;
     int next_tag;
@@ -923,7 +925,8 @@ class TxRateTests;
     if (l.seqcnt_ci()) mode = "continuously increasing";
     if (after < 0) what = "with frame 1 of A offered";
     else if (after == 0) what = "at the start of A";
-    else what = $sformatf("after frame %0d of A", after);
+    else if (after < frames) what = $sformatf("after frame %0d of A", after);
+    else what = "with the last frame of A begun";
     what = $sformatf(
         "%s %s, A of %0d frames, B of %0d waiting",
         TxStopTests::stop_name(
@@ -943,6 +946,8 @@ class TxRateTests;
         latency,
         wait_cycles
     );
+    if (hold_cycles != HOLD_CYCLES)
+      what = $sformatf("%s, MAC resumes %0d cycles after the stop's result", what, hold_cycles);
     cases++;
     TxSink::clear_log();
     TxSink::ready_percent = after < 0 ? 0 : STOP_READY;
@@ -970,9 +975,17 @@ class TxRateTests;
         if (TbStats::cycle > limit) env.fatal($sformatf("%s: the sequence never started", what));
       end while (started == 0);
     end else begin
-      TxTests::wait_frames(env, 16'(x.rx_id), after);
+      TxTests::wait_frames(env, 16'(x.rx_id), after < frames ? after : frames - 1);
     end
     TxSink::ready_percent = 0;
+    if (after >= frames) begin
+      limit = TbStats::cycle + 20000;
+      while (!TxSink::waiting) begin
+        @(negedge env.ctrl.clk);
+        if (TbStats::cycle > limit)
+          env.fatal($sformatf("%s: the last frame of A was not offered", what));
+      end
+    end
     repeat (wait_cycles) @(negedge env.ctrl.clk);
     issued = TbStats::cycle;
     if (read_before(next_lo, next_lo + next_frames * segment - 1, issued)) read_ahead = "yes";
@@ -1026,8 +1039,8 @@ class TxRateTests;
       end
     endcase
     seen = TbStats::cycle;
-    repeat (HOLD_CYCLES) @(negedge env.ctrl.clk);
-    TxSink::ready_percent = STOP_READY;
+    repeat (hold_cycles) @(negedge env.ctrl.clk);
+    TxSink::ready_percent = after >= frames ? 100 : STOP_READY;
 
     // results and frames
     env.wait_command(tag, result, 400000);
@@ -1077,7 +1090,17 @@ class TxRateTests;
               seen,
               QUEUED_FRAMES
               ));
-    if (frames - begun_before > QUEUED_FRAMES)
+    if (after >= frames)
+      env.check(result == TxTests::TX_SENT && sent == frames, $sformatf(
+                "%s: A ended with %s after %0d of %0d frames, expected TX_DONE reason 0 with its offered last frame sent",
+                what,
+                result_name(
+                    result
+                ),
+                sent,
+                frames
+                ));
+    else if (frames - begun_before > QUEUED_FRAMES)
       env.check(result == TxTests::TX_STOPPED, $sformatf(
                 "%s: A ended with %s, expected TX_DONE reason 2 (%0d frames had not begun at the stop)",
                 what,
@@ -1207,6 +1230,244 @@ class TxRateTests;
     TxTests::check_registers(env);
   endtask
 
+  // Stops that reach the block while the last frame of A is held at the MAC,
+  // after which A ends within a few cycles of the stop and the waiting
+  // sequence, read ahead or with its read in flight, would start next
+  static task stop_edge(Env env);
+    Login normal;
+    Login ci;
+    int   holds  [6] = '{0, 2, 5, 9, 17, 33};
+    stop_begin(env, normal, ci);
+    for (int stop = 0; stop < 4; stop++) begin
+      foreach (holds[h]) begin
+        int turn = 6 * stop + h;
+        stop_case(env, turn % 2 ? ci : normal, stop, 6, 1 + turn % 3, 6, turn % 4 < 2 ? 4 : 128, -1,
+                  turn % 5 == 0 ? 2 : 0, turn % 3 == 0 ? 0 : 40, holds[h]);
+      end
+    end
+    $display("RESULT tx_ahead_stop_edge: %0d stop points", cases);
+    TxSink::ready_percent = 100;
+    TxTests::check_registers(env);
+  endtask
+
+  // ABORT_EXCHANGE or ABTS, up to its own result at cycle seen
+  static task race_stop(Env env, Xchg x, int stop, string what, output longint seen);
+    int stop_tag;
+    int result;
+    longint limit;
+    if (stop == STOP_ABORT) begin
+      stop_tag = env.tag_next;
+      env.exchange_command(`CFX_CMD_ABORT_EXCHANGE, x, result, 1'b0);
+      env.wait_command(stop_tag, result);
+      env.check(result == 0, $sformatf("%s: the abort ended with %s", what, result_name(result)));
+    end else begin
+      int slots = env.host.slots_taken;
+      env.send(TestLib::abts(env, x));
+      limit = TbStats::cycle + 20000;
+      while (env.host.slots_taken == slots) begin
+        @(negedge env.ctrl.clk);
+        if (TbStats::cycle > limit)
+          env.fatal($sformatf("%s: the ABTS never reached the unsolicited ring", what));
+      end
+    end
+    seen = TbStats::cycle;
+  endtask
+
+  // A sent whole; B failed its start with no frame, or started and stopped;
+  // one ABORTED, right after B's TX_DONE when B started
+  static task race_results(Env env, Xchg x, int tag, int next_tag, longint seen, string what);
+    int result;
+    int next_result;
+    int sent = 0;
+    int next_sent = 0;
+    int next_after = 0;
+    int done_at;
+    int aborted_at;
+    env.wait_command(tag, result, 400000);
+    env.wait_command(next_tag, next_result, 400000);
+    env.wait_quiet();
+    foreach (TxSink::log[i]) begin
+      if (TxSink::log[i].rx_id != 16'(x.rx_id)) continue;
+      if (TxSink::log[i].seq_id == 8'h01) sent++;
+      else next_sent++;
+      if (TxSink::log[i].seq_id != 8'h01 && TxSink::log[i].header_cycle > seen) next_after++;
+    end
+    $display(
+        "RESULT tx_ahead_stop_race %s: A %s, B %s with %0d frames, %0d begun after the stop's result",
+        what, result_name(result), result_name(next_result), next_sent, next_after);
+
+    // A was offered whole before the stop
+    env.check(result == TxTests::TX_SENT && sent == 6, $sformatf(
+              "%s: A ended with %s after %0d of 6 frames, expected TX_DONE reason 0",
+              what,
+              result_name(
+                  result
+              ),
+              sent
+              ));
+
+    // B fails its start, or starts and stops
+    if (next_result == TxTests::ERR_STATE)
+      env.check(next_sent == 0, $sformatf(
+                "%s: B failed its start (STATE) but sent %0d frames", what, next_sent));
+    else
+      env.check(
+          (next_result == TxTests::TX_STOPPED || next_result == TxTests::TX_SENT) &&
+                    next_after <= QUEUED_FRAMES,
+          $sformatf(
+          "%s: B ended with %s and %0d of its frames began after the stop's result, expected COMMAND_ERROR STATE, or TX_DONE with at most %0d",
+          what,
+          result_name(
+              next_result
+          ),
+          next_after,
+          QUEUED_FRAMES
+          ));
+
+    // one ABORTED, right after B's TX_DONE when B started
+    env.check(Tx2Tests::count_seen(`CFX_CPL_ABORTED, x.rx_id) == 1, $sformatf(
+              "%s: %0d ABORTED entries for RX_ID %04h, expected 1",
+              what,
+              Tx2Tests::count_seen(
+                  `CFX_CPL_ABORTED, x.rx_id
+              ),
+              x.rx_id
+              ));
+    done_at = TxStopTests::entry_of_tag(`CFX_CPL_TX_DONE, next_tag);
+    aborted_at = Tx2Tests::find_entry(`CFX_CPL_ABORTED, x.rx_id);
+    if (done_at >= 0)
+      env.check(aborted_at == done_at + 1, $sformatf(
+                "%s: ABORTED is entry %0d, B's TX_DONE entry %0d", what, aborted_at, done_at));
+    env.close_exchange(x);
+    env.wait_quiet();
+  endtask
+
+  // A stop issued delay cycles after the MAC takes up the last frame of A
+  // again, so that it reaches the block around the end of A and the start of
+  // B. Their order is free (Interface Specification, section 13): B fails its
+  // start and sends nothing, or starts and is stopped, with at most the two
+  // frames queued for the MAC begun after the stop's own result.
+  static task race_case(Env env, Login l, int stop, int next_frames, int delay, int latency);
+    Xchg x;
+    int tag;
+    int next_tag;
+    longint seen;
+    longint limit;
+    int segment = segment_of(env, l);
+    string mode = "normal";
+    string what;
+    if (l.seqcnt_ci()) mode = "continuously increasing";
+    what = $sformatf(
+        "%s %0d cycles after the last frame of A resumes, B of %0d waiting, %s mode, reads at %0d cycles",
+        TxStopTests::stop_name(
+            stop
+        ),
+        delay,
+        next_frames,
+        mode,
+        latency
+    );
+    cases++;
+    TxSink::clear_log();
+    TxSink::ready_percent = STOP_READY;
+    env.mem.r_latency_min = latency;
+    env.mem.r_latency_max = latency;
+    TxTests::open_tx(env, l, ox_next, x);
+    ox_next++;
+    TxTests::send_sequence(env, x, 6 * segment, TxTests::TXF_RO, tag, cases % 32);
+    TxTests::send_sequence(env, x, next_frames * segment, TxTests::TXF_RO, next_tag,
+                           (cases + 11) % 32);
+
+    // last frame of A offered and held, then taken up at full rate
+    TxTests::wait_frames(env, 16'(x.rx_id), 5);
+    TxSink::ready_percent = 0;
+    limit = TbStats::cycle + 20000;
+    while (!TxSink::waiting) begin
+      @(negedge env.ctrl.clk);
+      if (TbStats::cycle > limit)
+        env.fatal($sformatf("%s: the last frame of A was not offered", what));
+    end
+    repeat (AHEAD_WAIT) @(negedge env.ctrl.clk);
+    TxSink::ready_percent = 100;
+    repeat (delay) @(negedge env.ctrl.clk);
+    race_stop(env, x, stop, what, seen);
+    race_results(env, x, tag, next_tag, seen, what);
+  endtask
+
+  // The same stops delay cycles after the last frame of A has gone, while
+  // long sequences of 16 other exchanges hold the sequencer slots, so that
+  // the start of B can wait for a free slot
+  static task busy_case(Env env, Login l, Xchg others[$], int stop, int delay);
+    Xchg x;
+    int tag;
+    int next_tag;
+    int other_tags[$];
+    longint seen;
+    int segment = segment_of(env, l);
+    string what = $sformatf(
+        "%s %0d cycles after the last frame of A, B of 2 waiting, %0d other exchanges sending",
+        TxStopTests::stop_name(
+            stop
+        ),
+        delay,
+        others.size()
+    );
+    cases++;
+    TxSink::clear_log();
+    TxSink::ready_percent = 100;
+    env.mem.r_latency_min = 64;
+    env.mem.r_latency_max = 128;
+    TxTests::open_tx(env, l, ox_next, x);
+    ox_next++;
+    TxTests::send_sequence(env, x, 6 * segment, TxTests::TXF_RO, tag, cases % 32);
+    TxTests::send_sequence(env, x, 2 * segment, TxTests::TXF_RO, next_tag, (cases + 11) % 32);
+    foreach (others[i]) begin
+      int other_tag;
+      TxTests::send_sequence(env, others[i], 40 * segment_of(env, others[i].login), TxTests::TXF_RO,
+                             other_tag, i);
+      other_tags.push_back(other_tag);
+    end
+    TxTests::wait_frames(env, 16'(x.rx_id), 6);
+    repeat (delay) @(negedge env.ctrl.clk);
+    race_stop(env, x, stop, what, seen);
+    race_results(env, x, tag, next_tag, seen, what);
+    foreach (other_tags[i])
+      TxTests::expect_result(env, other_tags[i], TxTests::TX_SENT, $sformatf(
+                             "%s: sequence of another exchange", what), 400000);
+  endtask
+
+  static task stop_busy(Env env);
+    Login normal;
+    Login ci;
+    Xchg  others [$];
+    int   delays [4] = '{0, 8, 32, 128};
+    stop_begin(env, normal, ci);
+    open_many(env, normal, 16'h6700, 16, others);
+    foreach (delays[d]) begin
+      busy_case(env, d % 2 ? ci : normal, others, STOP_ABORT, delays[d]);
+      busy_case(env, d % 2 ? normal : ci, others, STOP_ABTS, delays[d]);
+    end
+    $display("RESULT tx_ahead_stop_busy: %0d stop points", cases);
+    TxSink::ready_percent = 100;
+    TxTests::check_registers(env);
+  endtask
+
+  static task stop_race(Env env);
+    Login normal;
+    Login ci;
+    stop_begin(env, normal, ci);
+    for (int delay = 0; delay <= 80; delay += 4) begin
+      int turn = delay / 4;
+      race_case(env, turn % 2 ? ci : normal, STOP_ABORT, 1 + turn % 3, delay,
+                turn % 4 < 2 ? 4 : 128);
+      race_case(env, turn % 2 ? normal : ci, STOP_ABTS, 1 + (turn + 1) % 3, delay,
+                turn % 4 < 2 ? 128 : 4);
+    end
+    $display("RESULT tx_ahead_stop_race: %0d stop points", cases);
+    TxSink::ready_percent = 100;
+    TxTests::check_registers(env);
+  endtask
+
   // ============================================================================
   // Read errors of a sequence waiting behind another
   // ============================================================================
@@ -1257,6 +1518,9 @@ class TxRateTests;
       "tx_ahead_stop_abts": stop_sweep(env, STOP_ABTS);
       "tx_ahead_stop_close": stop_sweep(env, STOP_CLOSE);
       "tx_ahead_stop_relogin": stop_sweep(env, STOP_RELOGIN);
+      "tx_ahead_stop_edge": stop_edge(env);
+      "tx_ahead_stop_race": stop_race(env);
+      "tx_ahead_stop_busy": stop_busy(env);
       "tx_ahead_read_error": ahead_read_error(env);
       default: found = 1'b0;
     endcase
