@@ -59,6 +59,10 @@ package cfx_tb_pkg;
     longint addr,
     output bit [255:0] data
   );
+  import "DPI-C" function void tb_mem_written_beat(
+    longint addr,
+    output bit [255:0] data
+  );
   import "DPI-C" function void tb_axi_read_beat(
     int id,
     longint addr,
@@ -240,5 +244,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_seq.svh"
   `include "cfx_tb_tests_place.svh"
   `include "cfx_tb_tests_txstop.svh"
+  `include "cfx_tb_tests_order.svh"
 
 endpackage

@@ -243,6 +243,17 @@ void tb_mem_peek_beat(long long addr, svBitVecVal *data) {
     data[i / 4] |= (svBitVecVal)mem_value((uint64_t)addr + i) << (8 * (i % 4));
 }
 
+/* Last values written, also once software owns the slot that holds them */
+void tb_mem_written_beat(long long addr, svBitVecVal *data) {
+  int i;
+  for (i = 0; i < 8; i++) data[i] = 0;
+  for (i = 0; i < 32; i++) {
+    mem_page_t *page = page_find((uint64_t)addr + i);
+    unsigned k = (unsigned)(((uint64_t)addr + i) & (REF_PAGE_BYTES - 1));
+    if (page != NULL) data[i / 4] |= (svBitVecVal)page->value[k] << (8 * (i % 4));
+  }
+}
+
 /* ---- Reset and configuration -------------------------------------------- */
 static void clear_bursts(void) {
   int i;

@@ -1,0 +1,1110 @@
+// ============================================================================
+// cfx_tb_tests_order.svh : held and cut-through frames written out of order
+// ============================================================================
+
+// Frames of one sequence, in the order they are sent
+class OrderSequence;
+  Frame frames[$];
+endclass
+
+class OrderTests;
+  localparam int LatencyTarget = 40;
+  localparam int BurstLimit = 32;
+  localparam int LongTov = 30000;
+
+  localparam int StopClose = 0;
+  localparam int StopAbortCommand = 1;
+  localparam int StopAbts = 2;
+  localparam int StopRelogin = 3;
+
+  // Lane kinds of the mixed traffic
+  localparam int LaneCut = 0;
+  localparam int LaneOffset = 1;
+  localparam int LaneRandom = 2;
+  localparam int LaneRing = 3;
+  localparam int LaneGap = 4;
+  localparam int LaneCountCi = 5;
+
+  // ---- Helpers ------------------------------------------------------------------------------
+  static function string stop_name(int stop);
+    case (stop)
+      StopClose: return "CLOSE_EXCHANGE";
+      StopAbortCommand: return "ABORT_EXCHANGE";
+      StopAbts: return "ABTS";
+      default: return "re-login";
+    endcase
+  endfunction
+
+  static function string lane_name(int kind);
+    case (kind)
+      LaneCut: return "cut-through";
+      LaneOffset: return "offset mismatch";
+      LaneRandom: return "random offset";
+      LaneRing: return "ring";
+      LaneGap: return "SEQ_CNT gap";
+      default: return "continuously increasing SEQ_CNT";
+    endcase
+  endfunction
+
+  static function string policy_name(int policy);
+    case (policy)
+      POLICY_PROCESS: return "Process";
+      POLICY_DISCARD_SEQ: return "Discard Sequence";
+      default: return "Discard Exchange";
+    endcase
+  endfunction
+
+  // Exchange with a buffer of 64 KB pages, 1 MB unless given, or none for the ring
+  static task open_lane(Env env, Login l, bit [15:0] ox_id, int policy, bit post, output Xchg x,
+                        input int length = 1 << 20);
+    if (post) TestLib::open_posted(env, l, ox_id, policy, length, x, 16);
+    else env.open_exchange(l, ox_id, policy, x);
+    if (x.exch < 0) env.fatal($sformatf("OX_ID %04h opened no exchange in the model", ox_id));
+  endtask
+
+  // Host address of a relative offset in a buffer posted by open_lane
+  static function longint host_address(Xchg x, longint offset);
+    return x.pages[offset>>x.page_shift] + (offset & ((longint'(1) << x.page_shift) - 1));
+  endfunction
+
+  // A sequence that is not queued. A positive skip starts it past the
+  // exchange's next offset, so its first frame is held until its verdict.
+  static task build_sequence(Env env, Xchg x, int count, int frame_bytes, int skip,
+                             ref Frame frames[$]);
+    if (skip > 0) x.next_offset += skip;
+    env.send_sequence(x, count * frame_bytes, frame_bytes, frames, 1, 1, 0);
+  endtask
+
+  static function void expect_held(Env env, Frame f, string what);
+    env.check(f.drop == REF_ACCEPT && f.cut_through == 0, $sformatf(
+              "stimulus: the model does not accept and hold %s (drop %0d, cut-through %0d, %s)",
+              what,
+              f.drop,
+              f.cut_through,
+              f.describe()
+              ));
+  endfunction
+
+  static function void expect_cut(Env env, Frame f, string what);
+    env.check(f.drop == REF_ACCEPT && f.cut_through != 0, $sformatf(
+              "stimulus: the model does not write %s as it arrives (drop %0d, %s)",
+              what,
+              f.drop,
+              f.describe()
+              ));
+  endfunction
+
+  // The specification allows 32 data bursts in flight
+  static function void check_bursts(Env env, string label);
+    $display("RESULT %s: at most %0d data bursts in flight", label, env.mem.data_in_flight_max);
+    env.check(env.mem.data_in_flight_max <= BurstLimit, $sformatf(
+              "%s: %0d data write bursts in flight, limit %0d",
+              label,
+              env.mem.data_in_flight_max,
+              BurstLimit
+              ));
+  endfunction
+
+  // Entries of one type and exchange in the ring, leaving out the command
+  // sequence (SEQ_ID 0) that opened the exchange
+  static function int entries_of(Env env, int kind, Xchg x);
+    int count = 0;
+    foreach (env.host.completions[i]) begin
+      bit [255:0] entry = env.host.completions[i];
+      if (entry[`CFX_CPL_TYPE] == kind && entry[`CFX_CPL_RX_ID] == x.rx_id &&
+          entry[`CFX_CPL_SEQ_ID] != 0)
+        count++;
+    end
+    return count;
+  endfunction
+
+  static function void summarize_entries(Env env, string label);
+    $display(
+        "RESULT %s: %0d entries, %0d SEQ_DELIVERED, %0d SEQ_DISCARDED, %0d LOSS, %0d ABORTED, %0d TERMINATED, %0d unsolicited slots",
+        label, env.host.completions.size(), env.host.count_type(`CFX_CPL_SEQ_DELIVERED),
+        env.host.count_type(`CFX_CPL_SEQ_DISCARDED), env.host.count_type(`CFX_CPL_LOSS),
+        env.host.count_type(`CFX_CPL_ABORTED), env.host.count_type(`CFX_CPL_TERMINATED),
+        env.host.slots_taken);
+  endfunction
+
+  // ---- Cut-through latency behind held frames ---------------------------------------------------
+  // The held frames, each a single-frame sequence, then count frames of one
+  // sequence of the cut-through exchange, all back to back. Every cut-through
+  // frame must reach its last W beat within the latency target.
+  static task latency_round(Env env, Xchg held[$], int held_bytes[$], Xchg cut, int cut_bytes,
+                            int count, string label);
+    Frame hold[$];
+    Frame frames[$];
+    foreach (held[i]) begin
+      Frame one[$];
+      build_sequence(env, held[i], 1, held_bytes[i], held[i].login.random_offset() ? 0 : 64, one);
+      hold.push_back(one[0]);
+    end
+    build_sequence(env, cut, count, cut_bytes, 0, frames);
+    TbStats::clear_latency();
+    foreach (hold[i]) env.send(hold[i]);
+    foreach (frames[i]) env.send(frames[i]);
+    env.wait_quiet();
+    foreach (hold[i]) expect_held(env, hold[i], $sformatf("%s: held frame %0d", label, i + 1));
+    foreach (frames[i]) begin
+      longint latency = PlaceTests::latency_of(env, frames[i]);
+      $display("RESULT %s: cut-through frame %0d of %0d, %0d bytes, latency %0d cycles", label,
+               i + 1, count, cut_bytes, latency);
+      expect_cut(env, frames[i], $sformatf("%s: frame %0d", label, i + 1));
+      env.check(latency >= 0, $sformatf("%s: frame %0d: no last W beat measured", label, i + 1));
+      env.check(latency <= LatencyTarget, $sformatf(
+                "%s: cut-through frame %0d of %0d: latency %0d cycles from last beat to last W beat, target %0d",
+                label,
+                i + 1,
+                count,
+                latency,
+                LatencyTarget
+                ));
+    end
+  endtask
+
+  static task latency_setup(Env env, output Xchg a, output Xchg b, output Xchg c);
+    Login la;
+    Login lb;
+    Login lc;
+    env.start();
+    env.mem.b_latency_min = 4;
+    env.mem.b_latency_max = 4;
+    env.install(1, 24'h6A0001, env.param(.edtov(LongTov)), la);
+    env.install(2, 24'h6A0002, env.param(.edtov(LongTov)), lb);
+    env.install(3, 24'h6A0003, env.param(.random(1), .edtov(LongTov)), lc);
+    open_lane(env, la, 16'h0100, POLICY_PROCESS, 1, a);
+    open_lane(env, lb, 16'h0200, POLICY_PROCESS, 1, b);
+    open_lane(env, lc, 16'h0300, POLICY_PROCESS, 1, c);
+    env.wait_quiet();
+  endtask
+
+  // Exchange A's frame is held by an offset mismatch, exchange B cuts through
+  static task latency_held_other(Env env);
+    Xchg a;
+    Xchg b;
+    Xchg c;
+    Xchg held[$];
+    int  bytes[$];
+    latency_setup(env, a, b, c);
+    held.push_back(a);
+    bytes.push_back(env.max_payload);
+    latency_round(env, held, bytes, b, env.max_payload, 3, "one held 2112-byte frame, 2112-byte frames");
+    latency_round(env, held, bytes, b, 512, 6, "one held 2112-byte frame, 512-byte frames");
+    bytes[0] = 1024;
+    latency_round(env, held, bytes, b, env.max_payload, 3, "one held 1024-byte frame, 2112-byte frames");
+    check_bursts(env, "latency behind one held frame");
+    env.check_counters();
+  endtask
+
+  // Two held frames in a row (an offset mismatch and a random offset), then
+  // rounds of random sizes on the fixed seed
+  static task latency_held_two(Env env);
+    Xchg a;
+    Xchg b;
+    Xchg c;
+    Xchg held[$];
+    int  bytes[$];
+    latency_setup(env, a, b, c);
+    held.push_back(a);
+    held.push_back(c);
+    bytes.push_back(env.max_payload);
+    bytes.push_back(env.max_payload);
+    latency_round(env, held, bytes, b, env.max_payload, 3,
+                  "two held 2112-byte frames, 2112-byte frames");
+    latency_round(env, held, bytes, b, 512, 6, "two held 2112-byte frames, 512-byte frames");
+    for (int round = 0; round < 6; round++) begin
+      int cut_bytes = 4 * $urandom_range(env.max_payload / 4, 32);
+      int count = $urandom_range(5, 2);
+      held.delete();
+      bytes.delete();
+      held.push_back(a);
+      bytes.push_back(4 * $urandom_range(env.max_payload / 4, 64));
+      if ($urandom_range(1)) begin
+        held.push_back(c);
+        bytes.push_back(4 * $urandom_range(env.max_payload / 4, 64));
+      end
+      latency_round(env, held, bytes, b, cut_bytes, count, $sformatf(
+                    "random round %0d, %0d held frame(s) of %0d%s bytes", round, held.size(),
+                    bytes[0], held.size() > 1 ? $sformatf(" and %0d", bytes[1]) : ""));
+    end
+    check_bursts(env, "latency behind two held frames");
+    env.check_counters();
+  endtask
+
+  // ---- Mixed traffic and completion order ------------------------------------------------------
+  // One sequence of a lane, shaped by its kind. A gap removes the second
+  // frame, an offset lane starts past the exchange's next offset, and a random
+  // offset lane sends its offsets in reverse order.
+  static task lane_sequence(Env env, Xchg x, int kind, int count, int frame_bytes,
+                            ref Frame frames[$]);
+    int skip = kind == LaneOffset ? 4 * $urandom_range(64, 1) : 0;
+    if (kind == LaneGap && count < 3) count = 3;
+    build_sequence(env, x, count, frame_bytes, skip, frames);
+    if (kind == LaneGap) frames.delete(1);
+    if (kind == LaneRandom && frames.size() > 1) begin
+      longint offsets[$];
+      foreach (frames[k]) offsets.push_back(frames[k].parameter_);
+      foreach (frames[k]) frames[k].parameter_ = 32'(offsets[frames.size()-1-k]);
+    end
+  endtask
+
+  // Logins of the lanes: normal, random offset, continuously increasing SEQ_CNT
+  static task mix_logins(Env env, ref Login logins[$]);
+    Login one;
+    env.install(1, 24'h6B0001, env.param(.edtov(LongTov)), one);
+    logins.push_back(one);
+    env.install(2, 24'h6B0002, env.param(.random(1), .edtov(LongTov)), one);
+    logins.push_back(one);
+    env.install(3, 24'h6B0003, env.param(.ci(1), .edtov(LongTov)), one);
+    logins.push_back(one);
+    env.install(4, 24'h6B0004, env.param(.edtov(LongTov)), one);
+    logins.push_back(one);
+  endtask
+
+  static task open_mix_lane(Env env, Login logins[$], int kind, int policy, bit [15:0] ox_id,
+                            output Xchg x);
+    Login l = kind == LaneRandom ? logins[1] : kind == LaneCountCi ? logins[2] :
+        kind == LaneCut ? logins[3] : logins[0];
+    open_lane(env, l, ox_id, policy, kind != LaneRing, x);
+  endtask
+
+  // Frames of several sequences merged, each sequence in its own order.
+  // Round robin takes one frame of each sequence in turn, otherwise the next
+  // sequence is drawn at random.
+  static function void merge(OrderSequence sequences[$], ref Frame merged[$], input bit round_robin);
+    int left = 0;
+    int turn = 0;
+    int taken[$];
+    foreach (sequences[i]) begin
+      left += sequences[i].frames.size();
+      taken.push_back(0);
+    end
+    while (left > 0) begin
+      int pick;
+      if (round_robin) begin
+        while (taken[turn%sequences.size()] == sequences[turn%sequences.size()].frames.size())
+          turn++;
+        pick = turn % sequences.size();
+        turn++;
+      end else begin
+        do pick = $urandom_range(sequences.size() - 1);
+        while (taken[pick] == sequences[pick].frames.size());
+      end
+      merged.push_back(sequences[pick].frames[taken[pick]]);
+      taken[pick]++;
+      left--;
+    end
+  endfunction
+
+  // A new sequence of the lane, kept in the list
+  static task add_sequence(Env env, Xchg x, int kind, int count, int frame_bytes,
+                           ref OrderSequence sequences[$]);
+    OrderSequence one = new();
+    lane_sequence(env, x, kind, count, frame_bytes, one.frames);
+    sequences.push_back(one);
+  endtask
+
+  static function void count_verdicts(Frame frames[$], ref int held, ref int cut, ref int ring,
+                                      ref int dropped);
+    foreach (frames[i]) begin
+      if (frames[i].drop != REF_ACCEPT) dropped++;
+      else if (frames[i].dest == REF_DEST_RING) ring++;
+      else if (frames[i].cut_through != 0) cut++;
+      else held++;
+    end
+  endfunction
+
+  // Directed mix over six exchanges: held first frames, a Process gap, a
+  // Discard Sequence gap, a Discard Exchange delivery held behind an older
+  // sequence, reversed random offsets and a ring exchange, merged frame by
+  // frame with cut-through sequences. The scoreboard matches every entry and
+  // its data, and the flags are checked here from the rules.
+  static task completions(Env env);
+    Login logins[$];
+    Xchg  p;
+    Xchg  s;
+    Xchg  e;
+    Xchg  r;
+    Xchg  u;
+    Xchg  q;
+    Xchg  lanes[$];
+    OrderSequence seqs[$];
+    OrderSequence one;
+    Frame e_first[$];
+    Frame e_second[$];
+    Frame merged[$];
+    int   held = 0;
+    int   cut = 0;
+    int   ring = 0;
+    int   dropped = 0;
+    env.start();
+    env.mem.b_latency_min = 2;
+    env.mem.b_latency_max = 128;
+    mix_logins(env, logins);
+    open_mix_lane(env, logins, LaneOffset, POLICY_PROCESS, 16'h0400, p);
+    open_mix_lane(env, logins, LaneGap, POLICY_DISCARD_SEQ, 16'h0401, s);
+    open_mix_lane(env, logins, LaneOffset, POLICY_DISCARD_EXCH, 16'h0402, e);
+    open_mix_lane(env, logins, LaneRandom, POLICY_PROCESS, 16'h0403, r);
+    open_mix_lane(env, logins, LaneRing, POLICY_PROCESS, 16'h0404, u);
+    open_mix_lane(env, logins, LaneCut, POLICY_PROCESS, 16'h0405, q);
+    env.wait_quiet();
+
+    // round 1: one sequence per exchange
+    add_sequence(env, p, LaneOffset, 3, 1024, seqs);
+    add_sequence(env, s, LaneGap, 4, 768, seqs);
+    add_sequence(env, r, LaneRandom, 3, 512, seqs);
+    add_sequence(env, u, LaneRing, 2, 1500, seqs);
+    add_sequence(env, q, LaneCut, 3, env.max_payload, seqs);
+
+    // Discard Exchange: the second sequence starts while the first is open and
+    // completes first, so its delivery is held behind the first
+    lane_sequence(env, e, LaneCut, 3, 1024, e_first);
+    lane_sequence(env, e, LaneCut, 2, 1024, e_second);
+    one = new();
+    one.frames.push_back(e_first[0]);
+    foreach (e_second[i]) one.frames.push_back(e_second[i]);
+    one.frames.push_back(e_first[1]);
+    one.frames.push_back(e_first[2]);
+    seqs.push_back(one);
+    merge(seqs, merged, 1'b1);
+
+    // round 2: a Process gap, and the cut-through exchange again
+    seqs.delete();
+    add_sequence(env, p, LaneGap, 4, 1024, seqs);
+    add_sequence(env, s, LaneCut, 3, 768, seqs);
+    add_sequence(env, q, LaneCut, 4, 1024, seqs);
+    add_sequence(env, u, LaneRing, 3, 256, seqs);
+    merge(seqs, merged, 1'b1);
+
+    foreach (merged[i]) env.send(merged[i]);
+    env.wait_quiet();
+    count_verdicts(merged, held, cut, ring, dropped);
+    $display("RESULT directed mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
+             merged.size(), held, cut, ring, dropped);
+    env.check(held >= 6 && cut >= 10 && ring >= 5, "stimulus: the mix lacks held, cut-through or ring frames");
+
+    // results by the rules of the specification, besides the scoreboard
+    env.check(entries_of(env, `CFX_CPL_SEQ_DISCARDED, s) == 1, $sformatf(
+              "Discard Sequence exchange: %0d SEQ_DISCARDED entries, expected 1 for its gap",
+              entries_of(env, `CFX_CPL_SEQ_DISCARDED, s)));
+    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, s) == 1, $sformatf(
+              "Discard Sequence exchange: %0d SEQ_DELIVERED entries, expected 1",
+              entries_of(env, `CFX_CPL_SEQ_DELIVERED, s)));
+    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, e) == 2, $sformatf(
+              "Discard Exchange exchange: %0d SEQ_DELIVERED entries, expected 2",
+              entries_of(env, `CFX_CPL_SEQ_DELIVERED, e)));
+    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, p) == 2, $sformatf(
+              "Process exchange: %0d SEQ_DELIVERED entries, expected 2",
+              entries_of(env, `CFX_CPL_SEQ_DELIVERED, p)));
+    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, q) == 2 &&
+              entries_of(env, `CFX_CPL_SEQ_DELIVERED, r) == 1 &&
+              entries_of(env, `CFX_CPL_SEQ_DELIVERED, u) == 2,
+              "cut-through, random offset or ring exchange: SEQ_DELIVERED count differs from its sequences");
+    check_discard_exch_order(env, e, e_first[0].seq_id, e_second[0].seq_id);
+    summarize_entries(env, "directed mix");
+    check_bursts(env, "directed mix");
+    lanes.push_back(p);
+    lanes.push_back(s);
+    lanes.push_back(e);
+    lanes.push_back(r);
+    lanes.push_back(u);
+    lanes.push_back(q);
+    close_all(env, lanes);
+    env.check_counters();
+  endtask
+
+  // Under Discard Exchange the later sequence is delivered after the earlier one
+  static function void check_discard_exch_order(Env env, Xchg x, int first_id, int second_id);
+    int first_at = -1;
+    int second_at = -1;
+    foreach (env.host.completions[i]) begin
+      bit [255:0] entry = env.host.completions[i];
+      if (entry[`CFX_CPL_TYPE] != `CFX_CPL_SEQ_DELIVERED || entry[`CFX_CPL_RX_ID] != x.rx_id)
+        continue;
+      if (entry[`CFX_CPL_SEQ_ID] == first_id) first_at = i;
+      if (entry[`CFX_CPL_SEQ_ID] == second_id) second_at = i;
+    end
+    env.check(first_at >= 0 && second_at > first_at, $sformatf(
+              "Discard Exchange: SEQ_DELIVERED of SEQ_ID %0d at entry %0d, of the held SEQ_ID %0d at entry %0d; the held one must follow",
+              first_id,
+              first_at,
+              second_id,
+              second_at
+              ));
+  endfunction
+
+  static task close_all(Env env, Xchg lanes[$]);
+    foreach (lanes[i]) env.close_exchange(lanes[i]);
+    env.wait_quiet();
+  endtask
+
+  // Random mix on the fixed seed: lanes of every kind and policy, one or two
+  // sequences per lane and round, merged at random
+  static task completions_random(Env env);
+    Login logins[$];
+    Xchg  lanes[$];
+    int   kinds[$];
+    Frame merged[$];
+    Frame all[$];
+    int   held = 0;
+    int   cut = 0;
+    int   ring = 0;
+    int   dropped = 0;
+    int   sizes[5] = '{128, 256, 1000, 1536, 2112};
+    env.start(.cpl_log2(13));
+    env.mem.b_latency_min = 2;
+    env.mem.b_latency_max = 128;
+    mix_logins(env, logins);
+    for (int i = 0; i < 12; i++) begin
+      Xchg x;
+      int  kind = i % 6;
+      open_mix_lane(env, logins, kind, (i / 6 + i) % 3, 16'h0500 + 16'(i), x);
+      lanes.push_back(x);
+      kinds.push_back(kind);
+    end
+    env.wait_quiet();
+    for (int round = 0; round < 6; round++) begin
+      OrderSequence seqs[$];
+      merged.delete();
+      foreach (lanes[i]) begin
+        int sequences = kinds[i] == LaneCountCi ? 1 : $urandom_range(2, 1);
+        for (int k = 0; k < sequences; k++) begin
+          int kind = kinds[i];
+          // posted lanes mix their kind with plain and offset sequences
+          if (kind != LaneRing && kind != LaneRandom && kind != LaneCountCi) begin
+            int roll = $urandom_range(2);
+            kind = roll == 0 ? LaneCut : roll == 1 ? LaneOffset : LaneGap;
+          end
+          add_sequence(env, lanes[i], kind, $urandom_range(4, 1), sizes[$urandom_range(4)], seqs);
+        end
+      end
+      merge(seqs, merged, 1'b0);
+      foreach (merged[i]) begin
+        env.send(merged[i]);
+        all.push_back(merged[i]);
+      end
+    end
+    env.wait_quiet(400000);
+    count_verdicts(all, held, cut, ring, dropped);
+    $display("RESULT random mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
+             all.size(), held, cut, ring, dropped);
+    env.check(held >= 20 && cut >= 20 && ring >= 10, "stimulus: the mix lacks held, cut-through or ring frames");
+    summarize_entries(env, "random mix");
+    check_bursts(env, "random mix");
+    close_all(env, lanes);
+    env.check_counters();
+  endtask
+
+  // ---- Write errors of held and cut-through frames ----------------------------------------------
+  static function void expect_flag(Env env, Xchg x, int kind, int seq_id, int flag, string what);
+    int seen = MoreTests::write_error_of(env, kind, x.rx_id, seq_id);
+    env.check(seen == flag, $sformatf(
+              "%s: entry type %02h of SEQ_ID %0d has WRITE_ERROR %0d, expected %0d (-1: no entry)",
+              what,
+              kind,
+              seq_id,
+              seen,
+              flag
+              ));
+  endfunction
+
+  // Exchange A sends a held first frame and exchange B a cut-through sequence
+  // behind it, then A ends its sequence. The failed burst is in A's held
+  // frame or in B's second frame, and only that sequence reports it.
+  static task error_two_exchanges(Env env, Login l, int policy, bit on_held, bit [15:0] ox_id);
+    Xchg    a;
+    Xchg    b;
+    Frame   fa[$];
+    Frame   fb[$];
+    longint addr;
+    string  what = $sformatf(
+        "%s, error on %s", policy_name(policy), on_held ? "the held frame" : "a cut-through frame"
+    );
+    open_lane(env, l, ox_id, policy, 1, a);
+    open_lane(env, l, ox_id + 1, policy, 1, b);
+    env.wait_quiet();
+    build_sequence(env, a, 2, env.max_payload, 64, fa);
+    build_sequence(env, b, 3, env.max_payload, 0, fb);
+    addr = on_held ? host_address(a, fa[0].parameter_ + 1000) : host_address(
+        b, fb[1].parameter_ + 700);
+    env.mem.add_error(addr, addr, 1'b1);
+    env.send(fa[0]);
+    foreach (fb[i]) env.send(fb[i]);
+    env.send(fa[1]);
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_held(env, fa[0], {what, ": A's first frame"});
+    foreach (fb[i]) expect_cut(env, fb[i], $sformatf("%s: B's frame %0d", what, i + 1));
+    expect_flag(env, a, `CFX_CPL_SEQ_DELIVERED, fa[0].seq_id, on_held, {what, ", exchange A"});
+    expect_flag(env, b, `CFX_CPL_SEQ_DELIVERED, fb[0].seq_id, !on_held, {what, ", exchange B"});
+    env.close_exchange(a);
+    env.close_exchange(b);
+  endtask
+
+  // One exchange: sequence 1 is open when sequence 2 starts, so the first
+  // frame of sequence 2 is held; sequence 1 goes on cutting through. Under
+  // Discard Exchange sequence 2 completes first and its delivery is held.
+  static task error_two_sequences(Env env, Login l, int policy, bit on_second,
+                                  bit [15:0] ox_id);
+    Xchg    x;
+    Frame   first[$];
+    Frame   second[$];
+    longint addr;
+    string  what = $sformatf(
+        "%s, one exchange, error on sequence %0d", policy_name(policy), on_second ? 2 : 1
+    );
+    open_lane(env, l, ox_id, policy, 1, x);
+    env.wait_quiet();
+    build_sequence(env, x, 4, env.max_payload, 0, first);
+    build_sequence(env, x, 2, env.max_payload, 0, second);
+    addr = on_second ? host_address(x, second[0].parameter_ + 1500) : host_address(
+        x, first[2].parameter_ + 100);
+    env.mem.add_error(addr, addr, 1'b1);
+    env.send(first[0]);
+    env.send(first[1]);
+    env.send(second[0]);
+    env.send(first[2]);
+    env.send(second[1]);
+    env.send(first[3]);
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_held(env, second[0], {what, ": first frame of sequence 2"});
+    expect_cut(env, first[2], {what, ": third frame of sequence 1"});
+    expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, first[0].seq_id, !on_second, {what, ", sequence 1"});
+    expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, second[0].seq_id, on_second, {what, ", sequence 2"
+                });
+    if (policy == POLICY_DISCARD_EXCH)
+      check_discard_exch_order(env, x, first[0].seq_id, second[0].seq_id);
+    env.close_exchange(x);
+  endtask
+
+  // Discard Sequence: the held first frame of A's sequence fails and a gap
+  // then discards the sequence, so SEQ_DISCARDED carries the error while B's
+  // cut-through sequence is delivered without it
+  static task error_discarded(Env env, Login l, bit [15:0] ox_id);
+    Xchg    a;
+    Xchg    b;
+    Frame   fa[$];
+    Frame   fb[$];
+    longint addr;
+    string  what = "Discard Sequence, error on a held frame of a discarded sequence";
+    open_lane(env, l, ox_id, POLICY_DISCARD_SEQ, 1, a);
+    open_lane(env, l, ox_id + 1, POLICY_DISCARD_SEQ, 1, b);
+    env.wait_quiet();
+    build_sequence(env, a, 4, env.max_payload, 96, fa);
+    build_sequence(env, b, 4, env.max_payload, 0, fb);
+    addr = host_address(a, fa[0].parameter_ + 2000);
+    env.mem.add_error(addr, addr, 1'b1);
+    env.send(fa[0]);
+    env.send(fb[0]);
+    env.send(fb[1]);
+    env.send(fa[2]);
+    env.send(fb[2]);
+    env.send(fa[3]);
+    env.send(fb[3]);
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_held(env, fa[0], {what, ": A's first frame"});
+    expect_flag(env, a, `CFX_CPL_SEQ_DISCARDED, fa[0].seq_id, 1, {what, ", exchange A"});
+    expect_flag(env, b, `CFX_CPL_SEQ_DELIVERED, fb[0].seq_id, 0, {what, ", exchange B"});
+    env.close_exchange(a);
+    env.close_exchange(b);
+  endtask
+
+  // An ABTS of A follows its failed held frame while B cuts through, so
+  // ABORTED carries the error that no result reported
+  static task error_aborted(Env env, Login l, bit [15:0] ox_id);
+    Xchg    a;
+    Xchg    b;
+    Frame   fa[$];
+    Frame   fb[$];
+    Frame   abts;
+    longint addr;
+    string  what = "Process, error on a held frame, then ABTS";
+    open_lane(env, l, ox_id, POLICY_PROCESS, 1, a);
+    open_lane(env, l, ox_id + 1, POLICY_PROCESS, 1, b);
+    env.wait_quiet();
+    build_sequence(env, a, 3, env.max_payload, 64, fa);
+    build_sequence(env, b, 4, env.max_payload, 0, fb);
+    addr = host_address(a, fa[0].parameter_ + 300);
+    env.mem.add_error(addr, addr, 1'b1);
+    abts = TestLib::abts(env, a);
+    env.send(fa[0]);
+    env.send(abts);
+    foreach (fb[i]) env.send(fb[i]);
+    env.wait_quiet();
+    env.mem.clear_errors();
+    expect_held(env, fa[0], {what, ": A's first frame"});
+    env.check(abts.drop == REF_ACCEPT, {what, ": stimulus: the model drops the ABTS"});
+    expect_flag(env, a, `CFX_CPL_ABORTED, -1, 1, {what, ", exchange A"});
+    expect_flag(env, b, `CFX_CPL_SEQ_DELIVERED, fb[0].seq_id, 0, {what, ", exchange B"});
+    env.close_exchange(a);
+    env.close_exchange(b);
+  endtask
+
+  static task write_error(Env env);
+    Login l;
+    bit [15:0] ox_id = 16'h0600;
+    env.start();
+    env.mem.b_latency_min = 2;
+    env.mem.b_latency_max = 64;
+    env.install(1, 24'h6C0001, env.param(.edtov(LongTov)), l);
+    for (int policy = 0; policy < 3; policy++) begin
+      error_two_exchanges(env, l, policy, 1'b1, ox_id);
+      error_two_exchanges(env, l, policy, 1'b0, ox_id + 2);
+      ox_id += 4;
+    end
+    error_two_sequences(env, l, POLICY_PROCESS, 1'b1, ox_id++);
+    error_two_sequences(env, l, POLICY_PROCESS, 1'b0, ox_id++);
+    error_two_sequences(env, l, POLICY_DISCARD_EXCH, 1'b1, ox_id++);
+    error_two_sequences(env, l, POLICY_DISCARD_EXCH, 1'b0, ox_id++);
+    error_discarded(env, l, ox_id);
+    error_aborted(env, l, ox_id + 2);
+    env.wait_quiet();
+    check_bursts(env, "write errors");
+    env.check_counters();
+  endtask
+
+  // ---- Close, abort and termination of an exchange with a held frame ---------------------------
+  // The stop is issued delay cycles after the last beat of A's held frame,
+  // the first of a three-frame sequence. A command entry is queued while
+  // command reads are held and its read is released then; a re-login has its
+  // registers written ahead and its GO written then. An ABTS follows the held
+  // frame on the link. B's cut-through frames are written behind A's frame.
+  // The stop entry must follow every accepted byte of A and no byte of A may
+  // be written after it.
+  static task stop_after_end(Env env, int stop, int delay, int slot, bit [15:0] ox_id);
+    Login   la;
+    Login   lb;
+    Xchg    a;
+    Xchg    b;
+    Frame   fa[$];
+    Frame   fb[$];
+    Frame   abts;
+    longint none[$];
+    longint issued;
+    longint at;
+    longint last;
+    longint started;
+    bit [31:0] rdata;
+    bit     slverr;
+    bit     ok;
+    bit [31:0] status;
+    int     expected;
+    int     late;
+    string  label = stop == StopAbts ? "ABTS of A right behind its held frame" : $sformatf(
+        "%s of A %0d cycles after its held frame's last beat", stop_name(stop), delay
+    );
+    env.install(slot, 24'h6D0000 + 24'(slot), env.param(.edtov(LongTov)), la);
+    env.install(slot + 1, 24'h6D0000 + 24'(slot + 1), env.param(.edtov(LongTov)), lb);
+    open_lane(env, la, ox_id, POLICY_PROCESS, 1, a);
+    open_lane(env, lb, ox_id + 1, POLICY_PROCESS, 1, b);
+    env.wait_quiet();
+    build_sequence(env, a, 3, env.max_payload, 64, fa);
+    build_sequence(env, b, 6, env.max_payload, 0, fb);
+    if (stop == StopRelogin) begin
+      env.host.polling = 1'b0;
+      repeat (40) @(negedge env.ctrl.clk);
+      env.reg_write(`CFX_REG_LOGIN_S_ID, 32'h0);
+      env.reg_write(`CFX_REG_LOGIN_PARAM_LO, 32'h0);
+      env.reg_write(`CFX_REG_LOGIN_PARAM_HI, 32'h0);
+    end
+    env.send(fa[0]);
+    if (stop == StopAbts) begin
+      abts = TestLib::abts(env, a);
+      env.send(abts);
+    end
+    foreach (fb[i]) env.send(fb[i]);
+
+    // the model takes the stop after A's frame
+    env.wait_modeled(fa[0]);
+    if (stop == StopClose || stop == StopAbortCommand) begin
+      int reads = env.mem.reads;
+      env.mem.r_hold_id[0] = 1'b1;
+      env.host.submit(stop == StopClose ? `CFX_CMD_CLOSE_EXCHANGE : `CFX_CMD_ABORT_EXCHANGE,
+                      a.rx_id, env.tag_next++, 0, 0, 0, 0, none);
+      while (env.mem.reads == reads && !fa[0].done) @(negedge env.ctrl.clk);
+    end
+    if (stop == StopRelogin) expected = ref_dpi_login_command(`CFX_LOGIN_OP_RELOGIN, la.slot, 0, 0);
+    env.wait_done(fa[0]);
+    repeat (delay) @(negedge env.ctrl.clk);
+    issued = TbStats::cycle;
+    case (stop)
+      StopClose, StopAbortCommand: env.mem.r_hold_id.delete(0);
+      StopRelogin: begin
+        env.apb.access(1'b1, `CFX_REG_LOGIN_CMD,
+                       (32'h1 << `CFX_LOGIN_CMD_GO) | (32'(la.slot) << 16) | `CFX_LOGIN_OP_RELOGIN,
+                       rdata, slverr, ok);
+        started = TbStats::cycle;
+        do begin
+          env.reg_read(`CFX_REG_LOGIN_STATUS, status);
+          if (TbStats::cycle - started > 50000) env.fatal({label, ": login command never done"});
+        end while (status[`CFX_LOGIN_STATUS_BUSY] || !status[`CFX_LOGIN_STATUS_DONE]);
+        env.check(int'(status[`CFX_LOGIN_STATUS_ERROR]) == expected, $sformatf(
+                  "%s: login error %0d, expected %0d", label, status[`CFX_LOGIN_STATUS_ERROR],
+                  expected));
+        env.host.polling = 1'b1;
+      end
+      default: ;
+    endcase
+    PlaceTests::wait_returned(env, a, PlaceTests::HoldLimit, label, at);
+    env.wait_quiet();
+    expect_held(env, fa[0], {label, ": A's first frame"});
+    foreach (fb[i]) expect_cut(env, fb[i], $sformatf("%s: B's frame %0d", label, i + 1));
+    late = tb_sb_returned_writes(a.exch, last);
+    $display(
+        "RESULT %s: stop issued %0d cycles after A's last beat, B's last beat %0d cycles after it, the entry handing A's buffer back %0d cycles after it, %0d strobed W beats into that buffer later",
+        label, issued - fa[0].last_cycle, fb[5].last_cycle - fa[0].last_cycle,
+        at - fa[0].last_cycle, late);
+    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, b) == 1, $sformatf(
+              "%s: exchange B has %0d SEQ_DELIVERED entries, expected 1",
+              label,
+              entries_of(env, `CFX_CPL_SEQ_DELIVERED, b)
+              ));
+    if (stop != StopClose) env.close_exchange(a);
+    env.close_exchange(b);
+  endtask
+
+  // A's held frame stops in its window, after B's cut-through frames, and
+  // the stop arrives there; the frame is then dropped at its end pass
+  static task stop_in_window(Env env, int stop, int slot, bit [15:0] ox_id);
+    Login   la;
+    Login   lb;
+    Xchg    a;
+    Xchg    b;
+    Frame   fa[$];
+    Frame   fb[$];
+    int     code;
+    longint started;
+    longint at;
+    string  label = {stop_name(stop), " of A with its held frame in its window"};
+    env.install(slot, 24'h6D0000 + 24'(slot), env.param(.edtov(LongTov)), la);
+    env.install(slot + 1, 24'h6D0000 + 24'(slot + 1), env.param(.edtov(LongTov)), lb);
+    open_lane(env, la, ox_id, POLICY_PROCESS, 1, a);
+    open_lane(env, lb, ox_id + 1, POLICY_PROCESS, 1, b);
+    env.wait_quiet();
+    build_sequence(env, a, 2, env.max_payload, 64, fa);
+    build_sequence(env, b, 6, env.max_payload, 0, fb);
+    fa[0].stall_after = 40;
+    for (int i = 0; i < 3; i++) env.send(fb[i]);
+    env.send(fa[0]);
+    for (int i = 3; i < 6; i++) env.send(fb[i]);
+    started = TbStats::cycle;
+    while (!fa[0].stalled) begin
+      @(negedge env.ctrl.clk);
+      if (TbStats::cycle - started > 20000) env.fatal({label, ": the held frame never stalled"});
+    end
+    case (stop)
+      StopClose: env.exchange_command(`CFX_CMD_CLOSE_EXCHANGE, a, code, 0);
+      StopAbortCommand: env.exchange_command(`CFX_CMD_ABORT_EXCHANGE, a, code, 0);
+      default: env.login_command(`CFX_LOGIN_OP_RELOGIN, la.slot, 24'h0, 0, code);
+    endcase
+    PlaceTests::wait_returned(env, a, PlaceTests::HoldLimit, label, at);
+    repeat (16) @(negedge env.ctrl.clk);
+    fa[0].resume = 1'b1;
+    env.wait_quiet();
+    env.check(fa[0].drop != REF_ACCEPT, {label, ": stimulus: the model accepts A's frame"});
+    foreach (fb[i]) expect_cut(env, fb[i], $sformatf("%s: B's frame %0d", label, i + 1));
+    $display("RESULT %s: entry at %0d, A's frame dropped (reason %0d) at its last beat %0d", label,
+             at, fa[0].drop, fa[0].last_cycle);
+    if (stop != StopClose) env.close_exchange(a);
+    env.close_exchange(b);
+  endtask
+
+  static task stop_held(Env env);
+    int delays[5] = '{4, 16, 40, 100, 200};
+    int slot = 10;
+    bit [15:0] ox_id = 16'h0700;
+    env.start();
+    env.mem.b_latency_min = 2;
+    env.mem.b_latency_max = 64;
+    for (int stop = StopClose; stop <= StopRelogin; stop++) begin
+      foreach (delays[i]) begin
+        if (stop == StopAbts && i != 0) continue;
+        stop_after_end(env, stop, delays[i], slot, ox_id);
+        slot += 2;
+        ox_id += 2;
+      end
+    end
+    for (int stop = StopClose; stop <= StopRelogin; stop++) begin
+      if (stop == StopAbts) continue;
+      stop_in_window(env, stop, slot, ox_id);
+      slot += 2;
+      ox_id += 2;
+    end
+    check_bursts(env, "stops");
+    env.check_counters();
+  endtask
+
+  // ---- Long stream behind a held frame ---------------------------------------------------------
+  // One held frame of A, then count cut-through frames of B in sequences of
+  // per_sequence frames, back to back. Held frames of other exchanges are
+  // mixed in every held_every frames when held_every is positive.
+  static task stream(Env env, Xchg a, Xchg b, Xchg others[$], int count, int per_sequence,
+                     int held_every, string label, output real rate);
+    Frame all[$];
+    Frame frames[$];
+    Frame one[$];
+    int   sent = 0;
+    int   held = 0;
+    int   next_other = 0;
+    longint started = TbStats::cycle;
+    build_sequence(env, a, 1, env.max_payload, 64, one);
+    all.push_back(one[0]);
+    while (sent < count) begin
+      int n = count - sent < per_sequence ? count - sent : per_sequence;
+      build_sequence(env, b, n, env.max_payload, 0, frames);
+      foreach (frames[i]) begin
+        all.push_back(frames[i]);
+        sent++;
+        if (held_every > 0 && sent % held_every == 0) begin
+          Xchg o = others[next_other%others.size()];
+          next_other++;
+          build_sequence(env, o, 1, env.max_payload, o.login.random_offset() ? 0 : 64, one);
+          all.push_back(one[0]);
+        end
+      end
+    end
+    TbStats::rx_offered = 0;
+    TbStats::rx_taken   = 0;
+    TbStats::rx_window  = 1'b1;
+    foreach (all[i]) env.send(all[i]);
+    env.wait_done(all[all.size()-1], 2000000);
+    TbStats::rx_window = 1'b0;
+    rate = TbStats::rx_offered == 0 ? 0.0 : real'(TbStats::rx_taken) / real'(TbStats::rx_offered);
+    env.wait_quiet(400000);
+    foreach (all[i]) begin
+      if (all[i].cut_through == 0) held++;
+      env.check(all[i].drop == REF_ACCEPT, $sformatf(
+                "%s: stimulus: the model drops frame %0d (%s)", label, i, all[i].describe()));
+    end
+    expect_held(env, all[0], {label, ": A's frame"});
+    $display(
+        "RESULT %s: %0d frames (%0d held), receive rate %0.4f, s_rx_ready low %0d of %0d cycles, %0d cycles in all",
+        label, all.size(), held, rate, TbStats::rx_offered - TbStats::rx_taken,
+        TbStats::rx_offered, TbStats::cycle - started);
+  endtask
+
+  static task stream_held(Env env);
+    Login la;
+    Login lb;
+    Login lr;
+    Xchg  a;
+    Xchg  b;
+    Xchg  c;
+    Xchg  d;
+    Xchg  others[$];
+    real  rate;
+    env.start(.cpl_log2(12));
+    TbStats::watchdog = TbStats::cycle + 64'd1_500_000;
+    env.mac.keep_history = 1'b0;
+    env.mem.b_latency_min = 100;
+    env.mem.b_latency_max = 100;
+    env.install(1, 24'h6E0001, env.param(.edtov(LongTov)), la);
+    env.install(2, 24'h6E0002, env.param(.edtov(LongTov)), lb);
+    env.install(3, 24'h6E0003, env.param(.random(1), .edtov(LongTov)), lr);
+    open_lane(env, la, 16'h0800, POLICY_PROCESS, 1, a);
+    open_lane(env, lb, 16'h0801, POLICY_PROCESS, 1, b, 4 << 20);
+    open_lane(env, lr, 16'h0802, POLICY_PROCESS, 1, c);
+    open_lane(env, la, 16'h0803, POLICY_DISCARD_SEQ, 1, d);
+    others.push_back(c);
+    others.push_back(d);
+    env.wait_quiet();
+
+    // The held frame's 66 W beats and one entry per 60 frames fit the spare
+    // header cycles of 240 frames, so the stream must keep the full rate
+    stream(env, a, b, others, 240, 60, 0,
+           "240 frames behind one held frame, write responses after 100 cycles", rate);
+    env.check(TbStats::rx_taken == TbStats::rx_offered, $sformatf(
+              "240 cut-through 2112-byte frames behind one held frame: receive rate %0.4f, s_rx_ready low %0d of %0d cycles, target one transfer per cycle",
+              rate,
+              TbStats::rx_offered - TbStats::rx_taken,
+              TbStats::rx_offered
+              ));
+
+    // The W channel at half rate fills the payload buffer
+    env.mem.w_ready_percent = 50;
+    stream(env, a, b, others, 200, 50, 0, "200 frames behind one held frame, WREADY half the time", rate);
+
+    // A held frame of another exchange every 8 frames, W channel at full rate
+    env.mem.w_ready_percent = 100;
+    stream(env, a, b, others, 160, 40, 8, "160 frames with a held frame every 8", rate);
+    check_bursts(env, "stream behind held frames");
+    others.push_back(a);
+    others.push_back(b);
+    close_all(env, others);
+    env.check_counters();
+  endtask
+
+  // ---- Unsolicited frames among held and cut-through frames ----------------------------------
+  // Descriptor of one slot against the frame, from the layout of the
+  // specification, and the payload bytes behind it
+  static function void check_descriptor(Env env, Frame f, int slot, int rx_id, int frame_class,
+                                        string what);
+    longint base = UNS_BASE + 4096 * longint'(slot);
+    bit [255:0] desc;
+    bit [191:0] header;
+    int wrong = 0;
+    tb_mem_written_beat(base, desc);
+    header = {
+      f.r_ctl, f.d_id, f.cs_ctl, f.s_id, f.type_, f.f_ctl(), f.seq_id, f.df_ctl, f.seq_cnt, f.ox_id,
+      f.rx_id, f.parameter_
+    };
+    for (int beat = 0; beat * 32 < f.payload.size(); beat++) begin
+      bit [255:0] data;
+      tb_mem_written_beat(base + 64 + 32 * beat, data);
+      for (int i = 0; i < 32 && beat * 32 + i < f.payload.size(); i++)
+        if (data[8*i+:8] != f.payload[beat*32+i]) wrong++;
+    end
+    env.check(desc[191:0] == header && desc[207:192] == 16'(f.payload.size()) &&
+                  desc[223:208] == 16'(rx_id) && desc[234:224] == f.flags &&
+                  desc[235] == f.sof && desc[239:236] == 4'd0 &&
+                  desc[241:240] == 2'(frame_class) && desc[255] == 1'b1 && wrong == 0,
+              $sformatf(
+              "%s in slot %0d: descriptor length %0d RX_ID %04h flags %03h start %0d status %0d class %0d phase %0d, header %s, %0d payload bytes differ; expected length %0d RX_ID %04h class %0d (%s)",
+              what,
+              slot,
+              desc[207:192],
+              desc[223:208],
+              desc[234:224],
+              desc[235],
+              desc[239:236],
+              desc[241:240],
+              desc[255],
+              desc[191:0] == header ? "equal" : "differs",
+              wrong,
+              f.payload.size(),
+              16'(rx_id),
+              frame_class,
+              f.describe()
+              ));
+  endfunction
+
+  // Ring sequences of an exchange with no buffer, firmware frames and an ABTS
+  // of no exchange, merged with held and cut-through data frames. Slots are
+  // filled in the order the frames are accepted.
+  static task ring_mix(Env env);
+    Login la;
+    Login lb;
+    Xchg a;
+    Xchg b;
+    Xchg u;
+    Xchg v;
+    Xchg ghost;
+    Xchg lanes[$];
+    OrderSequence seqs[$];
+    OrderSequence firmware;
+    Frame merged[$];
+    Frame ring[$];
+    Frame u_last[$];
+    bit [31:0] producer;
+    int first_slot;
+    int slot;
+    env.start();
+    env.mem.b_latency_min = 2;
+    env.mem.b_latency_max = 100;
+    env.install(1, 24'h6F0001, env.param(.edtov(LongTov)), la);
+    env.install(2, 24'h6F0002, env.param(.random(1), .edtov(LongTov)), lb);
+    open_lane(env, la, 16'h0900, POLICY_PROCESS, 1, a);
+    open_lane(env, la, 16'h0901, POLICY_PROCESS, 1, b);
+    open_lane(env, la, 16'h0902, POLICY_PROCESS, 0, u);
+    open_lane(env, lb, 16'h0903, POLICY_DISCARD_SEQ, 0, v);
+    ghost = new(la, 16'h09FF, POLICY_PROCESS);
+    env.wait_quiet();
+    for (int round = 0; round < 4; round++) begin
+      OrderSequence last;
+      seqs.delete();
+      add_sequence(env, a, LaneOffset, 2, env.max_payload, seqs);
+      add_sequence(env, b, LaneCut, 4, 1024, seqs);
+      add_sequence(env, u, LaneRing, 3, 700 + 400 * round, seqs);
+      last = seqs[seqs.size()-1];
+      u_last.push_back(last.frames[last.frames.size()-1]);
+      add_sequence(env, v, LaneRing, 2, 256, seqs);
+      firmware = new();
+      for (int i = 0; i < 3; i++)
+        firmware.frames.push_back(env.firmware_frame(
+                                  RCTL_ELS_REQUEST, TYPE_ELS, la.s_id, env.port_id,
+                                  52 + 100 * i + 16 * round));
+      firmware.frames.push_back(TestLib::abts(env, ghost, 0));
+      seqs.push_back(firmware);
+      merge(seqs, merged, round % 2 == 0);
+    end
+    env.reg_read(`CFX_REG_UNS_PRODUCER, producer);
+    first_slot = int'(producer);
+    foreach (merged[i]) env.send(merged[i]);
+    env.wait_quiet();
+
+    // slots in acceptance order, each descriptor as the frame arrived
+    slot = first_slot;
+    foreach (merged[i]) begin
+      Frame f = merged[i];
+      if (f.dest != REF_DEST_RING || f.drop != REF_ACCEPT) continue;
+      ring.push_back(f);
+      env.check(f.ring_slot == slot, $sformatf(
+                "ring frame %0d (%s): the model gives slot %0d, the order of acceptance %0d",
+                ring.size(),
+                f.describe(),
+                f.ring_slot,
+                slot
+                ));
+      if (f.r_ctl == RCTL_ELS_REQUEST)
+        check_descriptor(env, f, slot, 16'hFFFF, 2, $sformatf("firmware frame %0d", i));
+      else if (f.r_ctl == `CFX_RCTL_ABTS)
+        check_descriptor(env, f, slot, 16'hFFFF, 1, $sformatf("ABTS of no exchange, frame %0d", i));
+      else
+        check_descriptor(env, f, slot, f.ox_id == u.ox_id ? u.rx_id : v.rx_id, 0, $sformatf(
+                         "ring data frame %0d", i));
+      slot = (slot + 1) % 256;
+    end
+    env.check(ring.size() == 4 * 9, $sformatf(
+              "stimulus: %0d frames went to the ring, expected %0d", ring.size(), 4 * 9));
+
+    // the ring exchange's deliveries name the slot of their last frame
+    foreach (u_last[k]) begin
+      int found = 0;
+      foreach (env.host.completions[i]) begin
+        bit [255:0] entry = env.host.completions[i];
+        if (entry[`CFX_CPL_TYPE] != `CFX_CPL_SEQ_DELIVERED || entry[`CFX_CPL_RX_ID] != u.rx_id ||
+            entry[`CFX_CPL_SEQ_ID] != u_last[k].seq_id)
+          continue;
+        found++;
+        env.check(entry[`CFX_CPL_FLAG_RING] && entry[`CFX_CPL_SLOT] == 16'(u_last[k].ring_slot),
+                  $sformatf(
+                  "ring sequence SEQ_ID %0d: SEQ_DELIVERED has RING %0d and slot %0d, its last frame is in slot %0d",
+                  u_last[k].seq_id,
+                  entry[`CFX_CPL_FLAG_RING],
+                  entry[`CFX_CPL_SLOT],
+                  u_last[k].ring_slot
+                  ));
+      end
+      env.check(found == 1, $sformatf(
+                "ring sequence SEQ_ID %0d: %0d SEQ_DELIVERED entries, expected 1", u_last[k].seq_id,
+                found));
+    end
+    summarize_entries(env, "ring mix");
+    check_bursts(env, "ring mix");
+    lanes.push_back(a);
+    lanes.push_back(b);
+    lanes.push_back(u);
+    lanes.push_back(v);
+    close_all(env, lanes);
+    env.check_counters();
+  endtask
+
+  // ---- Dispatch -----------------------------------------------------------------------------
+  static task run(Env env, string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "order_latency_held_other": latency_held_other(env);
+      "order_latency_held_two": latency_held_two(env);
+      "order_completions": completions(env);
+      "order_completions_random": completions_random(env);
+      "order_write_error": write_error(env);
+      "order_stop_held": stop_held(env);
+      "order_stream_held": stream_held(env);
+      "order_ring_mix": ring_mix(env);
+      default: found = 1'b0;
+    endcase
+  endtask
+endclass
