@@ -441,10 +441,19 @@ class OrderTests;
 
   // Random mix on the fixed seed: lanes of every kind and policy, one or two
   // sequences per lane and round, merged at random
+  // Lane of a frame, by its S_ID and OX_ID
+  static function int lane_of(Xchg lanes[$], Frame f);
+    foreach (lanes[i]) if (lanes[i].ox_id == f.ox_id && lanes[i].login.s_id == f.s_id) return i;
+    return -1;
+  endfunction
+
   static task completions_random(Env env);
     Login logins[$];
     Xchg  lanes[$];
     int   kinds[$];
+    bit   aborted[int];
+    int   errors = 0;
+    int   aborts = 0;
     Frame merged[$];
     Frame all[$];
     int   held = 0;
@@ -452,9 +461,11 @@ class OrderTests;
     int   ring = 0;
     int   dropped = 0;
     int   sizes[5] = '{128, 256, 1000, 1536, 2112};
+    int   backpressure = 0;
     env.start(.cpl_log2(13));
     env.mem.b_latency_min = 2;
     env.mem.b_latency_max = 128;
+    if ($value$plusargs("order_backpressure=%d", backpressure)) env.mem.backpressure(backpressure);
     mix_logins(env, logins);
     for (int i = 0; i < 12; i++) begin
       Xchg x;
@@ -469,6 +480,7 @@ class OrderTests;
       merged.delete();
       foreach (lanes[i]) begin
         int sequences = kinds[i] == LaneCountCi ? 1 : $urandom_range(2, 1);
+        if (aborted.exists(i)) continue;
         for (int k = 0; k < sequences; k++) begin
           int kind = kinds[i];
           // posted lanes mix their kind with plain and offset sequences
@@ -480,12 +492,39 @@ class OrderTests;
         end
       end
       merge(seqs, merged, 1'b0);
+
+      // a failed burst in one frame of ten, on a byte no other frame's beat holds
+      foreach (merged[k]) begin
+        int lane = lane_of(lanes, merged[k]);
+        if (kinds[lane] != LaneRing && $urandom_range(9) == 0) begin
+          longint addr = host_address(
+              lanes[lane], merged[k].parameter_ + merged[k].payload.size() / 2);
+          env.mem.add_error(addr, addr, 1'b1);
+          errors++;
+        end
+      end
+
+      // now and then an ABTS among the frames of one exchange
+      if (round >= 1 && $urandom_range(2) == 0) begin
+        int lane = $urandom_range(lanes.size() - 1);
+        int position = -1;
+        foreach (merged[k]) if (position < 0 && lane_of(lanes, merged[k]) == lane) position = k;
+        if (position >= 0) begin
+          position += $urandom_range(merged.size() - position - 1);
+          merged.insert(position + 1, TestLib::abts(env, lanes[lane]));
+          aborted[lane] = 1'b1;
+          aborts++;
+        end
+      end
       foreach (merged[i]) begin
         env.send(merged[i]);
         all.push_back(merged[i]);
       end
     end
     env.wait_quiet(400000);
+    env.mem.clear_errors();
+    $display("RESULT random mix: %0d failed bursts asked for, %0d sent, %0d exchanges aborted by ABTS",
+             errors, env.mem.write_errors_sent, aborts);
     count_verdicts(all, held, cut, ring, dropped);
     $display("RESULT random mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
              all.size(), held, cut, ring, dropped);
@@ -840,9 +879,10 @@ class OrderTests;
   // ---- Long stream behind a held frame ---------------------------------------------------------
   // One held frame of A, then count cut-through frames of B in sequences of
   // per_sequence frames, back to back. Held frames of other exchanges are
-  // mixed in every held_every frames when held_every is positive.
+  // mixed in every held_every frames when held_every is positive. The
+  // latency of every cut-through frame is kept in latency.
   static task stream(Env env, Xchg a, Xchg b, Xchg others[$], int count, int per_sequence,
-                     int held_every, string label, output real rate);
+                     int held_every, string label, output real rate, output longint latency);
     Frame all[$];
     Frame frames[$];
     Frame one[$];
@@ -866,6 +906,7 @@ class OrderTests;
         end
       end
     end
+    TbStats::clear_latency();
     TbStats::rx_offered = 0;
     TbStats::rx_taken   = 0;
     TbStats::rx_window  = 1'b1;
@@ -874,28 +915,29 @@ class OrderTests;
     TbStats::rx_window = 1'b0;
     rate = TbStats::rx_offered == 0 ? 0.0 : real'(TbStats::rx_taken) / real'(TbStats::rx_offered);
     env.wait_quiet(400000);
+    latency = TbStats::latency_max;
     foreach (all[i]) begin
       if (all[i].cut_through == 0) held++;
       env.check(all[i].drop == REF_ACCEPT, $sformatf(
                 "%s: stimulus: the model drops frame %0d (%s)", label, i, all[i].describe()));
     end
     expect_held(env, all[0], {label, ": A's frame"});
+    env.check(TbStats::latency_count == all.size() - held, $sformatf(
+              "%s: the last W beat of %0d of %0d cut-through frames was measured", label,
+              TbStats::latency_count, all.size() - held));
     $display(
-        "RESULT %s: %0d frames (%0d held), receive rate %0.4f, s_rx_ready low %0d of %0d cycles, %0d cycles in all",
+        "RESULT %s: %0d frames (%0d held), receive rate %0.4f, s_rx_ready low %0d of %0d cycles, cut-through latency at most %0d cycles (mean %0.1f), held at most %0d, %0d cycles in all",
         label, all.size(), held, rate, TbStats::rx_offered - TbStats::rx_taken,
-        TbStats::rx_offered, TbStats::cycle - started);
+        TbStats::rx_offered, TbStats::latency_max,
+        TbStats::latency_count ? real'(TbStats::latency_sum) / TbStats::latency_count : 0.0,
+        TbStats::latency_held_max, TbStats::cycle - started);
   endtask
 
-  static task stream_held(Env env);
+  static task stream_setup(Env env, ref Xchg lanes[$]);
     Login la;
     Login lb;
     Login lr;
-    Xchg  a;
-    Xchg  b;
-    Xchg  c;
-    Xchg  d;
-    Xchg  others[$];
-    real  rate;
+    Xchg  x;
     env.start(.cpl_log2(12));
     TbStats::watchdog = TbStats::cycle + 64'd1_500_000;
     env.mac.keep_history = 1'b0;
@@ -904,18 +946,31 @@ class OrderTests;
     env.install(1, 24'h6E0001, env.param(.edtov(LongTov)), la);
     env.install(2, 24'h6E0002, env.param(.edtov(LongTov)), lb);
     env.install(3, 24'h6E0003, env.param(.random(1), .edtov(LongTov)), lr);
-    open_lane(env, la, 16'h0800, POLICY_PROCESS, 1, a);
-    open_lane(env, lb, 16'h0801, POLICY_PROCESS, 1, b, 4 << 20);
-    open_lane(env, lr, 16'h0802, POLICY_PROCESS, 1, c);
-    open_lane(env, la, 16'h0803, POLICY_DISCARD_SEQ, 1, d);
-    others.push_back(c);
-    others.push_back(d);
+    open_lane(env, la, 16'h0800, POLICY_PROCESS, 1, x);
+    lanes.push_back(x);
+    open_lane(env, lb, 16'h0801, POLICY_PROCESS, 1, x, 4 << 20);
+    lanes.push_back(x);
+    open_lane(env, lr, 16'h0802, POLICY_PROCESS, 1, x);
+    lanes.push_back(x);
+    open_lane(env, la, 16'h0803, POLICY_DISCARD_SEQ, 1, x);
+    lanes.push_back(x);
     env.wait_quiet();
+  endtask
 
-    // The held frame's 66 W beats and one entry per 60 frames fit the spare
-    // header cycles of 240 frames, so the stream must keep the full rate
-    stream(env, a, b, others, 240, 60, 0,
-           "240 frames behind one held frame, write responses after 100 cycles", rate);
+  // Streams that keep the full rate and one that fills the payload buffer
+  static task stream_held(Env env);
+    Xchg    lanes[$];
+    Xchg    others[$];
+    real    rate;
+    longint latency;
+    stream_setup(env, lanes);
+    others.push_back(lanes[2]);
+    others.push_back(lanes[3]);
+
+    // The held frame's W beats and one entry per 60 frames fit the W channel
+    // beside 240 frames, so the stream must keep the full rate
+    stream(env, lanes[0], lanes[1], others, 240, 60, 0,
+           "240 frames behind one held frame, write responses after 100 cycles", rate, latency);
     env.check(TbStats::rx_taken == TbStats::rx_offered, $sformatf(
               "240 cut-through 2112-byte frames behind one held frame: receive rate %0.4f, s_rx_ready low %0d of %0d cycles, target one transfer per cycle",
               rate,
@@ -925,15 +980,50 @@ class OrderTests;
 
     // The W channel at half rate fills the payload buffer
     env.mem.w_ready_percent = 50;
-    stream(env, a, b, others, 200, 50, 0, "200 frames behind one held frame, WREADY half the time", rate);
+    stream(env, lanes[0], lanes[1], others, 200, 50, 0,
+           "200 frames behind one held frame, WREADY half the time", rate, latency);
 
     // A held frame of another exchange every 8 frames, W channel at full rate
     env.mem.w_ready_percent = 100;
-    stream(env, a, b, others, 160, 40, 8, "160 frames with a held frame every 8", rate);
+    stream(env, lanes[0], lanes[1], others, 160, 40, 8, "160 frames with a held frame every 8",
+           rate, latency);
+    env.check(TbStats::rx_taken == TbStats::rx_offered, $sformatf(
+              "160 cut-through 2112-byte frames with a held frame every 8: receive rate %0.4f, s_rx_ready low %0d of %0d cycles, target one transfer per cycle",
+              rate,
+              TbStats::rx_offered - TbStats::rx_taken,
+              TbStats::rx_offered
+              ));
     check_bursts(env, "stream behind held frames");
-    others.push_back(a);
-    others.push_back(b);
-    close_all(env, others);
+    close_all(env, lanes);
+    env.check_counters();
+  endtask
+
+  // The latency target holds for every cut-through frame of a long stream,
+  // also when the held frames ahead of it must be written in its spare cycles
+  static task latency_stream(Env env);
+    Xchg    lanes[$];
+    Xchg    others[$];
+    real    rate;
+    longint latency;
+    stream_setup(env, lanes);
+    others.push_back(lanes[2]);
+    others.push_back(lanes[3]);
+    stream(env, lanes[0], lanes[1], others, 240, 60, 0, "240 frames behind one held frame", rate,
+           latency);
+    env.check(latency <= LatencyTarget, $sformatf(
+              "240 cut-through 2112-byte frames behind one held frame: latency up to %0d cycles from last beat to last W beat, target %0d",
+              latency,
+              LatencyTarget
+              ));
+    stream(env, lanes[0], lanes[1], others, 160, 40, 8, "160 frames with a held frame every 8",
+           rate, latency);
+    env.check(latency <= LatencyTarget, $sformatf(
+              "160 cut-through 2112-byte frames with a held frame every 8: latency up to %0d cycles from last beat to last W beat, target %0d",
+              latency,
+              LatencyTarget
+              ));
+    check_bursts(env, "latency over long streams");
+    close_all(env, lanes);
     env.check_counters();
   endtask
 
@@ -1103,6 +1193,7 @@ class OrderTests;
       "order_write_error": write_error(env);
       "order_stop_held": stop_held(env);
       "order_stream_held": stream_held(env);
+      "order_latency_stream": latency_stream(env);
       "order_ring_mix": ring_mix(env);
       default: found = 1'b0;
     endcase
