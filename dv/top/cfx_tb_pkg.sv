@@ -63,6 +63,7 @@ package cfx_tb_pkg;
     longint addr,
     output bit [255:0] data
   );
+  import "DPI-C" function int tb_mem_writes(longint addr);
   import "DPI-C" function void tb_axi_read_beat(
     int id,
     longint addr,

@@ -254,6 +254,12 @@ void tb_mem_written_beat(long long addr, svBitVecVal *data) {
   }
 }
 
+/* Strobed writes of a byte since reset, or since its slot was filled */
+int tb_mem_writes(long long addr) {
+  mem_page_t *page = page_find((uint64_t)addr);
+  return page == NULL ? 0 : page->count[(uint64_t)addr & (REF_PAGE_BYTES - 1)];
+}
+
 /* ---- Reset and configuration -------------------------------------------- */
 static void clear_bursts(void) {
   int i;

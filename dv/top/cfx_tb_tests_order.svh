@@ -462,7 +462,10 @@ class OrderTests;
     int   dropped = 0;
     int   sizes[5] = '{128, 256, 1000, 1536, 2112};
     int   backpressure = 0;
-    env.start(.cpl_log2(13));
+    bit   stall_ring = $test$plusargs("order_cpl_stall");
+    bit   traffic_done = 1'b0;
+    int   stalls = 0;
+    env.start(.cpl_log2(stall_ring ? 4 : 13));
     env.mem.b_latency_min = 2;
     env.mem.b_latency_max = 128;
     if ($value$plusargs("order_backpressure=%d", backpressure)) env.mem.backpressure(backpressure);
@@ -475,6 +478,18 @@ class OrderTests;
       kinds.push_back(kind);
     end
     env.wait_quiet();
+
+    // software leaves a 16-entry completion ring unread for a while, again and again
+    if (stall_ring)
+      fork
+        while (!traffic_done) begin
+          repeat ($urandom_range(800, 200)) @(negedge env.ctrl.clk);
+          env.host.cpl_pause = 1'b1;
+          stalls++;
+          repeat ($urandom_range(1500, 300)) @(negedge env.ctrl.clk);
+          env.host.cpl_pause = 1'b0;
+        end
+      join_none
     for (int round = 0; round < 6; round++) begin
       OrderSequence seqs[$];
       merged.delete();
@@ -521,10 +536,13 @@ class OrderTests;
         all.push_back(merged[i]);
       end
     end
+    foreach (all[i]) env.wait_done(all[i], 400000);
+    traffic_done = 1'b1;
+    env.host.cpl_pause = 1'b0;
     env.wait_quiet(400000);
     env.mem.clear_errors();
-    $display("RESULT random mix: %0d failed bursts asked for, %0d sent, %0d exchanges aborted by ABTS",
-             errors, env.mem.write_errors_sent, aborts);
+    $display("RESULT random mix: %0d failed bursts asked for, %0d sent, %0d exchanges aborted by ABTS, %0d completion ring stalls",
+             errors, env.mem.write_errors_sent, aborts, stalls);
     count_verdicts(all, held, cut, ring, dropped);
     $display("RESULT random mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
              all.size(), held, cut, ring, dropped);
@@ -882,7 +900,8 @@ class OrderTests;
   // mixed in every held_every frames when held_every is positive. The
   // latency of every cut-through frame is kept in latency.
   static task stream(Env env, Xchg a, Xchg b, Xchg others[$], int count, int per_sequence,
-                     int held_every, string label, output real rate, output longint latency);
+                     int held_every, string label, output real rate, output longint latency,
+                     input int frame_bytes = 0);
     Frame all[$];
     Frame frames[$];
     Frame one[$];
@@ -890,11 +909,12 @@ class OrderTests;
     int   held = 0;
     int   next_other = 0;
     longint started = TbStats::cycle;
+    if (frame_bytes == 0) frame_bytes = env.max_payload;
     build_sequence(env, a, 1, env.max_payload, 64, one);
     all.push_back(one[0]);
     while (sent < count) begin
       int n = count - sent < per_sequence ? count - sent : per_sequence;
-      build_sequence(env, b, n, env.max_payload, 0, frames);
+      build_sequence(env, b, n, frame_bytes, 0, frames);
       foreach (frames[i]) begin
         all.push_back(frames[i]);
         sent++;
@@ -993,6 +1013,13 @@ class OrderTests;
               TbStats::rx_offered - TbStats::rx_taken,
               TbStats::rx_offered
               ));
+    // 128-byte frames, one burst each, with responses after 250 cycles would
+    // keep about 50 bursts in flight, so the engine must hold to 32
+    env.mem.b_latency_min = 250;
+    env.mem.b_latency_max = 250;
+    stream(env, lanes[0], lanes[1], others, 600, 100, 0,
+           "600 128-byte frames behind one held frame, write responses after 250 cycles", rate,
+           latency, 128);
     check_bursts(env, "stream behind held frames");
     close_all(env, lanes);
     env.check_counters();
@@ -1182,6 +1209,105 @@ class OrderTests;
     env.check_counters();
   endtask
 
+  // ---- A rejected cut-through frame over bytes of an accepted held frame -------------------------
+  // Sequence 1 of one exchange expects its next frame at offset o. The first
+  // frame of sequence 2 also starts at o, is held because sequence 1 is open,
+  // and is accepted. The next frame of sequence 1 matches and cuts through at
+  // o, but its CRC is bad. Its bytes may not stay over the accepted ones
+  // (Interface Specification, section 10.2), whichever comes first on the link.
+  static task overlap_case(Env env, Login l, int policy, bit held_first, bit [15:0] ox_id);
+    Xchg   x;
+    Frame  first[$];
+    Frame  second[$];
+    Frame  held;
+    Frame  rejected;
+    Frame  other[$];
+    Xchg   b;
+    string what = $sformatf(
+        "%s, %s", policy_name(policy),
+        held_first ? "held frame before the rejected one" : "rejected frame before the held one"
+    );
+    open_lane(env, l, ox_id, policy, 1, x);
+    open_lane(env, l, ox_id + 1, policy, 1, b);
+    env.wait_quiet();
+    build_sequence(env, x, 3, 1024, 0, first);
+    x.next_offset = first[1].parameter_;
+    build_sequence(env, x, 2, 1024, 0, second);
+    build_sequence(env, b, 3, env.max_payload, 0, other);
+    held = second[0];
+    rejected = first[1];
+    rejected.crc_good = 1'b0;
+    env.send(first[0]);
+    if (held_first) begin
+      env.send(held);
+      env.send(rejected);
+    end else begin
+      env.send(rejected);
+      env.send(held);
+    end
+    foreach (other[i]) env.send(other[i]);
+    env.send(second[1]);
+    env.wait_quiet();
+    expect_held(env, held, {what, ": first frame of sequence 2"});
+    env.check(rejected.drop == `CFX_DROP_CRC, $sformatf(
+              "%s: stimulus: the model drops the CRC-bad frame for reason %0d", what, rejected.drop));
+    $display("RESULT %s: the first byte at offset %0d written %0d times", what, held.parameter_,
+             tb_mem_writes(host_address(x, held.parameter_)));
+    env.close_exchange(x);
+    env.close_exchange(b);
+  endtask
+
+  // A short CRC-bad frame cuts through and the sequence then ends with a
+  // shorter frame at the same offset. The bytes past the CRC-bad frame's
+  // payload lie outside its expected range, so nothing writes them.
+  static task short_rejected(Env env, Login l, bit [15:0] ox_id);
+    Xchg   x;
+    Frame  first;
+    Frame  rejected;
+    Frame  last;
+    int    written = 0;
+    string what = "CRC-bad 512-byte frame cut through, then a 256-byte end frame";
+    open_lane(env, l, ox_id, POLICY_PROCESS, 1, x);
+    env.wait_quiet();
+    first = env.data(x, x.next_seq_id, 16'd0, 0, 1024, 0, 1);
+    rejected = env.data(x, x.next_seq_id, 16'd1, 1024, 512, 0, 0);
+    rejected.crc_good = 1'b0;
+    last = env.data(x, x.next_seq_id, 16'd1, 1024, 256, 1, 0);
+    x.next_seq_id++;
+    env.send(first);
+    env.send(rejected);
+    env.send(last);
+    env.wait_quiet();
+    env.check(first.drop == REF_ACCEPT && rejected.drop == `CFX_DROP_CRC &&
+                  last.drop == REF_ACCEPT && last.cut_through != 0,
+              {what, ": stimulus: the model does not accept the first and last frames"});
+    for (int offset = 1024 + 512; offset < 1024 + env.max_payload; offset++)
+      if (tb_mem_writes(host_address(x, offset)) != 0) written++;
+    env.check(written == 0, $sformatf(
+              "%s: %0d bytes from offset 1536 to %0d, past the CRC-bad frame's payload, were written",
+              what,
+              written,
+              1024 + env.max_payload - 1
+              ));
+    $display("RESULT %s: %0d bytes past its payload written", what, written);
+    env.close_exchange(x);
+  endtask
+
+  static task overlap(Env env);
+    Login l;
+    env.start();
+    env.mem.b_latency_min = 2;
+    env.mem.b_latency_max = 64;
+    env.install(1, 24'h6F1001, env.param(.edtov(LongTov)), l);
+    overlap_case(env, l, POLICY_PROCESS, 1'b1, 16'h0A00);
+    overlap_case(env, l, POLICY_PROCESS, 1'b0, 16'h0A02);
+    overlap_case(env, l, POLICY_DISCARD_SEQ, 1'b1, 16'h0A04);
+    overlap_case(env, l, POLICY_DISCARD_EXCH, 1'b1, 16'h0A06);
+    short_rejected(env, l, 16'h0A08);
+    check_bursts(env, "overlap");
+    env.check_counters();
+  endtask
+
   // ---- Dispatch -----------------------------------------------------------------------------
   static task run(Env env, string name, output bit found);
     found = 1'b1;
@@ -1195,6 +1321,7 @@ class OrderTests;
       "order_stream_held": stream_held(env);
       "order_latency_stream": latency_stream(env);
       "order_ring_mix": ring_mix(env);
+      "order_overlap": overlap(env);
       default: found = 1'b0;
     endcase
   endtask

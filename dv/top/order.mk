@@ -5,15 +5,16 @@
 # Cut-through latency behind one and two held frames of other exchanges and
 # over long streams, completion entries of mixed held, cut-through and ring
 # traffic (directed, and random with failed bursts and ABTS frames on three
-# seeds, one with AXI backpressure), WRITE_ERROR of held and cut-through
+# seeds, one with AXI backpressure, and on a stalled completion ring), WRITE_ERROR of held and cut-through
 # bursts, a close, abort or termination of an exchange with a held frame,
-# long streams behind held frames, and ring slots among data frames
+# long streams behind held frames, ring slots among data frames, and a
+# rejected cut-through frame over the bytes of an accepted held frame
 ORDER_TESTS := order_latency_held_other order_latency_held_two order_latency_stream \
                order_completions order_completions_random order_write_error \
-               order_stop_held order_stream_held order_ring_mix
+               order_stop_held order_stream_held order_ring_mix order_overlap
 
 TESTS += $(addprefix top_,$(ORDER_TESTS)) top_order_completions_random_seed2 \
-         top_order_completions_random_backpressure
+         top_order_completions_random_backpressure top_order_completions_random_cpl_stall
 
 $(foreach t,$(ORDER_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
 
@@ -26,3 +27,9 @@ top_order_completions_random_backpressure_MODEL := top
 top_order_completions_random_backpressure_ARGS  := +test=order_completions_random \
                                                    +order_backpressure=25
 top_order_completions_random_backpressure_SEED  := 3
+
+# The random mix on a 16-entry completion ring that software leaves unread
+# for 300 to 1,500 cycles at a time
+top_order_completions_random_cpl_stall_MODEL := top
+top_order_completions_random_cpl_stall_ARGS  := +test=order_completions_random +order_cpl_stall
+top_order_completions_random_cpl_stall_SEED  := 4
