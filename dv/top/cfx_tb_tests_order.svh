@@ -133,7 +133,7 @@ class OrderTests;
   // frame must reach its last W beat within the latency target.
   static task latency_round(Env env, Xchg held[$], int held_bytes[$], Xchg cut, int cut_bytes,
                             int count, string label);
-    Frame hold[$];
+    Frame hold  [$];
     Frame frames[$];
     foreach (held[i]) begin
       Frame one[$];
@@ -184,15 +184,17 @@ class OrderTests;
     Xchg a;
     Xchg b;
     Xchg c;
-    Xchg held[$];
+    Xchg held [$];
     int  bytes[$];
     latency_setup(env, a, b, c);
     held.push_back(a);
     bytes.push_back(env.max_payload);
-    latency_round(env, held, bytes, b, env.max_payload, 3, "one held 2112-byte frame, 2112-byte frames");
+    latency_round(env, held, bytes, b, env.max_payload, 3,
+                  "one held 2112-byte frame, 2112-byte frames");
     latency_round(env, held, bytes, b, 512, 6, "one held 2112-byte frame, 512-byte frames");
     bytes[0] = 1024;
-    latency_round(env, held, bytes, b, env.max_payload, 3, "one held 1024-byte frame, 2112-byte frames");
+    latency_round(env, held, bytes, b, env.max_payload, 3,
+                  "one held 1024-byte frame, 2112-byte frames");
     check_bursts(env, "latency behind one held frame");
     env.check_counters();
   endtask
@@ -203,7 +205,7 @@ class OrderTests;
     Xchg a;
     Xchg b;
     Xchg c;
-    Xchg held[$];
+    Xchg held [$];
     int  bytes[$];
     latency_setup(env, a, b, c);
     held.push_back(a);
@@ -225,8 +227,14 @@ class OrderTests;
         bytes.push_back(4 * $urandom_range(env.max_payload / 4, 64));
       end
       latency_round(env, held, bytes, b, cut_bytes, count, $sformatf(
-                    "random round %0d, %0d held frame(s) of %0d%s bytes", round, held.size(),
-                    bytes[0], held.size() > 1 ? $sformatf(" and %0d", bytes[1]) : ""));
+                    "random round %0d, %0d held frame(s) of %0d%s bytes",
+                    round,
+                    held.size(),
+                    bytes[0],
+                    held.size() > 1 ? $sformatf(
+                        " and %0d", bytes[1]
+                    ) : ""
+                    ));
     end
     check_bursts(env, "latency behind two held frames");
     env.check_counters();
@@ -272,7 +280,8 @@ class OrderTests;
   // Frames of several sequences merged, each sequence in its own order.
   // Round robin takes one frame of each sequence in turn, otherwise the next
   // sequence is drawn at random.
-  static function void merge(OrderSequence sequences[$], ref Frame merged[$], input bit round_robin);
+  static function void merge(OrderSequence sequences[$], ref Frame merged[$],
+                             input bit round_robin);
     int left = 0;
     int turn = 0;
     int taken[$];
@@ -284,11 +293,12 @@ class OrderTests;
       int pick;
       if (round_robin) begin
         while (taken[turn%sequences.size()] == sequences[turn%sequences.size()].frames.size())
-          turn++;
+        turn++;
         pick = turn % sequences.size();
         turn++;
       end else begin
-        do pick = $urandom_range(sequences.size() - 1);
+        do
+        pick = $urandom_range(sequences.size() - 1);
         while (taken[pick] == sequences[pick].frames.size());
       end
       merged.push_back(sequences[pick].frames[taken[pick]]);
@@ -322,22 +332,22 @@ class OrderTests;
   // its data, and the flags are checked here from the rules.
   static task completions(Env env);
     Login logins[$];
-    Xchg  p;
-    Xchg  s;
-    Xchg  e;
-    Xchg  r;
-    Xchg  u;
-    Xchg  q;
-    Xchg  lanes[$];
+    Xchg p;
+    Xchg s;
+    Xchg e;
+    Xchg r;
+    Xchg u;
+    Xchg q;
+    Xchg lanes[$];
     OrderSequence seqs[$];
     OrderSequence one;
     Frame e_first[$];
     Frame e_second[$];
     Frame merged[$];
-    int   held = 0;
-    int   cut = 0;
-    int   ring = 0;
-    int   dropped = 0;
+    int held = 0;
+    int cut = 0;
+    int ring = 0;
+    int dropped = 0;
     env.start();
     env.mem.b_latency_min = 2;
     env.mem.b_latency_max = 128;
@@ -380,26 +390,40 @@ class OrderTests;
     foreach (merged[i]) env.send(merged[i]);
     env.wait_quiet();
     count_verdicts(merged, held, cut, ring, dropped);
-    $display("RESULT directed mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
-             merged.size(), held, cut, ring, dropped);
-    env.check(held >= 6 && cut >= 10 && ring >= 5, "stimulus: the mix lacks held, cut-through or ring frames");
+    $display(
+        "RESULT directed mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
+        merged.size(), held, cut, ring, dropped);
+    env.check(held >= 6 && cut >= 10 && ring >= 5,
+              "stimulus: the mix lacks held, cut-through or ring frames");
 
     // results by the rules of the specification, besides the scoreboard
     env.check(entries_of(env, `CFX_CPL_SEQ_DISCARDED, s) == 1, $sformatf(
               "Discard Sequence exchange: %0d SEQ_DISCARDED entries, expected 1 for its gap",
-              entries_of(env, `CFX_CPL_SEQ_DISCARDED, s)));
+              entries_of(
+                  env, `CFX_CPL_SEQ_DISCARDED, s
+              )
+              ));
     env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, s) == 1, $sformatf(
               "Discard Sequence exchange: %0d SEQ_DELIVERED entries, expected 1",
-              entries_of(env, `CFX_CPL_SEQ_DELIVERED, s)));
+              entries_of(
+                  env, `CFX_CPL_SEQ_DELIVERED, s
+              )
+              ));
     env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, e) == 2, $sformatf(
               "Discard Exchange exchange: %0d SEQ_DELIVERED entries, expected 2",
-              entries_of(env, `CFX_CPL_SEQ_DELIVERED, e)));
+              entries_of(
+                  env, `CFX_CPL_SEQ_DELIVERED, e
+              )
+              ));
     env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, p) == 2, $sformatf(
               "Process exchange: %0d SEQ_DELIVERED entries, expected 2",
-              entries_of(env, `CFX_CPL_SEQ_DELIVERED, p)));
-    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, q) == 2 &&
-              entries_of(env, `CFX_CPL_SEQ_DELIVERED, r) == 1 &&
-              entries_of(env, `CFX_CPL_SEQ_DELIVERED, u) == 2,
+              entries_of(
+                  env, `CFX_CPL_SEQ_DELIVERED, p
+              )
+              ));
+    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, q) == 2 && entries_of(
+              env, `CFX_CPL_SEQ_DELIVERED, r) == 1 && entries_of(env, `CFX_CPL_SEQ_DELIVERED, u
+              ) == 2,
               "cut-through, random offset or ring exchange: SEQ_DELIVERED count differs from its sequences");
     check_discard_exch_order(env, e, e_first[0].seq_id, e_second[0].seq_id);
     summarize_entries(env, "directed mix");
@@ -449,22 +473,22 @@ class OrderTests;
 
   static task completions_random(Env env);
     Login logins[$];
-    Xchg  lanes[$];
-    int   kinds[$];
-    bit   aborted[int];
-    int   errors = 0;
-    int   aborts = 0;
+    Xchg lanes[$];
+    int kinds[$];
+    bit aborted[int];
+    int errors = 0;
+    int aborts = 0;
     Frame merged[$];
     Frame all[$];
-    int   held = 0;
-    int   cut = 0;
-    int   ring = 0;
-    int   dropped = 0;
-    int   sizes[5] = '{128, 256, 1000, 1536, 2112};
-    int   backpressure = 0;
-    bit   stall_ring = $test$plusargs("order_cpl_stall");
-    bit   traffic_done = 1'b0;
-    int   stalls = 0;
+    int held = 0;
+    int cut = 0;
+    int ring = 0;
+    int dropped = 0;
+    int sizes[5] = '{128, 256, 1000, 1536, 2112};
+    int backpressure = 0;
+    bit stall_ring = $test$plusargs("order_cpl_stall");
+    bit traffic_done = 1'b0;
+    int stalls = 0;
     env.start(.cpl_log2(stall_ring ? 4 : 13));
     env.mem.b_latency_min = 2;
     env.mem.b_latency_max = 128;
@@ -513,7 +537,8 @@ class OrderTests;
         int lane = lane_of(lanes, merged[k]);
         if (kinds[lane] != LaneRing && $urandom_range(9) == 0) begin
           longint addr = host_address(
-              lanes[lane], merged[k].parameter_ + merged[k].payload.size() / 2);
+              lanes[lane], merged[k].parameter_ + merged[k].payload.size() / 2
+          );
           env.mem.add_error(addr, addr, 1'b1);
           errors++;
         end
@@ -541,12 +566,15 @@ class OrderTests;
     env.host.cpl_pause = 1'b0;
     env.wait_quiet(400000);
     env.mem.clear_errors();
-    $display("RESULT random mix: %0d failed bursts asked for, %0d sent, %0d exchanges aborted by ABTS, %0d completion ring stalls",
-             errors, env.mem.write_errors_sent, aborts, stalls);
+    $display(
+        "RESULT random mix: %0d failed bursts asked for, %0d sent, %0d exchanges aborted by ABTS, %0d completion ring stalls",
+        errors, env.mem.write_errors_sent, aborts, stalls);
     count_verdicts(all, held, cut, ring, dropped);
-    $display("RESULT random mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
-             all.size(), held, cut, ring, dropped);
-    env.check(held >= 20 && cut >= 20 && ring >= 10, "stimulus: the mix lacks held, cut-through or ring frames");
+    $display(
+        "RESULT random mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
+        all.size(), held, cut, ring, dropped);
+    env.check(held >= 20 && cut >= 20 && ring >= 10,
+              "stimulus: the mix lacks held, cut-through or ring frames");
     summarize_entries(env, "random mix");
     check_bursts(env, "random mix");
     close_all(env, lanes);
@@ -570,12 +598,12 @@ class OrderTests;
   // behind it, then A ends its sequence. The failed burst is in A's held
   // frame or in B's second frame, and only that sequence reports it.
   static task error_two_exchanges(Env env, Login l, int policy, bit on_held, bit [15:0] ox_id);
-    Xchg    a;
-    Xchg    b;
-    Frame   fa[$];
-    Frame   fb[$];
+    Xchg a;
+    Xchg b;
+    Frame fa[$];
+    Frame fb[$];
     longint addr;
-    string  what = $sformatf(
+    string what = $sformatf(
         "%s, error on %s", policy_name(policy), on_held ? "the held frame" : "a cut-through frame"
     );
     open_lane(env, l, ox_id, policy, 1, a);
@@ -583,8 +611,8 @@ class OrderTests;
     env.wait_quiet();
     build_sequence(env, a, 2, env.max_payload, 64, fa);
     build_sequence(env, b, 3, env.max_payload, 0, fb);
-    addr = on_held ? host_address(a, fa[0].parameter_ + 1000) : host_address(
-        b, fb[1].parameter_ + 700);
+    addr = on_held ? host_address(a, fa[0].parameter_ + 1000) :
+        host_address(b, fb[1].parameter_ + 700);
     env.mem.add_error(addr, addr, 1'b1);
     env.send(fa[0]);
     foreach (fb[i]) env.send(fb[i]);
@@ -602,21 +630,20 @@ class OrderTests;
   // One exchange: sequence 1 is open when sequence 2 starts, so the first
   // frame of sequence 2 is held; sequence 1 goes on cutting through. Under
   // Discard Exchange sequence 2 completes first and its delivery is held.
-  static task error_two_sequences(Env env, Login l, int policy, bit on_second,
-                                  bit [15:0] ox_id);
-    Xchg    x;
-    Frame   first[$];
-    Frame   second[$];
+  static task error_two_sequences(Env env, Login l, int policy, bit on_second, bit [15:0] ox_id);
+    Xchg x;
+    Frame first[$];
+    Frame second[$];
     longint addr;
-    string  what = $sformatf(
+    string what = $sformatf(
         "%s, one exchange, error on sequence %0d", policy_name(policy), on_second ? 2 : 1
     );
     open_lane(env, l, ox_id, policy, 1, x);
     env.wait_quiet();
     build_sequence(env, x, 4, env.max_payload, 0, first);
     build_sequence(env, x, 2, env.max_payload, 0, second);
-    addr = on_second ? host_address(x, second[0].parameter_ + 1500) : host_address(
-        x, first[2].parameter_ + 100);
+    addr = on_second ? host_address(x, second[0].parameter_ + 1500) :
+        host_address(x, first[2].parameter_ + 100);
     env.mem.add_error(addr, addr, 1'b1);
     env.send(first[0]);
     env.send(first[1]);
@@ -628,7 +655,8 @@ class OrderTests;
     env.mem.clear_errors();
     expect_held(env, second[0], {what, ": first frame of sequence 2"});
     expect_cut(env, first[2], {what, ": third frame of sequence 1"});
-    expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, first[0].seq_id, !on_second, {what, ", sequence 1"});
+    expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, first[0].seq_id, !on_second, {what, ", sequence 1"
+                });
     expect_flag(env, x, `CFX_CPL_SEQ_DELIVERED, second[0].seq_id, on_second, {what, ", sequence 2"
                 });
     if (policy == POLICY_DISCARD_EXCH)
@@ -732,25 +760,25 @@ class OrderTests;
   // The stop entry must follow every accepted byte of A and no byte of A may
   // be written after it.
   static task stop_after_end(Env env, int stop, int delay, int slot, bit [15:0] ox_id);
-    Login   la;
-    Login   lb;
-    Xchg    a;
-    Xchg    b;
-    Frame   fa[$];
-    Frame   fb[$];
-    Frame   abts;
+    Login la;
+    Login lb;
+    Xchg a;
+    Xchg b;
+    Frame fa[$];
+    Frame fb[$];
+    Frame abts;
     longint none[$];
     longint issued;
     longint at;
     longint last;
     longint started;
     bit [31:0] rdata;
-    bit     slverr;
-    bit     ok;
+    bit slverr;
+    bit ok;
     bit [31:0] status;
-    int     expected;
-    int     late;
-    string  label = stop == StopAbts ? "ABTS of A right behind its held frame" : $sformatf(
+    int expected;
+    int late;
+    string label = stop == StopAbts ? "ABTS of A right behind its held frame" : $sformatf(
         "%s of A %0d cycles after its held frame's last beat", stop_name(stop), delay
     );
     env.install(slot, 24'h6D0000 + 24'(slot), env.param(.edtov(LongTov)), la);
@@ -798,9 +826,9 @@ class OrderTests;
           env.reg_read(`CFX_REG_LOGIN_STATUS, status);
           if (TbStats::cycle - started > 50000) env.fatal({label, ": login command never done"});
         end while (status[`CFX_LOGIN_STATUS_BUSY] || !status[`CFX_LOGIN_STATUS_DONE]);
-        env.check(int'(status[`CFX_LOGIN_STATUS_ERROR]) == expected, $sformatf(
-                  "%s: login error %0d, expected %0d", label, status[`CFX_LOGIN_STATUS_ERROR],
-                  expected));
+        env.check(
+            int'(status[`CFX_LOGIN_STATUS_ERROR]) == expected, $sformatf(
+            "%s: login error %0d, expected %0d", label, status[`CFX_LOGIN_STATUS_ERROR], expected));
         env.host.polling = 1'b1;
       end
       default: ;
@@ -817,7 +845,9 @@ class OrderTests;
     env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, b) == 1, $sformatf(
               "%s: exchange B has %0d SEQ_DELIVERED entries, expected 1",
               label,
-              entries_of(env, `CFX_CPL_SEQ_DELIVERED, b)
+              entries_of(
+                  env, `CFX_CPL_SEQ_DELIVERED, b
+              )
               ));
     if (stop != StopClose) env.close_exchange(a);
     env.close_exchange(b);
@@ -830,8 +860,8 @@ class OrderTests;
     Login   lb;
     Xchg    a;
     Xchg    b;
-    Frame   fa[$];
-    Frame   fb[$];
+    Frame   fa                                                                   [$];
+    Frame   fb                                                                   [$];
     int     code;
     longint started;
     longint at;
@@ -905,9 +935,9 @@ class OrderTests;
     Frame all[$];
     Frame frames[$];
     Frame one[$];
-    int   sent = 0;
-    int   held = 0;
-    int   next_other = 0;
+    int sent = 0;
+    int held = 0;
+    int next_other = 0;
     longint started = TbStats::cycle;
     if (frame_bytes == 0) frame_bytes = env.max_payload;
     build_sequence(env, a, 1, env.max_payload, 64, one);
@@ -943,8 +973,11 @@ class OrderTests;
     end
     expect_held(env, all[0], {label, ": A's frame"});
     env.check(TbStats::latency_count == all.size() - held, $sformatf(
-              "%s: the last W beat of %0d of %0d cut-through frames was measured", label,
-              TbStats::latency_count, all.size() - held));
+              "%s: the last W beat of %0d of %0d cut-through frames was measured",
+              label,
+              TbStats::latency_count,
+              all.size() - held
+              ));
     $display(
         "RESULT %s: %0d frames (%0d held), receive rate %0.4f, s_rx_ready low %0d of %0d cycles, cut-through latency at most %0d cycles (mean %0.1f), held at most %0d, %0d cycles in all",
         label, all.size(), held, rate, TbStats::rx_offered - TbStats::rx_taken,
@@ -1065,37 +1098,48 @@ class OrderTests;
     int wrong = 0;
     tb_mem_written_beat(base, desc);
     header = {
-      f.r_ctl, f.d_id, f.cs_ctl, f.s_id, f.type_, f.f_ctl(), f.seq_id, f.df_ctl, f.seq_cnt, f.ox_id,
-      f.rx_id, f.parameter_
+      f.r_ctl,
+      f.d_id,
+      f.cs_ctl,
+      f.s_id,
+      f.type_,
+      f.f_ctl(),
+      f.seq_id,
+      f.df_ctl,
+      f.seq_cnt,
+      f.ox_id,
+      f.rx_id,
+      f.parameter_
     };
     for (int beat = 0; beat * 32 < f.payload.size(); beat++) begin
       bit [255:0] data;
       tb_mem_written_beat(base + 64 + 32 * beat, data);
       for (int i = 0; i < 32 && beat * 32 + i < f.payload.size(); i++)
-        if (data[8*i+:8] != f.payload[beat*32+i]) wrong++;
+      if (data[8*i+:8] != f.payload[beat*32+i]) wrong++;
     end
-    env.check(desc[191:0] == header && desc[207:192] == 16'(f.payload.size()) &&
+    env.check(
+        desc[191:0] == header && desc[207:192] == 16'(f.payload.size()) &&
                   desc[223:208] == 16'(rx_id) && desc[234:224] == f.flags &&
                   desc[235] == f.sof && desc[239:236] == 4'd0 &&
                   desc[241:240] == 2'(frame_class) && desc[255] == 1'b1 && wrong == 0,
-              $sformatf(
-              "%s in slot %0d: descriptor length %0d RX_ID %04h flags %03h start %0d status %0d class %0d phase %0d, header %s, %0d payload bytes differ; expected length %0d RX_ID %04h class %0d (%s)",
-              what,
-              slot,
-              desc[207:192],
-              desc[223:208],
-              desc[234:224],
-              desc[235],
-              desc[239:236],
-              desc[241:240],
-              desc[255],
-              desc[191:0] == header ? "equal" : "differs",
-              wrong,
-              f.payload.size(),
-              16'(rx_id),
-              frame_class,
-              f.describe()
-              ));
+        $sformatf(
+        "%s in slot %0d: descriptor length %0d RX_ID %04h flags %03h start %0d status %0d class %0d phase %0d, header %s, %0d payload bytes differ; expected length %0d RX_ID %04h class %0d (%s)",
+        what,
+        slot,
+        desc[207:192],
+        desc[223:208],
+        desc[234:224],
+        desc[235],
+        desc[239:236],
+        desc[241:240],
+        desc[255],
+        desc[191:0] == header ? "equal" : "differs",
+        wrong,
+        f.payload.size(),
+        16'(rx_id),
+        frame_class,
+        f.describe()
+        ));
   endfunction
 
   // Ring sequences of an exchange with no buffer, firmware frames and an ABTS
@@ -1140,9 +1184,9 @@ class OrderTests;
       add_sequence(env, v, LaneRing, 2, 256, seqs);
       firmware = new();
       for (int i = 0; i < 3; i++)
-        firmware.frames.push_back(env.firmware_frame(
-                                  RCTL_ELS_REQUEST, TYPE_ELS, la.s_id, env.port_id,
-                                  52 + 100 * i + 16 * round));
+      firmware.frames.push_back(
+          env.firmware_frame(
+          RCTL_ELS_REQUEST, TYPE_ELS, la.s_id, env.port_id, 52 + 100 * i + 16 * round));
       firmware.frames.push_back(TestLib::abts(env, ghost, 0));
       seqs.push_back(firmware);
       merge(seqs, merged, round % 2 == 0);
@@ -1195,9 +1239,10 @@ class OrderTests;
                   u_last[k].ring_slot
                   ));
       end
-      env.check(found == 1, $sformatf(
-                "ring sequence SEQ_ID %0d: %0d SEQ_DELIVERED entries, expected 1", u_last[k].seq_id,
-                found));
+      env.check(
+          found == 1, $sformatf(
+          "ring sequence SEQ_ID %0d: %0d SEQ_DELIVERED entries, expected 1", u_last[k].seq_id, found
+          ));
     end
     summarize_entries(env, "ring mix");
     check_bursts(env, "ring mix");
@@ -1216,15 +1261,18 @@ class OrderTests;
   // o, but its CRC is bad. Its bytes may not stay over the accepted ones
   // (Interface Specification, section 10.2), whichever comes first on the link.
   static task overlap_case(Env env, Login l, int policy, bit held_first, bit [15:0] ox_id);
-    Xchg   x;
-    Frame  first[$];
-    Frame  second[$];
-    Frame  held;
-    Frame  rejected;
-    Frame  other[$];
-    Xchg   b;
+    Xchg x;
+    Frame first[$];
+    Frame second[$];
+    Frame held;
+    Frame rejected;
+    Frame other[$];
+    Xchg b;
     string what = $sformatf(
-        "%s, %s", policy_name(policy),
+        "%s, %s",
+        policy_name(
+            policy
+        ),
         held_first ? "held frame before the rejected one" : "rejected frame before the held one"
     );
     open_lane(env, l, ox_id, policy, 1, x);
@@ -1250,7 +1298,8 @@ class OrderTests;
     env.wait_quiet();
     expect_held(env, held, {what, ": first frame of sequence 2"});
     env.check(rejected.drop == `CFX_DROP_CRC, $sformatf(
-              "%s: stimulus: the model drops the CRC-bad frame for reason %0d", what, rejected.drop));
+              "%s: stimulus: the model drops the CRC-bad frame for reason %0d", what, rejected.drop
+              ));
     $display("RESULT %s: the first byte at offset %0d written %0d times", what, held.parameter_,
              tb_mem_writes(host_address(x, held.parameter_)));
     env.close_exchange(x);
@@ -1278,9 +1327,10 @@ class OrderTests;
     env.send(rejected);
     env.send(last);
     env.wait_quiet();
-    env.check(first.drop == REF_ACCEPT && rejected.drop == `CFX_DROP_CRC &&
+    env.check(
+        first.drop == REF_ACCEPT && rejected.drop == `CFX_DROP_CRC &&
                   last.drop == REF_ACCEPT && last.cut_through != 0,
-              {what, ": stimulus: the model does not accept the first and last frames"});
+        {what, ": stimulus: the model does not accept the first and last frames"});
     for (int offset = 1024 + 512; offset < 1024 + env.max_payload; offset++)
       if (tb_mem_writes(host_address(x, offset)) != 0) written++;
     env.check(written == 0, $sformatf(
