@@ -56,15 +56,16 @@ class OrderTests;
 
   // Exchange with a buffer of 64 KB pages, 1 MB unless given, or none for the ring
   static task open_lane(Env env, Login l, bit [15:0] ox_id, int policy, bit post, output Xchg x,
-                        input int length = 1 << 20);
-    if (post) TestLib::open_posted(env, l, ox_id, policy, length, x, 16);
+                        input int length = 1 << 20, input int shift = 16, input int first = 0);
+    if (post) TestLib::open_posted(env, l, ox_id, policy, length, x, shift, first);
     else env.open_exchange(l, ox_id, policy, x);
     if (x.exch < 0) env.fatal($sformatf("OX_ID %04h opened no exchange in the model", ox_id));
   endtask
 
-  // Host address of a relative offset in a buffer posted by open_lane
+  // Host address of a relative offset in a posted buffer
   static function longint host_address(Xchg x, longint offset);
-    return x.pages[offset>>x.page_shift] + (offset & ((longint'(1) << x.page_shift) - 1));
+    longint at = offset + x.first_offset;
+    return x.pages[at>>x.page_shift] + (at & ((longint'(1) << x.page_shift) - 1));
   endfunction
 
   // A sequence that is not queued. A positive skip starts it past the
@@ -268,13 +269,19 @@ class OrderTests;
     logins.push_back(one);
     env.install(4, 24'h6B0004, env.param(.edtov(LongTov)), one);
     logins.push_back(one);
+    env.install(5, 24'h6B0005, env.param(.rx_size(1024), .edtov(LongTov)), one);
+    logins.push_back(one);
   endtask
 
+  // Buffers of 4 KB to 64 KB pages, from an offset into the first page when
+  // unaligned is set
   static task open_mix_lane(Env env, Login logins[$], int kind, int policy, bit [15:0] ox_id,
-                            output Xchg x);
+                            output Xchg x, input bit unaligned = 0);
     Login l = kind == LaneRandom ? logins[1] : kind == LaneCountCi ? logins[2] :
         kind == LaneCut ? logins[3] : logins[0];
-    open_lane(env, l, ox_id, policy, kind != LaneRing, x);
+    int shift = unaligned ? $urandom_range(16, 12) : 16;
+    open_lane(env, l, ox_id, policy, kind != LaneRing, x, 1 << 20, shift,
+              unaligned ? $urandom_range(255, 1) : 0);
   endtask
 
   // Frames of several sequences merged, each sequence in its own order.
@@ -338,6 +345,7 @@ class OrderTests;
     Xchg r;
     Xchg u;
     Xchg q;
+    Xchg f;
     Xchg lanes[$];
     OrderSequence seqs[$];
     OrderSequence one;
@@ -358,6 +366,7 @@ class OrderTests;
     open_mix_lane(env, logins, LaneRandom, POLICY_PROCESS, 16'h0403, r);
     open_mix_lane(env, logins, LaneRing, POLICY_PROCESS, 16'h0404, u);
     open_mix_lane(env, logins, LaneCut, POLICY_PROCESS, 16'h0405, q);
+    open_lane(env, logins[0], 16'h0406, POLICY_PROCESS, 1, f, 1 << 20, 12, 13);
     env.wait_quiet();
 
     // round 1: one sequence per exchange
@@ -366,6 +375,15 @@ class OrderTests;
     add_sequence(env, r, LaneRandom, 3, 512, seqs);
     add_sequence(env, u, LaneRing, 2, 1500, seqs);
     add_sequence(env, q, LaneCut, 3, env.max_payload, seqs);
+
+    // unaligned: a held 1,000-byte frame at an odd offset, cut-through frames
+    // that share its host beats and 4 KB pages, fill bytes on the last
+    one = new();
+    f.next_offset = 4096 - 13 - 500 + 3;
+    env.send_sequence(f, 4 * 1000 + 1, 1000, one.frames, 1, 1, 0);
+    one.frames[4].payload = new[4] (one.frames[4].payload);
+    one.frames[4].flags[10:9] = 2'd3;
+    seqs.push_back(one);
 
     // Discard Exchange: the second sequence starts while the first is open and
     // completes first, so its delivery is held behind the first
@@ -421,6 +439,12 @@ class OrderTests;
                   env, `CFX_CPL_SEQ_DELIVERED, p
               )
               ));
+    env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, f) == 1, $sformatf(
+              "unaligned exchange: %0d SEQ_DELIVERED entries, expected 1",
+              entries_of(
+                  env, `CFX_CPL_SEQ_DELIVERED, f
+              )
+              ));
     env.check(entries_of(env, `CFX_CPL_SEQ_DELIVERED, q) == 2 && entries_of(
               env, `CFX_CPL_SEQ_DELIVERED, r) == 1 && entries_of(env, `CFX_CPL_SEQ_DELIVERED, u
               ) == 2,
@@ -434,6 +458,7 @@ class OrderTests;
     lanes.push_back(r);
     lanes.push_back(u);
     lanes.push_back(q);
+    lanes.push_back(f);
     close_all(env, lanes);
     env.check_counters();
   endtask
@@ -478,6 +503,7 @@ class OrderTests;
     bit aborted[int];
     int errors = 0;
     int aborts = 0;
+    int corrupted = 0;
     Frame merged[$];
     Frame all[$];
     int held = 0;
@@ -497,7 +523,10 @@ class OrderTests;
     for (int i = 0; i < 12; i++) begin
       Xchg x;
       int  kind = i % 6;
-      open_mix_lane(env, logins, kind, (i / 6 + i) % 3, 16'h0500 + 16'(i), x);
+      // lane 6 has a 1,024-byte RX_SIZE, so its longer frames are rejected
+      if (i == 6) open_lane(env, logins[4], 16'h0500 + 16'(i), POLICY_PROCESS, 1, x);
+      else
+        open_mix_lane(env, logins, kind, (i / 6 + i) % 3, 16'h0500 + 16'(i), x, $urandom_range(1));
       lanes.push_back(x);
       kinds.push_back(kind);
     end
@@ -532,9 +561,18 @@ class OrderTests;
       end
       merge(seqs, merged, 1'b0);
 
-      // a failed burst in one frame of ten, on a byte no other frame's beat holds
+      // a failed burst in one frame of ten, on a byte no other frame's beat
+      // holds, a bad CRC in one of thirty, a wrong offset in one of forty
       foreach (merged[k]) begin
         int lane = lane_of(lanes, merged[k]);
+        int roll = $urandom_range(119);
+        if (roll < 4) begin
+          merged[k].crc_good = 1'b0;
+          corrupted++;
+        end else if (roll < 7 && !merged[k].sof && kinds[lane] != LaneRandom) begin
+          merged[k].parameter_ += 32;
+          corrupted++;
+        end
         if (kinds[lane] != LaneRing && $urandom_range(9) == 0) begin
           longint addr = host_address(
               lanes[lane], merged[k].parameter_ + merged[k].payload.size() / 2
@@ -567,8 +605,8 @@ class OrderTests;
     env.wait_quiet(400000);
     env.mem.clear_errors();
     $display(
-        "RESULT random mix: %0d failed bursts asked for, %0d sent, %0d exchanges aborted by ABTS, %0d completion ring stalls",
-        errors, env.mem.write_errors_sent, aborts, stalls);
+        "RESULT random mix: %0d failed bursts asked for, %0d sent, %0d exchanges aborted by ABTS, %0d frames with a bad CRC or offset, %0d completion ring stalls",
+        errors, env.mem.write_errors_sent, aborts, corrupted, stalls);
     count_verdicts(all, held, cut, ring, dropped);
     $display(
         "RESULT random mix: %0d frames, %0d held, %0d cut-through, %0d to the ring, %0d dropped",
