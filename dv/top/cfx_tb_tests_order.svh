@@ -510,11 +510,17 @@ class OrderTests;
     int cut = 0;
     int ring = 0;
     int dropped = 0;
-    int sizes[5] = '{128, 256, 1000, 1536, 2112};
+    int sizes[5];
     int backpressure = 0;
     bit stall_ring = $test$plusargs("order_cpl_stall");
+    int ratios[5] = '{128, 256, 1000, 1536, 2112};
     bit traffic_done = 1'b0;
     int stalls = 0;
+    // frame sizes in proportion to the build's largest payload
+    foreach (ratios[i]) begin
+      sizes[i] = 4 * ((ratios[i] * env.max_payload / 2112 + 3) / 4);
+      if (sizes[i] < 32) sizes[i] = 32;
+    end
     env.start(.cpl_log2(stall_ring ? 4 : 13));
     env.mem.b_latency_min = 2;
     env.mem.b_latency_max = 128;
@@ -889,6 +895,7 @@ class OrderTests;
               ));
     if (stop != StopClose) env.close_exchange(a);
     env.close_exchange(b);
+    release_logins(env, la, lb);
   endtask
 
   // A's held frame stops in its window, after B's cut-through frames, and
@@ -911,7 +918,7 @@ class OrderTests;
     env.wait_quiet();
     build_sequence(env, a, 2, env.max_payload, 64, fa);
     build_sequence(env, b, 6, env.max_payload, 0, fb);
-    fa[0].stall_after = 40;
+    fa[0].stall_after = env.max_payload / 64;
     for (int i = 0; i < 3; i++) env.send(fb[i]);
     env.send(fa[0]);
     for (int i = 3; i < 6; i++) env.send(fb[i]);
@@ -935,6 +942,15 @@ class OrderTests;
              at, fa[0].drop, fa[0].last_cycle);
     if (stop != StopClose) env.close_exchange(a);
     env.close_exchange(b);
+    release_logins(env, la, lb);
+  endtask
+
+  // The two logins of a case leave their slots for the next case
+  static task release_logins(Env env, Login la, Login lb);
+    int code;
+    env.wait_quiet();
+    env.login_command(`CFX_LOGIN_OP_REMOVE, la.slot, 24'h0, 0, code);
+    env.login_command(`CFX_LOGIN_OP_REMOVE, lb.slot, 24'h0, 0, code);
   endtask
 
   static task stop_held(Env env);
@@ -948,14 +964,12 @@ class OrderTests;
       foreach (delays[i]) begin
         if (stop == StopAbts && i != 0) continue;
         stop_after_end(env, stop, delays[i], slot, ox_id);
-        slot += 2;
         ox_id += 2;
       end
     end
     for (int stop = StopClose; stop <= StopRelogin; stop++) begin
       if (stop == StopAbts) continue;
       stop_in_window(env, stop, slot, ox_id);
-      slot += 2;
       ox_id += 2;
     end
     check_bursts(env, "stops");
@@ -1063,7 +1077,8 @@ class OrderTests;
     stream(env, lanes[0], lanes[1], others, 240, 60, 0,
            "240 frames behind one held frame, write responses after 100 cycles", rate, latency);
     env.check(TbStats::rx_taken == TbStats::rx_offered, $sformatf(
-              "240 cut-through 2112-byte frames behind one held frame: receive rate %0.4f, s_rx_ready low %0d of %0d cycles, target one transfer per cycle",
+              "240 cut-through %0d-byte frames behind one held frame: receive rate %0.4f, s_rx_ready low %0d of %0d cycles, target one transfer per cycle",
+              env.max_payload,
               rate,
               TbStats::rx_offered - TbStats::rx_taken,
               TbStats::rx_offered
@@ -1079,7 +1094,8 @@ class OrderTests;
     stream(env, lanes[0], lanes[1], others, 160, 40, 8, "160 frames with a held frame every 8",
            rate, latency);
     env.check(TbStats::rx_taken == TbStats::rx_offered, $sformatf(
-              "160 cut-through 2112-byte frames with a held frame every 8: receive rate %0.4f, s_rx_ready low %0d of %0d cycles, target one transfer per cycle",
+              "160 cut-through %0d-byte frames with a held frame every 8: receive rate %0.4f, s_rx_ready low %0d of %0d cycles, target one transfer per cycle",
+              env.max_payload,
               rate,
               TbStats::rx_offered - TbStats::rx_taken,
               TbStats::rx_offered

@@ -33,3 +33,10 @@ top_order_completions_random_backpressure_SEED  := 3
 top_order_completions_random_cpl_stall_MODEL := top
 top_order_completions_random_cpl_stall_ARGS  := +test=order_completions_random +order_cpl_stall
 top_order_completions_random_cpl_stall_SEED  := 4
+
+# The smallest build, whose frames are eight beats
+ORDER_MIN_TESTS := order_completions_random order_stop_held order_stream_held
+
+TESTS += $(addprefix top_min_,$(ORDER_MIN_TESTS))
+
+$(foreach t,$(ORDER_MIN_TESTS),$(eval top_min_$(t)_MODEL := top_min)$(eval top_min_$(t)_ARGS := +test=$(t)))
