@@ -142,6 +142,11 @@ class OrderTests;
       hold.push_back(one[0]);
     end
     build_sequence(env, cut, count, cut_bytes, 0, frames);
+    latency_frames(env, hold, frames, label);
+  endtask
+
+  // The held frames, then the cut-through frames, back to back
+  static task latency_frames(Env env, Frame hold[$], Frame frames[$], string label);
     TbStats::clear_latency();
     foreach (hold[i]) env.send(hold[i]);
     foreach (frames[i]) env.send(frames[i]);
@@ -150,18 +155,61 @@ class OrderTests;
     foreach (frames[i]) begin
       longint latency = PlaceTests::latency_of(env, frames[i]);
       $display("RESULT %s: cut-through frame %0d of %0d, %0d bytes, latency %0d cycles", label,
-               i + 1, count, cut_bytes, latency);
+               i + 1, frames.size(), frames[i].payload.size(), latency);
       expect_cut(env, frames[i], $sformatf("%s: frame %0d", label, i + 1));
       env.check(latency >= 0, $sformatf("%s: frame %0d: no last W beat measured", label, i + 1));
       env.check(latency <= LatencyTarget, $sformatf(
                 "%s: cut-through frame %0d of %0d: latency %0d cycles from last beat to last W beat, target %0d",
                 label,
                 i + 1,
-                count,
+                frames.size(),
                 latency,
                 LatencyTarget
                 ));
     end
+  endtask
+
+  // Other kinds of held frame ahead of cut-through frames: a frame of an
+  // exchange with no buffer (unsolicited ring), a Process frame after a
+  // SEQ_CNT gap, and the first frame of a second sequence of the cut-through
+  // exchange itself while its first sequence is open
+  static task latency_other_kinds(Env env, Xchg b);
+    Login lr;
+    Xchg  ring;
+    Xchg  gap;
+    Frame hold  [$];
+    Frame frames[$];
+    Frame gapped[$];
+    Frame first [$];
+    Frame second[$];
+    env.install(4, 24'h6A0004, env.param(.edtov(LongTov)), lr);
+    open_lane(env, lr, 16'h0400, POLICY_PROCESS, 0, ring);
+    open_lane(env, lr, 16'h0401, POLICY_PROCESS, 1, gap);
+    env.wait_quiet();
+
+    build_sequence(env, ring, 1, env.max_payload, 0, hold);
+    build_sequence(env, b, 3, env.max_payload, 0, frames);
+    latency_frames(env, hold, frames, "held 2112-byte ring frame, 2112-byte frames");
+
+    build_sequence(env, gap, 3, env.max_payload, 0, gapped);
+    env.send(gapped[0]);
+    env.wait_quiet();
+    hold.delete();
+    hold.push_back(gapped[2]);
+    build_sequence(env, b, 3, env.max_payload, 0, frames);
+    latency_frames(env, hold, frames, "held 2112-byte frame after a SEQ_CNT gap, 2112-byte frames");
+
+    build_sequence(env, b, 4, env.max_payload, 0, first);
+    build_sequence(env, b, 1, env.max_payload, 0, second);
+    env.send(first[0]);
+    env.wait_quiet();
+    hold.delete();
+    hold.push_back(second[0]);
+    first.delete(0);
+    latency_frames(env, hold, first,
+                   "held first frame of sequence 2, sequence 1 of the same exchange goes on");
+    env.close_exchange(ring);
+    env.close_exchange(gap);
   endtask
 
   static task latency_setup(Env env, output Xchg a, output Xchg b, output Xchg c);
@@ -196,6 +244,7 @@ class OrderTests;
     bytes[0] = 1024;
     latency_round(env, held, bytes, b, env.max_payload, 3,
                   "one held 1024-byte frame, 2112-byte frames");
+    latency_other_kinds(env, b);
     check_bursts(env, "latency behind one held frame");
     env.check_counters();
   endtask
