@@ -1003,7 +1003,9 @@ class OrderTests;
   endtask
 
   static task stop_held(Env env);
-    int delays[5] = '{4, 16, 40, 100, 200};
+    // The first stop comes 8 cycles after the last beat, so that the held
+    // frame's end pass is ahead of it also when the verdict takes a few cycles.
+    int delays[5] = '{8, 16, 40, 100, 200};
     int slot = 10;
     bit [15:0] ox_id = 16'h0700;
     env.start();
