@@ -224,6 +224,7 @@ typedef struct {
   int lifted_exch;
   int lifted_login;
   int lifted_total;
+  unsigned length;
 } window_t;
 
 /* ---- State -------------------------------------------------------------- */
@@ -1774,10 +1775,14 @@ static int finish_drop(ref_verdict_t *v, int reason) {
   return reason;
 }
 
+/* A rejected cut-through frame may have written from its expected offset at
+ * most the smallest of its payload length, RX_SIZE and MAX_PAYLOAD */
 static void apply_tolerance(const window_t *w, unsigned limit) {
   exch_t *e;
   if (!w->cut || w->exch < 0) return;
   e = &exchs[w->exch];
+  limit = min_u(limit, w->length);
+  limit = min_u(limit, min_u(LP_RX_SIZE(e->param), cfg.max_payload));
   tolerate(w->exch, e, w->hdr.seq_id, w->cut_offset, limit);
 }
 
@@ -2214,6 +2219,7 @@ int ref_rx_end(const uint8_t *payload, unsigned length, int crc_good,
     return -1;
   }
   w->open = 0;
+  w->length = length;
   if (w->lookup == LU_EXCH) exchs[w->exch].window--;
   op_serial++;
 
