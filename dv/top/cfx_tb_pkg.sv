@@ -240,5 +240,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_seq.svh"
   `include "cfx_tb_tests_place.svh"
   `include "cfx_tb_tests_txstop.svh"
+  `include "cfx_tb_tests_discard.svh"
 
 endpackage

@@ -272,6 +272,7 @@ module cfx_tb_top #(
     if (!extra) SeqTests::run(env, test_name, extra);
     if (!extra) PlaceTests::run(env, test_name, extra);
     if (!extra) TxStopTests::run(env, test_name, extra);
+    if (!extra) DiscardTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end
