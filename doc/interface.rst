@@ -825,7 +825,10 @@ the limits allow, and otherwise it is refused again without a second
 SEQ_CNT is compared in 16-bit modular arithmetic, so ``a`` is ahead of ``b``
 when ``(a - b) mod 65536`` is between 1 and 32767, and behind when it is
 neither equal nor ahead, so a value 32,768 away is behind. In normal mode the
-first frame of every sequence has SEQ_CNT 0. In continuously increasing mode the
+first frame of every sequence has SEQ_CNT 0, and a flagged frame that opens a
+sequence at a higher SEQ_CNT reports SEQ_CNTs 0 to one below its own as a gap
+(``GAP``), not as first frames missing, and the sequence's first SEQ_CNT is 0.
+In continuously increasing mode the
 first frame of a sequence has one more than the last SEQ_CNT of the exchange,
 wrapping from FFFFh to 0000h, and the first sequence of an exchange starts at 0.
 

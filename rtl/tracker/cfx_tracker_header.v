@@ -286,8 +286,10 @@ module cfx_tracker_header #(
                 plan[`CFX_PLAN_CHARGE_NONE] = 1'b1;
               end
             end else if (!esb[`CFX_ESB_SEQCNT_CI] && seq_cnt != 16'd0) begin
+              // the flag marks the first frame received, so the SEQ_CNTs
+              // before it are a gap
               loss                        = 1'b1;
-              plan[`CFX_PLAN_LOSS_REASON] = `CFX_LOSS_FIRST_MISSING;
+              plan[`CFX_PLAN_LOSS_REASON] = `CFX_LOSS_GAP;
               plan[`CFX_PLAN_LOSS_FIRST]  = 16'd0;
               plan[`CFX_PLAN_LOSS_LAST]   = seq_cnt - 16'd1;
             end
