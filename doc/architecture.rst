@@ -423,12 +423,14 @@ fourth context access, so the row is read by the abort instead. The ended
 record keeps the SSB index, and the slot's bit of ``CFX_ESB_UNREAD`` (bits
 474:473) is set. The two passes of an ABTS or ``ABORT_EXCHANGE`` read those
 rows as they read open sequences, and fold a row only while its valid bit is
-set and it names the exchange. The SSB returns to the free list at the
-discard as before, so a row that another exchange took before the abort is
-skipped, and its SEQ_CNTs are then missing from ``ABORTED``. The free list
-hands indices out in the order they were returned, so this needs as many
-sequence openings as there were free SSBs at the discard. The abort clears
-both bits.
+set and it names the exchange. The discard releases such an SSB as kept,
+which disarms it but leaves it out of the free list, so no other exchange
+can take the row before the abort reads it. The abort, the second pass of a
+close and a termination return the SSB of every unread record to the free
+list and clear both bits, at most two SSBs per operation, because a slot is
+either open or unread. The exchange is discarding until then, so no new
+sequence takes the slot. Each kept SSB counts as taken in the limit check
+(Interface Specification, section 8.1).
 
 A header pass waits at issue while the end pass of the frame before it, which
 moves the sequence pointers of the same exchange, is in E, S or D. A header
@@ -460,8 +462,8 @@ already discarding, and a close of such a sequence writes only
 The wheel slot of an open sequence is kept in its sequence place of the ESB,
 in the bits that hold the next SEQ_CNT of an ended sequence, so that a
 decision that releases both sequences of an exchange knows both slots. The
-decide stage turns every SSB it returns to the free list into a disarm when
-the SSB was open in the row before the operation, and the end pass that opens
+decide stage turns every SSB it releases into a disarm when the SSB was open
+in the row before the operation, and the end pass that opens
 a sequence and a check that finds it alive each add one arm. A frame that
 parks a new sequence on the SSB of the sequence it ends (section 3.11)
 disarms that SSB at the ended sequence's slot without returning it. W sends
@@ -1272,15 +1274,15 @@ parked slot points to is never made.
    * - ``CLOSE_EXCHANGE``, each pass
      - ESB, the SSB of the pass unless parked
      - ESB
-     - the loss entry of a parked sequence takes ``PARK_EXPECTED``; a parked sequence is released with its SSB index returned to the free list, the login's counter decremented and the wheel disarmed at the slot's wheel slot
+     - the loss entry of a parked sequence takes ``PARK_EXPECTED``; a parked sequence is released with its SSB index returned to the free list, the login's counter decremented and the wheel disarmed at the slot's wheel slot; the second pass returns the SSBs of unread records
    * - ABTS, ``ABORT_EXCHANGE``
      - ESB, the youngest SSB unless parked, or with no sequence open the SSB of an unread record
      - ESB
-     - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence; a parked sequence is released as at a close
+     - highest SEQ_CNT is ``PARK_EXPECTED - 1`` for a parked youngest sequence; a parked sequence is released as at a close; the SSBs of unread records return to the free list
    * - terminate
      - ESB
      - ESB
-     - a parked sequence is released as at a close
+     - a parked sequence is released as at a close; the SSBs of unread records return to the free list
    * - ``POST_BUFFER``
      - ESB
      - ESB

@@ -781,6 +781,13 @@ of the sequence that ended and is kept in its exchange's ESB until its next
 frame, which is called a parked sequence. Neither the park nor the move to the
 SSB changes the login's count of open sequences.
 
+An SSB returns to the free list when its sequence ends, except under Discard
+Exchange. There every open sequence that the discard ends, other than a held
+one and the one whose loss caused the discard, keeps its SSB until the
+exchange is aborted, closed or terminated, because the abort reads that SSB
+for the highest SEQ_CNT of ``ABORTED`` (section 9.4). Such an SSB is not free
+for the limit check above.
+
 8.2 Start of a sequence
 -----------------------
 

@@ -147,6 +147,7 @@ typedef struct {
   uint16_t delivered_next_cnt;
   int highest_valid;
   uint16_t highest_cnt;
+  int kept_ssbs; /* SSBs of sequences a discard ended unread */
   int window;
   int timeout_valid;
   uint8_t timeout_seq_id;
@@ -244,6 +245,7 @@ static uint64_t op_serial;
 static uint64_t order_serial;
 static uint64_t now_cycle;
 static int open_sequences;
+static int kept_ssbs;
 static uint32_t drop_counts[REF_DROP_COUNTERS];
 static uint32_t rx_frames;
 static char last_error[512];
@@ -605,6 +607,7 @@ void ref_reset(const ref_config_t *config) {
   order_serial = 0;
   now_cycle = 0;
   open_sequences = 0;
+  kept_ssbs = 0;
   rx_frames = 0;
   quiet = 0;
   report_slack = 0;
@@ -1046,7 +1049,10 @@ static void discard_seq(int id, seq_t *s, int how) {
   finish_seq(&exchs[id], s, how);
 }
 
-/* Discard Exchange: every open and held sequence goes, oldest first */
+/* Discard Exchange: every open and held sequence goes, oldest first. The
+ * open sequences still here are not the one whose loss discards the
+ * exchange, so each keeps its SSB until the abort, close or termination,
+ * and its end frees no SSB for a frame in its window. */
 static void discard_exchange(int id) {
   exch_t *e = &exchs[id];
   e->state = EX_DISCARDING;
@@ -1056,7 +1062,20 @@ static void discard_exchange(int id) {
       next = &e->held;
     if (next == NULL) return;
     discard_seq(id, next, ENDED_DISCARDED);
+    if (next != &e->held && !quiet) {
+      e->kept_ssbs++;
+      kept_ssbs++;
+      if (win.open) win.lifted_total--;
+    }
   }
+}
+
+/* The abort, close or termination returns the kept SSBs */
+static void release_kept(exch_t *e) {
+  if (e->kept_ssbs == 0) return;
+  kept_ssbs -= e->kept_ssbs;
+  if (win.open) win.lifted_total += e->kept_ssbs;
+  e->kept_ssbs = 0;
 }
 
 static void loss_entry(int id, const loss_t *l) {
@@ -1160,6 +1179,7 @@ static void terminate_exchange(int id) {
   e->state = EX_TERMINATED;
   tag_delete(e);
   close_all_silently(e);
+  release_kept(e);
   entry = exch_entry(REF_CPL_TERMINATED, id);
   entry->whole_exch = 1;
   if (e->buf_valid) entry->buffer_exch = id;
@@ -1175,6 +1195,7 @@ static void abort_exchange(int id) {
   e->state = EX_ABORTING;
   tag_delete(e);
   close_all_silently(e);
+  release_kept(e);
   entry = exch_entry(REF_CPL_ABORTED, id);
   entry->whole_exch = 1;
   if (e->buf_valid) entry->buffer_exch = id;
@@ -1365,6 +1386,7 @@ int ref_command(const ref_command_t *c) {
     }
     tag_delete(e);
     close_all_silently(e);
+    release_kept(e);
     e->state = EX_CLOSED;
     e->live = 0;
     e->close_serial = op_serial;
@@ -1957,7 +1979,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
                     (int)min_u(OPEN_PER_EXCH_MAX, LP_OPEN_PER_EXCH(p)) ||
                 logins[e->slot].open + w->lifted_login >=
                     (int)LP_CONCURRENT(p) ||
-                open_sequences + w->lifted_total >= (int)seq_count;
+                open_sequences + kept_ssbs + w->lifted_total >= (int)seq_count;
 
     /* Discard Exchange after first frames missing, in either SEQ_CNT mode: a
      * sequence that can open opens with the loss and is discarded at once
@@ -2125,7 +2147,7 @@ static int open_exchange(const uint8_t *payload, unsigned length,
   if (!refuse && (policy == 3 || !(LP_POLICY_MASK(p) & (1u << policy))))
     refuse = REF_REFUSE_POLICY;
   if (!refuse && (l->open + w->lifted_login >= (int)LP_CONCURRENT(p) ||
-                  open_sequences + w->lifted_total >= (int)seq_count ||
+                  open_sequences + kept_ssbs + w->lifted_total >= (int)seq_count ||
                   LP_OPEN_PER_EXCH(p) == 0))
     refuse = REF_REFUSE_NO_SEQUENCE;
   if (refuse) {

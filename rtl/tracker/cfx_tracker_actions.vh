@@ -3,7 +3,7 @@
 // ============================================================================
 // Included inside the decision modules. The tasks work on the including
 // module's working state: esb, lost_ssb, slot0, slot1, policy, entry_base,
-// entry, decrements, the record outputs and the free-list returns.
+// entry, decrements, the record outputs and the SSB releases.
 
   function automatic [`CFX_PLOP_W-1:0] event_record;
     input [`CFX_CPL_W-1:0] completion;
@@ -101,32 +101,41 @@
   endfunction
 
   // Releases the open sequence of one slot of esb, reporting it when asked.
-  // An unread one keeps its SSB index in the record.
+  // An unread one keeps its SSB index in the record, and its release is
+  // marked kept, so it is disarmed but stays out of the free list. With
+  // free_unread, the SSB of an unread record is released instead.
   task automatic close_one;
     input which;
     input integer record_slot;
     input report;
     input unread;
+    input free_unread;
     reg [`CFX_SQ_W-1:0] slot_record;
     reg [`CFX_SQ_W-1:0] ended_record;
     reg [           1:0] unread_bits;
     begin
       slot_record = which ? esb[`CFX_ESB_SLOT1] : esb[`CFX_ESB_SLOT0];
+      unread_bits = esb[`CFX_ESB_UNREAD];
       if (slot_record[`CFX_SQ_OPEN]) begin
         if (push_count == 2'd0) push_index0 = slot_record[`CFX_SQ_SSB];
         else push_index1 = slot_record[`CFX_SQ_SSB];
+        if (unread && push_count == 2'd0) push_keep[0] = 1'b1;
+        else if (unread) push_keep[1] = 1'b1;
         push_count = push_count + 2'd1;
         decrements = decrements + 2'd1;
         if (report) put(record_slot, discard_entry(entry_base, slot_record[`CFX_SQ_ID]));
         ended_record = ended_slot(slot_record[`CFX_SQ_ID], 16'd0, `CFX_END_DISCARD);
-        unread_bits = esb[`CFX_ESB_UNREAD];
         if (unread) begin
           ended_record[`CFX_SQ_SSB] = slot_record[`CFX_SQ_SSB];
           unread_bits[which] = 1'b1;
         end
-        esb[`CFX_ESB_UNREAD] = unread_bits;
         if (which) esb[`CFX_ESB_SLOT1] = ended_record;
         else esb[`CFX_ESB_SLOT0] = ended_record;
+        esb[`CFX_ESB_UNREAD] = unread_bits;
+      end else if (free_unread && unread_bits[which]) begin
+        if (push_count == 2'd0) push_index0 = slot_record[`CFX_SQ_SSB];
+        else push_index1 = slot_record[`CFX_SQ_SSB];
+        push_count = push_count + 2'd1;
       end
     end
   endtask
@@ -135,7 +144,9 @@
   // login decrements; reports each one when asked, the older open
   // sequence first and the held one last. A skipped slot is released
   // without a report. Under Discard Exchange every other slot is marked
-  // unread, because the operation did not read its SSB.
+  // unread, because the operation did not read its SSB. Without the mark,
+  // which is at an abort, close or termination, the SSBs of unread records
+  // return to the free list, and the caller clears the bits.
   task automatic close_sequences;
     input report;
     input skip_slot_valid;
@@ -148,9 +159,9 @@
       first = (slot0[`CFX_SQ_OPEN] && slot1[`CFX_SQ_OPEN]) ? esb[`CFX_ESB_OLDER] :
                                                                 slot1[`CFX_SQ_OPEN];
       close_one(first, `CFX_REC_DISC_FIRST, report && !(skip_slot_valid && skip_slot == first),
-                mark && !(skip_slot_valid && skip_slot == first));
+                mark && !(skip_slot_valid && skip_slot == first), !mark);
       close_one(!first, `CFX_REC_DISC_SECOND, report && !(skip_slot_valid && skip_slot == !first),
-                mark && !(skip_slot_valid && skip_slot == !first));
+                mark && !(skip_slot_valid && skip_slot == !first), !mark);
       if (esb[`CFX_ESB_HELD_VALID]) begin
         decrements = decrements + 2'd1;
         if (report) put(`CFX_REC_DISC_HELD, discard_entry(entry_base, esb[`CFX_ESB_HELD_SEQ_ID]));
@@ -210,7 +221,7 @@
       end else begin
         put(`CFX_REC_RESULT, discard_entry(entry_base, slot_record[`CFX_SQ_ID]));
       end
-      close_one(which, `CFX_REC_RESULT, 1'b0, 1'b0);
+      close_one(which, `CFX_REC_RESULT, 1'b0, 1'b0, 1'b0);
       if (which)
         esb[`CFX_ESB_SLOT1] = ended_slot(
           slot_record[`CFX_SQ_ID], lost_ssb[`CFX_SSB_EXPECTED], cause
@@ -242,9 +253,8 @@
     end
   endfunction
 
-  // An operand row counts toward the highest SEQ_CNT only while it still
-  // belongs to the exchange. The row of an unread sequence may have been
-  // taken by another exchange since its SSB returned to the free list.
+  // An operand row counts toward the highest SEQ_CNT only while it belongs
+  // to the exchange.
   function automatic row_counts;
     input present;
     input [`CFX_SSB_ROW_W-1:0] row;
@@ -268,7 +278,6 @@
       if (row_counts(has_ssb, ssb_row, entry_base))
         entry[`CFX_CPL_SEQ_CNT_LAST] = highest_with(esb[`CFX_ESB_HIGH_SEQ_CNT], ssb_row);
       else entry[`CFX_CPL_SEQ_CNT_LAST] = esb[`CFX_ESB_HIGH_SEQ_CNT];
-      esb[`CFX_ESB_UNREAD] = 2'b00;
       // An active transmit sequence is stopped first, and the transmit end
       // writes the entry, taking its last SEQ_CNT from HIGH_SEQ_CNT.
       if (esb[`CFX_ESB_TX_ACTIVE]) begin
@@ -279,6 +288,7 @@
       end
       delete_valid = (esb[`CFX_ESB_STATE] != `CFX_XS_ENDED) && (kind == `CFX_CPL_ABORTED);
       close_sequences(1'b0, 1'b0, 1'b0, 1'b0);
+      esb[`CFX_ESB_UNREAD] = 2'b00;
       esb[`CFX_ESB_STATE] = (kind == `CFX_CPL_ABORTED) ? `CFX_XS_ABORTING : `CFX_XS_TERMINATED;
       esb_we = 1'b1;
     end

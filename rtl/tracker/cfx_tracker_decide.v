@@ -144,6 +144,7 @@ module cfx_tracker_decide #(
   wire [                           1:0] end_push_count;
   wire [                `CFX_SSB_W-1:0] end_push_index0;
   wire [                `CFX_SSB_W-1:0] end_push_index1;
+  wire [                           1:0] end_push_keep;
   wire                                  end_drop_valid;
   wire [               `CFX_DROP_W-1:0] end_drop_reason;
   wire                                  end_accept_valid;
@@ -186,6 +187,7 @@ module cfx_tracker_decide #(
       .push_count     (end_push_count),
       .push_index0    (end_push_index0),
       .push_index1    (end_push_index1),
+      .push_keep      (end_push_keep),
       .drop_valid     (end_drop_valid),
       .drop_reason    (end_drop_reason),
       .accept_valid   (end_accept_valid),
@@ -206,6 +208,7 @@ module cfx_tracker_decide #(
   wire [                           1:0] host_push_count;
   wire [                `CFX_SSB_W-1:0] host_push_index0;
   wire [                `CFX_SSB_W-1:0] host_push_index1;
+  wire [                           1:0] host_push_keep;
 
   cfx_tracker_host host (
       .op_opcode     (op_opcode),
@@ -227,7 +230,8 @@ module cfx_tracker_decide #(
       .dec_count     (host_dec_count),
       .push_count    (host_push_count),
       .push_index0   (host_push_index0),
-      .push_index1   (host_push_index1)
+      .push_index1   (host_push_index1),
+      .push_keep     (host_push_keep)
   );
 
   // ---- Termination -----------------------------------------------------------------------
@@ -240,6 +244,7 @@ module cfx_tracker_decide #(
   wire [                           1:0] term_push_count;
   wire [                `CFX_SSB_W-1:0] term_push_index0;
   wire [                `CFX_SSB_W-1:0] term_push_index1;
+  wire [                           1:0] term_push_keep;
 
   cfx_tracker_terminate terminate (
       .op_esb_index (op_esb_index),
@@ -257,7 +262,8 @@ module cfx_tracker_decide #(
       .dec_count    (term_dec_count),
       .push_count   (term_push_count),
       .push_index0  (term_push_index0),
-      .push_index1  (term_push_index1)
+      .push_index1  (term_push_index1),
+      .push_keep    (term_push_keep)
   );
 
   // ---- Timer checks ----------------------------------------------------------------------
@@ -270,6 +276,7 @@ module cfx_tracker_decide #(
   wire [                           1:0] timer_push_count;
   wire [                `CFX_SSB_W-1:0] timer_push_index0;
   wire [                `CFX_SSB_W-1:0] timer_push_index1;
+  wire [                           1:0] timer_push_keep;
   wire                                  timer_arm_valid;
   wire [         `CFX_WHEEL_SLOT_W-1:0] timer_arm_slot;
 
@@ -293,6 +300,7 @@ module cfx_tracker_decide #(
       .push_count    (timer_push_count),
       .push_index0   (timer_push_index0),
       .push_index1   (timer_push_index1),
+      .push_keep     (timer_push_keep),
       .arm_valid     (timer_arm_valid),
       .arm_slot      (timer_arm_slot)
   );
@@ -300,6 +308,13 @@ module cfx_tracker_decide #(
   assign check_second_valid = op_kind == `CFX_TOP_TIMER && !op_second_pass && timer_second_valid;
 
   // ---- Result of the operation -----------------------------------------------------------
+  // SSBs released by the operation, which the wheel disarms; a kept one stays
+  // out of the free list until its exchange is aborted, closed or terminated.
+  reg [           1:0] released_count;
+  reg [`CFX_SSB_W-1:0] released_index0;
+  reg [`CFX_SSB_W-1:0] released_index1;
+  reg [           1:0] released_keep;
+
   // Counter updates carry the generation of the exchange's login, so the
   // login table drops those of a login that is gone.
   assign login_gen = (op_kind == `CFX_TOP_RX_END) ? held_esb[`CFX_ESB_GEN] : esb_row[`CFX_ESB_GEN];
@@ -323,9 +338,10 @@ module cfx_tracker_decide #(
     inc_valid       = 1'b0;
     dec_count       = 2'd0;
     login_slot      = esb_row[`CFX_ESB_SLOT];
-    push_count      = 2'd0;
-    push_index0     = ssb_index;
-    push_index1     = ssb_index;
+    released_count  = 2'd0;
+    released_index0 = ssb_index;
+    released_index1 = ssb_index;
+    released_keep   = 2'd0;
     drop_valid      = 1'b0;
     drop_reason     = `CFX_DROP_NONE;
     accept_valid    = 1'b0;
@@ -357,9 +373,10 @@ module cfx_tracker_decide #(
         inc_valid       = end_inc_valid;
         dec_count       = end_dec_count;
         login_slot      = end_login_slot;
-        push_count      = end_push_count;
-        push_index0     = end_push_index0;
-        push_index1     = end_push_index1;
+        released_count  = end_push_count;
+        released_index0 = end_push_index0;
+        released_index1 = end_push_index1;
+        released_keep   = end_push_keep;
         drop_valid      = end_drop_valid;
         drop_reason     = end_drop_reason;
         accept_valid    = end_accept_valid;
@@ -367,39 +384,42 @@ module cfx_tracker_decide #(
       end
 
       `CFX_TOP_HOST: begin
-        esb_we        = host_esb_we;
-        esb_write_row = host_esb_write_row;
-        rec_valid     = host_rec_valid;
-        rec_data      = host_rec_data;
-        delete_valid  = host_delete_valid;
-        free_valid    = host_free_valid;
-        dec_count     = host_dec_count;
-        push_count    = host_push_count;
-        push_index0   = host_push_index0;
-        push_index1   = host_push_index1;
+        esb_we          = host_esb_we;
+        esb_write_row   = host_esb_write_row;
+        rec_valid       = host_rec_valid;
+        rec_data        = host_rec_data;
+        delete_valid    = host_delete_valid;
+        free_valid      = host_free_valid;
+        dec_count       = host_dec_count;
+        released_count  = host_push_count;
+        released_index0 = host_push_index0;
+        released_index1 = host_push_index1;
+        released_keep   = host_push_keep;
       end
 
       `CFX_TOP_TERMINATE: begin
-        esb_we        = term_esb_we;
-        esb_write_row = term_esb_write_row;
-        rec_valid     = term_rec_valid;
-        rec_data      = term_rec_data;
-        delete_valid  = term_delete_valid;
-        dec_count     = term_dec_count;
-        push_count    = term_push_count;
-        push_index0   = term_push_index0;
-        push_index1   = term_push_index1;
+        esb_we          = term_esb_we;
+        esb_write_row   = term_esb_write_row;
+        rec_valid       = term_rec_valid;
+        rec_data        = term_rec_data;
+        delete_valid    = term_delete_valid;
+        dec_count       = term_dec_count;
+        released_count  = term_push_count;
+        released_index0 = term_push_index0;
+        released_index1 = term_push_index1;
+        released_keep   = term_push_keep;
       end
 
       `CFX_TOP_TIMER: begin
-        esb_we        = timer_esb_we;
-        esb_write_row = timer_esb_write_row;
-        rec_valid     = timer_rec_valid;
-        rec_data      = timer_rec_data;
-        dec_count     = timer_dec_count;
-        push_count    = timer_push_count;
-        push_index0   = timer_push_index0;
-        push_index1   = timer_push_index1;
+        esb_we          = timer_esb_we;
+        esb_write_row   = timer_esb_write_row;
+        rec_valid       = timer_rec_valid;
+        rec_data        = timer_rec_data;
+        dec_count       = timer_dec_count;
+        released_count  = timer_push_count;
+        released_index0 = timer_push_index0;
+        released_index1 = timer_push_index1;
+        released_keep   = timer_push_keep;
       end
 
       default: begin
@@ -408,11 +428,16 @@ module cfx_tracker_decide #(
 
     // login map: an exchange that commits, an index that is freed
     map_valid = (commit_valid && commit_keep) || free_valid;
-    map_set   = !free_valid;
+    map_set = !free_valid;
+
+    // free-list returns, without the kept releases
+    push_count = released_count - {1'b0, released_keep[0]} - {1'b0, released_keep[1]};
+    push_index0 = released_keep[0] ? released_index1 : released_index0;
+    push_index1 = released_index1;
   end
 
   // ---- Wheel requests --------------------------------------------------------------------
-  // Every returned SSB that was open in the row before the operation is
+  // Every released SSB that was open in the row before the operation is
   // disarmed at its slot; an SSB reserved by a header pass was never armed.
   // A sequence parked on the SSB of the one it ends disarms that one's slot
   // without a return.
@@ -433,14 +458,14 @@ module cfx_tracker_decide #(
     before0     = row_before[`CFX_ESB_SLOT0];
     before1     = row_before[`CFX_ESB_SLOT1];
     for (item = 0; item < 2; item = item + 1) begin
-      returned = (item == 0) ? push_index0 : push_index1;
+      returned = (item == 0) ? released_index0 : released_index1;
       request = {`CFX_WREQ_W{1'b0}};
       request[`CFX_WREQ_SSB] = returned;
       if (before0[`CFX_SQ_OPEN] && before0[`CFX_SQ_SSB] == returned) begin
-        wheel_valid[item] = push_count > item[1:0] || (item == 0 && disarm_only);
+        wheel_valid[item] = released_count > item[1:0] || (item == 0 && disarm_only);
         request[`CFX_WREQ_SLOT] = before0[`CFX_SQ_WHEEL];
       end else if (before1[`CFX_SQ_OPEN] && before1[`CFX_SQ_SSB] == returned) begin
-        wheel_valid[item] = push_count > item[1:0] || (item == 0 && disarm_only);
+        wheel_valid[item] = released_count > item[1:0] || (item == 0 && disarm_only);
         request[`CFX_WREQ_SLOT] = before1[`CFX_SQ_WHEEL];
       end
       wheel_data[item*`CFX_WREQ_W+:`CFX_WREQ_W] = request;

@@ -44,6 +44,7 @@ module cfx_tracker_end (
     output reg  [                           1:0] push_count,
     output reg  [                `CFX_SSB_W-1:0] push_index0,
     output reg  [                `CFX_SSB_W-1:0] push_index1,
+    output reg  [                           1:0] push_keep,
     output reg                                   drop_valid,
     output reg  [               `CFX_DROP_W-1:0] drop_reason,
     output reg                                   accept_valid,
@@ -148,6 +149,7 @@ module cfx_tracker_end (
     delete_valid      = 1'b0;
     inc_valid         = 1'b0;
     push_count        = 2'd0;
+    push_keep         = 2'd0;
     drop_valid        = 1'b0;
     drop_reason       = `CFX_DROP_NONE;
     accept_valid      = 1'b0;

@@ -29,7 +29,8 @@ module cfx_tracker_host (
     output reg  [                           1:0] dec_count,
     output reg  [                           1:0] push_count,
     output reg  [                `CFX_SSB_W-1:0] push_index0,
-    output reg  [                `CFX_SSB_W-1:0] push_index1
+    output reg  [                `CFX_SSB_W-1:0] push_index1,
+    output reg  [                           1:0] push_keep
 );
 
   // ---- Helpers -------------------------------------------------------------------
@@ -58,6 +59,7 @@ module cfx_tracker_host (
     rec_data     = {(`CFX_REC_COUNT * `CFX_PLOP_W) {1'b0}};
     delete_valid = 1'b0;
     push_count   = 2'd0;
+    push_keep    = 2'd0;
     push_index0  = ssb_index;
     push_index1  = ssb_index;
     esb          = esb_row;
@@ -128,6 +130,7 @@ module cfx_tracker_host (
             (esb[`CFX_ESB_STATE] == `CFX_XS_OPEN || esb[`CFX_ESB_STATE] == `CFX_XS_ENDED))
           close_with_loss(closing[0], `CFX_END_DISCARD);
         close_sequences(1'b0, 1'b0, 1'b0, 1'b0);
+        esb[`CFX_ESB_UNREAD] = 2'b00;
         esb[`CFX_ESB_VALID] = 1'b0;
         free_valid = 1'b1;
         esb_we = 1'b1;

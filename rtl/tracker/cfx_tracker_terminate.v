@@ -25,7 +25,8 @@ module cfx_tracker_terminate (
     output reg  [                           1:0] dec_count,
     output reg  [                           1:0] push_count,
     output reg  [                `CFX_SSB_W-1:0] push_index0,
-    output reg  [                `CFX_SSB_W-1:0] push_index1
+    output reg  [                `CFX_SSB_W-1:0] push_index1,
+    output reg  [                           1:0] push_keep
 );
 
   // ---- Helpers -------------------------------------------------------------------
@@ -51,6 +52,7 @@ module cfx_tracker_terminate (
     rec_data     = {(`CFX_REC_COUNT * `CFX_PLOP_W) {1'b0}};
     delete_valid = 1'b0;
     push_count   = 2'd0;
+    push_keep    = 2'd0;
     push_index0  = ssb_index;
     push_index1  = ssb_index;
     esb          = esb_row;

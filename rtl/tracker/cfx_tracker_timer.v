@@ -30,6 +30,7 @@ module cfx_tracker_timer (
     output reg  [                           1:0] push_count,
     output reg  [                `CFX_SSB_W-1:0] push_index0,
     output reg  [                `CFX_SSB_W-1:0] push_index1,
+    output reg  [                           1:0] push_keep,
     output reg                                   arm_valid,
     output reg  [         `CFX_WHEEL_SLOT_W-1:0] arm_slot
 );
@@ -63,6 +64,7 @@ module cfx_tracker_timer (
     rec_valid = {`CFX_REC_COUNT{1'b0}};
     rec_data = {(`CFX_REC_COUNT * `CFX_PLOP_W) {1'b0}};
     push_count = 2'd0;
+    push_keep = 2'd0;
     push_index0 = ssb_index;
     push_index1 = ssb_index;
     arm_valid = 1'b0;

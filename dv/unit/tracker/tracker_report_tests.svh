@@ -223,10 +223,14 @@ endtask
 // exchange is discarded without reading its SSB (0 a gap of sequence 2,
 // ABTS; 1 the same, ABORT_EXCHANGE; 2 sequence 3 refused at the limit of
 // two, sequence 2 open at 3; 3 sequence 2 times out). The highest counted
-// is 10.
+// is 10. The SSB of each unread sequence stays out of the free list until
+// the abort.
 task automatic test_highest_unread(int how);
   int esb;
   int ssb_b;
+  int free_open;
+  int free_discarded;
+  int free_aborted;
   bit [15:0] ox_id;
   ox_id = 16'h4400 + 16'(how);
   begin_test($sformatf("ABORTED highest SEQ_CNT, sequence closed unread, case %0d", how));
@@ -243,6 +247,7 @@ task automatic test_highest_unread(int how);
   wait_idle();
   ssb_b = last_arm();
   gather();
+  free_open = int'(dut.free_count);
   case (how)
     0, 1: begin
       void'(send(seq_frame(SID_A, ox_id, esb, 8'd2, 3, 35, 0, 0)));
@@ -262,10 +267,24 @@ task automatic test_highest_unread(int how);
       void'(want_event("timeout of sequence 2", `CFX_CPL_SEQ_DISCARDED, 1));
     end
   endcase
+  wait_idle();
+  free_discarded = int'(dut.free_count);
   if (how == 1) host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'h7600 + esb);
   else void'(send(abts_frame(ox_id, esb)));
   gather();
+  wait_idle();
+  free_aborted = int'(dut.free_count);
   void'(want_event("abort of the discarding exchange", `CFX_CPL_ABORTED, ANY, ANY, ANY, 10));
+  // two sequences open; the discard returns the one it read, except at the limit
+  if (free_discarded != free_open + (how == 2 ? 0 : 1) || free_aborted != free_open + 2)
+    fail($sformatf(
+         "free SSBs %0d with two open, %0d after the discard, %0d after the abort; expected %0d and %0d",
+         free_open,
+         free_discarded,
+         free_aborted,
+         free_open + (how == 2 ? 0 : 1),
+         free_open + 2
+         ));
   report_end(esb);
 endtask
 
