@@ -463,8 +463,8 @@ The wheel slot of an open sequence is kept in its sequence place of the ESB,
 in the bits that hold the next SEQ_CNT of an ended sequence, so that a
 decision that releases both sequences of an exchange knows both slots. The
 decide stage turns every SSB it releases into a disarm when the SSB was open
-in the row before the operation, and the end pass that opens
-a sequence and a check that finds it alive each add one arm. A frame that
+in the row before the operation, and the end pass that opens a sequence and
+a check that finds it alive each add one arm. A frame that
 parks a new sequence on the SSB of the sequence it ends (section 3.11)
 disarms that SSB at the ended sequence's slot without returning it. W sends
 them in that order, at most three per operation. The loss and result
