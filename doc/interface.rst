@@ -781,6 +781,13 @@ of the sequence that ended and is kept in its exchange's ESB until its next
 frame, which is called a parked sequence. Neither the park nor the move to the
 SSB changes the login's count of open sequences.
 
+An SSB returns to the free list when its sequence ends, except under Discard
+Exchange. There every open sequence that the discard ends, other than a held
+one and the one whose loss caused the discard, keeps its SSB until the
+exchange is aborted, closed or terminated, because the abort reads that SSB
+for the highest SEQ_CNT of ``ABORTED`` (section 9.4). Such an SSB is not free
+for the limit check above.
+
 8.2 Start of a sequence
 -----------------------
 
@@ -825,7 +832,10 @@ the limits allow, and otherwise it is refused again without a second
 SEQ_CNT is compared in 16-bit modular arithmetic, so ``a`` is ahead of ``b``
 when ``(a - b) mod 65536`` is between 1 and 32767, and behind when it is
 neither equal nor ahead, so a value 32,768 away is behind. In normal mode the
-first frame of every sequence has SEQ_CNT 0. In continuously increasing mode the
+first frame of every sequence has SEQ_CNT 0, and a flagged frame that opens a
+sequence at a higher SEQ_CNT reports SEQ_CNTs 0 to one below its own as a gap
+(``GAP``), not as first frames missing, and the sequence's first SEQ_CNT is 0.
+In continuously increasing mode the
 first frame of a sequence has one more than the last SEQ_CNT of the exchange,
 wrapping from FFFFh to 0000h, and the first sequence of an exchange starts at 0.
 

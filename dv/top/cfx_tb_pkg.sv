@@ -247,5 +247,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_txstop.svh"
   `include "cfx_tb_tests_txrate.svh"
   `include "cfx_tb_tests_order.svh"
+  `include "cfx_tb_tests_discard.svh"
 
 endpackage

@@ -274,6 +274,7 @@ module cfx_tb_top #(
     if (!extra) TxStopTests::run(env, test_name, extra);
     if (!extra) TxRateTests::run(env, test_name, extra);
     if (!extra) OrderTests::run(env, test_name, extra);
+    if (!extra) DiscardTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end
