@@ -189,7 +189,8 @@ elab:
 	exit $$status
 
 # ---- model ------------------------------------------------------------------
-# Murphi models, each checked by rumur within MODEL_TIMEOUT seconds
+# Murphi models, each checked by rumur within MODEL_TIMEOUT seconds and
+# MODEL_MEMORY_KB of virtual memory
 MURPHI_MODELS := $(sort $(wildcard model/*.m))
 -include model/Makefile.inc
 
@@ -207,7 +208,7 @@ model:
 	  esac; \
 	  if $(RUMUR) $$flags --output $$out.c $$source \
 	    && $(MURPHI_CC) -std=c11 -O2 -mcx16 -o $$out $$out.c -lpthread \
-	    && timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1; then \
+	    && (ulimit -v $(MODEL_MEMORY_KB) && timeout $(MODEL_TIMEOUT) $$out) > $$out.log 2>&1; then \
 	    echo "PASS model $$name"; \
 	  else \
 	    echo "FAIL model $$name, see $$out.log"; status=1; \

@@ -18,8 +18,10 @@ brought back by setting one switch to false.
 1.1 Sequence Rules Model
 ------------------------
 
-The initiator sends three sequences of one or two frames on one exchange,
-in order, with a fresh SEQ_ID each. The first sequence carries the
+The initiator sends three sequences on one exchange, in order, with a fresh
+SEQ_ID each. The first sequence has one to three frames and the others one
+or two, so that the first sequence can have a middle frame, which writes
+only its SSB. The first sequence carries the
 first-sequence flag and the third the last-sequence flag. SEQ_CNT is counted
 modulo 16, and in continuously increasing mode the exchange starts at 13, so
 the count wraps inside every run. The policy (Process, Discard Sequence,
@@ -42,6 +44,30 @@ switch ``RULE_CI_START_ENDS`` set, which is the default, a frame that starts a
 sequence in continuously increasing mode ends the open one, with or without
 the start flag, and in normal mode a flagged frame of an open SEQ_ID is a
 copy.
+
+The ESB keeps the value that the ``ABORTED`` entry reports as the highest
+SEQ_CNT, and every open sequence keeps its anchor. Frames that write the ESB
+move the value by the anchor rule of the sequence tracker (Coalinga-FC2
+Microarchitecture, section 3.4), and a middle frame moves only its anchor. A
+sequence that Discard Exchange closes without reading its SSB leaves an
+unread record with its next SEQ_CNT and anchor, and an abort folds the ESB
+value, the open sequences and the unread records together. The ESB also
+holds the sequence initiative, which the end frame of the first sequence
+carries. After a timeout in continuously increasing mode the gap up to the
+next start of a sequence is covered by the timeout's ``LOSS`` entry and is
+not reported again.
+
+The host sees ``LOSS`` and ``LIMIT`` entries and one result per sequence
+(``SEQ_DELIVERED``, with or without the ``LOSS`` flag, or
+``SEQ_DISCARDED``). Under Process the model writes the first ``LOSS`` entry
+of a sequence and leaves out the entries of its later losses. In continuously
+increasing mode an unflagged frame refused at a limit writes
+``FIRST_MISSING`` and then ``LIMIT``, or under Discard Exchange only
+``FIRST_MISSING``. A discarding sequence writes one further ``LOSS`` entry
+when it times out or a start ends it. The switches ``FIX_HOLD_NEW_SEQUENCE``
+and ``FIX_INITIATIVE_ACCEPTED`` select the rules of cases S14 and S15, and
+the assumption ``UNREAD_ROWS_KEPT`` keeps other exchanges from taking an SSB
+that Discard Exchange closed unread (case S16).
 
 The model's actions are listed below.
 
@@ -67,7 +93,10 @@ The model's actions are listed below.
        used up by other exchanges
    * - Host aborts, login removed, host closes
      - Host abort and login removal end the exchange at once; close frees
-       it after the host has seen it end
+       it after the host has seen it end. An abort, like an ABTS, forms
+       the highest SEQ_CNT of its ``ABORTED`` entry
+   * - Another exchange takes an unread SSB
+     - Only with ``UNREAD_ROWS_KEPT`` clear; the abort then skips that row
 
 1.2 Context Pipeline Model
 --------------------------
@@ -88,9 +117,10 @@ frame, looked up by key), continues a sequence, ends a sequence or ends the
 exchange (looked up by RX_ID). The end pass brings the CRC result.
 
 Other sources enter in any free cycle: a timer check of an open SSB, host
-post buffer and close, ABTS, reclaim of an exchange after a login removal,
+post buffer, close and abort, reclaim of an exchange after a login removal,
 and the login removal itself (a change of the liveness flops, not a pipeline
-operation). A timer check is two pipeline operations, as in the RTL. The
+operation). The login generation changes at most once in a frame's window,
+because the design's generation does not come round again that fast. A timer check is two pipeline operations, as in the RTL. The
 first reads the SSB at S and, at D, records its owner. The second is issued
 later from that record, reads the owner's ESB and the SSB, and decides. One
 check at a time is between its passes. The model stops
@@ -104,6 +134,17 @@ With it clear the model checks a pipeline that never parks. The parked state
 is a flag, the data token and the activity bit in the ESB row. The next frame
 of a parked sequence reads no SSB and writes the SSB row and the ESB row. Timer checks, closes and reclaims of a
 parked sequence take its state from the ESB.
+An ABTS is a frame with a header pass and an end pass.
+It names the exchange at its RX_ID when that exchange is open or ended under
+the live login, and otherwise names none. The held register keeps the
+ABTS's own login generation, and holds its row only when it names the
+exchange, so that no other row is forwarded (switch ``FIX_ABTS_OWN_LOGIN``).
+The end pass marks the exchange aborting, or writes an ABTS that names no
+exchange to the unsolicited ring. The end pass of a frame dropped for its
+exchange takes the first reason of the drop precedence from the held row and
+the held login (``NO_LOGIN``, ``RX_ID``, ``ABORTING``, ``DISCARD``). The model
+records what happened in the window (login removed, exchange closed, aborted
+or terminated) as the reference for that reason.
 Each header pass counts the ESB and SSB reads it makes, and its end pass adds
 its writes (and the login read of an opening frame). A header pass of an
 exchange waits at issue while the end pass of the frame before it, which
@@ -141,7 +182,8 @@ enabled rule that is not a finished run.
        termination
    * - Sequence rules
      - In continuously increasing mode every sequence lost whole before a
-       sequence the engine saw is reported
+       sequence the engine saw is reported, or covered by the ``LOSS`` entry
+       of a timeout before it
    * - Sequence rules
      - No sequence is delivered twice or opened twice, no frame is written
        twice, into another sequence or after its sequence ended
@@ -151,6 +193,21 @@ enabled rule that is not a finished run.
    * - Sequence rules
      - In continuously increasing mode an exchange has one open sequence at
        most and no held delivery (with ``RULE_CI_START_ENDS`` set)
+   * - Sequence rules
+     - The highest SEQ_CNT of ``ABORTED``, formed from the ESB value, the
+       open sequences at their anchors and the unread records, equals the
+       highest SEQ_CNT counted as received
+   * - Sequence rules
+     - Every opened sequence gets exactly one result unless its exchange is
+       aborted or terminated, and no ``LOSS`` or ``LIMIT`` entry follows the
+       result
+   * - Sequence rules
+     - A second ``LOSS`` entry of a sequence is written only for a
+       discarding sequence under Discard Sequence, a ``LIMIT`` entry at most
+       once, and a gap covered by a timeout is never reported
+   * - Sequence rules
+     - The sequence initiative passes exactly when the end frame that
+       carries it is accepted
    * - Sequence rules
      - The exchange can always reach the closed state (liveness)
    * - Context pipeline
@@ -166,6 +223,11 @@ enabled rule that is not a finished run.
        an open SSB owned by its exchange, and no SSB belongs to two exchanges
    * - Context pipeline
      - A queued host command acts only on the exchange it was written for
+   * - Context pipeline
+     - A frame dropped at its end pass for its exchange is counted for the
+       first reason of the drop precedence, and an ABTS that names no
+       exchange reaches the unsolicited ring only when its login is live at
+       its end pass
    * - Context pipeline
      - No frame commits after its exchange's abort was reported, and no
        exchange is opened by a frame of a removed login
@@ -192,9 +254,15 @@ The parts of the design that neither model covers are listed below.
    * - Relative offset, placement, fill bytes and cut-through
      - Payload is not modelled. The offset rules need their own directed
        tests.
-   * - More than three sequences, frames longer than two per sequence, more
-       than two faults per run
-     - Size cut to keep each run under five minutes
+   * - More than three sequences, more than three frames in the first
+       sequence or two in the others, more than two faults per run
+     - Size cut to keep each run under five minutes. A second sequence of
+       three frames took the run past seven minutes.
+   * - Later ``LOSS`` entries of a sequence under Process, and the SEQ_CNT
+       ranges of every entry
+     - The model counts entries per sequence. The split of section 8.3 of
+       the Interface Specification and the ranges are covered by the
+       reference model and the directed top-level tests.
    * - Frame classification and the D_ID filter
      - Not part of the sequence rules
    * - Transmit sequences and sequence initiative
@@ -207,7 +275,9 @@ The parts of the design that neither model covers are listed below.
        and the wheel slot of the latest arm, which makes a late check act
        or do nothing, is left to the unit tests
    * - Two open sequences per exchange in the pipeline model
-     - The model's ESB points to one SSB. The case where a timeout makes the
+     - The model's ESB points to one SSB. With the ABTS frame it already
+       needs most of its five minutes at two threads, and a second pointer
+       was not added. The case where a timeout makes the
        older open sequence the youngest one, behind which the RTL holds
        header passes and host commands of the exchange, is covered by a unit
        test of the sequence tracker
@@ -235,13 +305,18 @@ The parts of the design that neither model covers are listed below.
        returns the index to the free list. These writes are not counted as
        accesses.
    * - SEQ_CNT state of a parked sequence
-     - The sequence rules model has at most two frames per sequence, so a
-       frame that opens a sequence without the start flag is its last and
-       nothing is parked after it. The split ranges and ``FIRST_BACK`` are
+     - Only the first sequence of the sequence rules model has three frames,
+       and a parked sequence is never the first, so a frame that opens a
+       sequence while another is open is its sequence's last and nothing is
+       parked after it. That model keeps no parked record either. The split ranges and ``FIRST_BACK`` are
        never reached there, and the pipeline model has no SEQ_CNT. The worked
        cases of the parked opening (Coalinga-FC2 Microarchitecture, section
        3.11.5) are covered by the reference model's self-test and the directed
        top-level tests named ``top_park_*``.
+   * - The SSB reads of an ABTS or an abort in the pipeline model
+     - The pipeline model's ABTS reads no SSB. The highest SEQ_CNT of
+       ``ABORTED`` is checked in the sequence rules model, with the abort's
+       passes taken as one step.
    * - Wheel slots, the per-login counter and the free SSB list of a parked
        sequence
      - The pipeline model has no wheel and no per-login counter, and it
@@ -341,7 +416,22 @@ model, and each has to go into the specification.
        sequence pointer, taking the plan of the frame before from D while its
        header pass is still there, and behind the second pass of a timer
        check of its exchange.
+   * - D19
+     - Every operation that reads an open SSB and ends its sequence (a
+       timeout, a close, a frame that starts the next sequence) folds that
+       sequence's highest SEQ_CNT into the ESB value by the anchor rule. A
+       frame that discards the exchange is counted in the ESB value, and so
+       is a frame refused at a limit.
+   * - D20
+     - In normal mode an unflagged frame refused at a limit is reported by its
+       ``LIMIT`` entry alone, also under Discard Exchange. The Interface
+       Specification gives this in section 12.2, while section 9.2 says that
+       no ``LIMIT`` is written when a sequence opened with its first frames
+       missing is refused under Discard Exchange. The two sections disagree
+       for normal mode and need one rule.
 
+Decision D19 is the model's reading of the anchor rule, which the
+microarchitecture states for frames only.
 Decisions D15 to D17 describe the parked opening of the sequence tracker
 (Coalinga-FC2 Microarchitecture, section 3.11). Decisions D15 and D16 replace
 decision D2 in normal mode and decision D3 where a sequence is open, and they
@@ -356,7 +446,8 @@ switches of decision D18.
 ------------------
 
 The counterexamples of the sequence rules model are listed below with the
-rule each produced. Cases S1 to S7 changed the engine's rules. Cases S8 to
+rule each produced. Cases S1 to S7, S14 and S15 changed the engine's rules,
+and case S16 is a limit of the design. Cases S8 to
 S11 show limits that no engine rule removes, and they became assumptions of
 the model and requirements on the initiator or the fabric. Case S13 led to a
 rule of the parked opening, which keeps every frame within three context
@@ -456,6 +547,31 @@ named after S12 covers SEQ_CNT wrap (decision D1).
        sequence's SSB read, its own SSB write and the ESB write.
      - Decision D15. The frame ends sequence 0, and the exchange keeps one
        open sequence (switch ``RULE_CI_START_ENDS``).
+   * - S14
+     - Under Discard Exchange sequence 0 completes, sequence 1 opens and
+       loses its second frame, and sequence 2 of one frame arrives. Its
+       sequence opens and ends in one frame, so it never writes OLDER, which
+       still names the slot of sequence 0. It is delivered at once, ahead of
+       the open sequence 1.
+     - A sequence that opens and ends in one frame is the younger one and is
+       held (switch ``FIX_HOLD_NEW_SEQUENCE``).
+   * - S15
+     - Under Process the only frame of sequence 0 is over the negotiated
+       size. It is rejected, ends its sequence and passes the sequence
+       initiative.
+     - Only an accepted end frame passes the initiative (switch
+       ``FIX_INITIATIVE_ACCEPTED``).
+   * - S16
+     - Under Discard Exchange in normal mode with one open sequence allowed,
+       sequence 0 accepts SEQ_CNTs 0 and 1, the second a middle frame that
+       writes only its SSB. Its third frame is lost, and the first frame of
+       sequence 1 is refused at the limit and discards the exchange, which
+       closes sequence 0 unread. Another exchange takes that SSB, and the
+       host's abort reports 0 as the highest SEQ_CNT instead of 1.
+     - None. The microarchitecture accepts the loss (section 3.4), which
+       needs as many sequence openings as there were free SSBs at the
+       discard. The Interface Specification, section 9.4, states no such
+       exception. The model assumes the row is kept (``UNREAD_ROWS_KEPT``).
 
 5.2 Context Pipeline
 --------------------
@@ -528,6 +644,12 @@ passes with the planned stall at L, which the first rule makes unnecessary.
        no sequence at D and opens one, four accesses.
      - The header pass waits behind the check (decision D18, switch
        ``FIX_WAIT_BEHIND_TIMER``).
+   * - P9
+     - An ABTS names an index that holds no exchange, and the login is
+       removed in its window. The held row carries no login, so the end pass
+       finds nothing stale and writes the ABTS to the unsolicited ring.
+     - The held register keeps the ABTS's own login, and the end pass drops
+       it (``NO_LOGIN``, switch ``FIX_ABTS_OWN_LOGIN``).
 
 5.3 Review Findings
 -------------------
@@ -575,15 +697,18 @@ and in normal mode only under the SEQ_ID rule of case S9.
 ====================
 
 ``make model`` runs both models outside CI. Each model is translated with
-rumur, compiled with ``gcc -O2 -mcx16`` and run, and the verifier exits with
-a non-zero status on any error. The options per model are in
+rumur, compiled with ``gcc -O2 -mcx16`` and run with ``MODEL_THREADS``
+threads (4 by default), and the verifier exits with a non-zero status on any
+error. rumur puts no bound on its set of seen states, so the verifier runs
+under a virtual memory limit of ``MODEL_MEMORY_KB`` (3,900,000 KiB), and a
+run that reaches it fails. The options per model are in
 ``model/Makefile.inc``. Running one model by hand:
 
 .. code-block:: sh
 
-   rumur --deadlock-detection stuck -o build/model/sequence_rules.c model/sequence_rules.m
-   gcc -O2 -mcx16 -o build/model/sequence_rules build/model/sequence_rules.c -lpthread
-   build/model/sequence_rules
+   rumur --deadlock-detection stuck --threads 4 -o build/murphi/sequence_rules.c model/sequence_rules.m
+   gcc -O2 -mcx16 -o build/murphi/sequence_rules build/murphi/sequence_rules.c -lpthread
+   (ulimit -v 3900000 && build/murphi/sequence_rules)
 
 The results are given below. The default rows are the switches as set in the
 models, with ``RULE_CI_START_ENDS`` set, and were run by ``make model`` with all

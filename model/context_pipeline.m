@@ -40,6 +40,12 @@ const
   FIX_WAIT_PLAN_AT_D    : true;
   FIX_WAIT_BEHIND_TIMER : true;
 
+-- An ABTS that names no exchange carries its own login in the held
+-- register, and its end pass drops it when that login went stale in its
+-- window. Setting this false takes the login from the held row, which for
+-- such an ABTS names no login, and writes it to the unsolicited ring.
+  FIX_ABTS_OWN_LOGIN    : true;
+
 -- A frame that starts a sequence while another is open ends the open one
 -- (continuously increasing mode). Setting this false sends no such frame.
   RULE_CI_START_ENDS    : true;
@@ -54,7 +60,8 @@ type
 
   EsbState  : enum { E_FREE, E_OPEN, E_ENDED, E_ABORT, E_TERM };
   OpKind    : enum { HEADER, END_PASS, TIMER_FIRST, TIMER, POST, CLOSE, ABORT, RECLAIM };
-  FrameKind : enum { F_OPEN, F_MIDDLE, F_END_SEQ, F_END_EXCH, F_NEW_SEQ };
+  FrameKind : enum { F_OPEN, F_MIDDLE, F_END_SEQ, F_END_EXCH, F_NEW_SEQ, F_ABTS };
+  Drop      : enum { D_CRC, D_NO_LOGIN, D_RX_ID, D_ABORTING, D_DISCARD };
 
   EsbRow : record
     state    : EsbState;
@@ -144,6 +151,12 @@ var
   held_tag      : TagRow;
   held_key      : Key;
   held_gen      : Gen;
+  held_no_exchange : boolean;
+
+  -- what happened to the held frame's exchange and login in its window
+  window_stale  : boolean;
+  window_closed : boolean;
+  window_ended  : boolean;
 
   -- free lists (flops)
   esb_free : array [Index] of boolean;
@@ -317,6 +330,11 @@ begin
   if op.kind = TIMER | op.kind = TIMER_FIRST then
     return true;
   end;
+  if op.kind = HEADER then
+    if op.frame = F_ABTS then
+      return false;
+    end;
+  end;
   return (op.kind = HEADER | op.kind = CLOSE | op.kind = RECLAIM)
          & op.has_esb & op.esb.state != E_FREE & op.esb.seq & !op.esb.parked;
 end;
@@ -446,13 +464,62 @@ begin
   if held_has_ssb & held_ssb_index = j then
     return true;
   end;
-  if held_opens | held_index != i then
+  if held_opens | held_index != i | held_frame = F_ABTS then
     return false;
   end;
   if !held_esb.seq then
     return false;
   end;
   return held_esb.ssb = j;
+end;
+
+-- ---- Drop precedence at the end pass ---------------------------------------
+-- The end pass drops a frame for the first reason found in the held row and
+-- its login. The reference reason comes from what happened in the window.
+function HeldDrop(good : boolean) : Drop;
+begin
+  if !good then
+    return D_CRC;
+  end;
+  if held_gen != login_gen then
+    return D_NO_LOGIN;
+  end;
+  if held_esb.state = E_FREE then
+    return D_RX_ID;
+  end;
+  if held_esb.state = E_ABORT | held_esb.state = E_TERM then
+    return D_ABORTING;
+  end;
+  return D_DISCARD;
+end;
+
+function WindowDrop(good : boolean) : Drop;
+begin
+  if !good then
+    return D_CRC;
+  end;
+  if window_stale then
+    return D_NO_LOGIN;
+  end;
+  if window_closed then
+    return D_RX_ID;
+  end;
+  if window_ended then
+    return D_ABORTING;
+  end;
+  return D_DISCARD;
+end;
+
+-- A close, abort or termination of the held frame's exchange.
+procedure WindowEvent(i : Index; closed : boolean);
+begin
+  if held_valid & !held_dropped & !held_opens & held_index = i then
+    if closed then
+      window_closed := true;
+    else
+      window_ended := true;
+    end;
+  end;
 end;
 
 -- ---- Stage D ---------------------------------------------------------------
@@ -502,6 +569,10 @@ begin
     undefine held_ssb;
     held_parked := false;
     held_reads  := op.reads;
+    held_no_exchange := false;
+    window_stale  := false;
+    window_closed := false;
+    window_ended  := false;
     undefine held_way;
     undefine held_tag;
     if op.frame = F_OPEN then
@@ -536,6 +607,19 @@ begin
           held_ssb       := ref_ssb[j];
         end;
       end;
+    elsif op.frame = F_ABTS then
+      -- an ABTS keeps its own login; the row is held only when it is the
+      -- exchange's, so that no other row is forwarded
+      held_index := op.index;
+      held_key   := op.key;
+      held_gen   := login_gen;
+      if (op.esb.state = E_OPEN | op.esb.state = E_ENDED)
+         & op.esb.key = op.key & op.esb.gen = login_gen then
+        held_dropped := false;
+        held_esb     := op.esb;
+      else
+        held_no_exchange := true;
+      end;
     else
       if op.esb.state = E_OPEN & op.esb.key = op.key & op.esb.gen = login_gen then
         held_dropped := false;
@@ -568,6 +652,16 @@ begin
   -- ---- end pass: commits from the held copy
   case END_PASS:
     assert held_valid "end pass without its header pass";
+    if held_no_exchange then
+      if FIX_ABTS_OWN_LOGIN then
+        live := op.crc_good & held_gen = login_gen;
+      else
+        live := op.crc_good;
+      end;
+      if live then
+        assert !window_stale "ABTS of a stale login written to the unsolicited ring";
+      end;
+    end;
     if !held_dropped then
       op.index := held_index;
       op.esb   := held_esb;
@@ -582,6 +676,9 @@ begin
       end;
       if held_opens then
         live := op.crc_good & (held_gen = login_gen | !FIX_END_LOGIN_CHECK);
+      elsif held_frame = F_ABTS then
+        live := op.crc_good & held_gen = login_gen
+                & (held_esb.state = E_OPEN | held_esb.state = E_ENDED);
       elsif !op.crc_good | held_esb.state != E_OPEN | held_esb.gen != login_gen then
         live := false;
       elsif held_has_ssb & !held_ssb_new & !held_ssb.open then
@@ -591,6 +688,13 @@ begin
         live := false;
       else
         live := true;
+      end;
+
+      if !held_opens & !live then
+        if HeldDrop(op.crc_good) != D_DISCARD | WindowDrop(op.crc_good) != D_DISCARD then
+          assert HeldDrop(op.crc_good) = WindowDrop(op.crc_good)
+                 "end pass drop reason breaks the drop precedence";
+        end;
       end;
 
       if held_opens then
@@ -628,6 +732,11 @@ begin
         else
           esb_free[held_index] := true;
           ssb_free[held_ssb_index] := true;
+        end;
+      elsif held_frame = F_ABTS then
+        if live then
+          ref_esb[held_index].state := E_ABORT;
+          op.write_esb := true;
         end;
       else
         if live then
@@ -733,6 +842,10 @@ begin
     undefine held_tag;
     undefine held_key;
     undefine held_gen;
+    held_no_exchange := false;
+    window_stale  := false;
+    window_closed := false;
+    window_ended  := false;
 
   -- ---- timer check, first pass: the owner of an open SSB
   case TIMER_FIRST:
@@ -789,6 +902,7 @@ begin
         | ref_esb[op.index].state = E_TERM)
        & ref_esb[op.index].key = op.key then
       assert ref_instance[op.index] = op.instance "command acts on a reused index";
+      WindowEvent(op.index, true);
       if ref_esb[op.index].seq then
         op.ssb_index := ref_esb[op.index].ssb;
         ClearSsb(ref_ssb[op.ssb_index]);
@@ -807,6 +921,7 @@ begin
   case ABORT:
     if (ref_esb[op.index].state = E_OPEN | ref_esb[op.index].state = E_ENDED)
        & ref_esb[op.index].key = op.key then
+      WindowEvent(op.index, false);
       ref_esb[op.index].state := E_ABORT;
       op.write_esb := true;
     end;
@@ -816,6 +931,7 @@ begin
     if (ref_esb[op.index].state = E_OPEN | ref_esb[op.index].state = E_ENDED
         | ref_esb[op.index].state = E_ABORT)
        & ref_esb[op.index].gen != login_gen then
+      WindowEvent(op.index, false);
       if ref_esb[op.index].seq then
         op.ssb_index := ref_esb[op.index].ssb;
         ClearSsb(ref_ssb[op.ssb_index]);
@@ -1001,7 +1117,7 @@ end;
 -- ESB row it read.
 function HeaderMoves(op : Op; i : Index) : boolean;
 begin
-  if !op.valid | op.kind != HEADER | op.frame = F_OPEN then
+  if !op.valid | op.kind != HEADER | op.frame = F_OPEN | op.frame = F_ABTS then
     return false;
   end;
   if op.index != i then
@@ -1138,6 +1254,10 @@ startstate "reset"
   undefine held_tag;
   undefine held_key;
   undefine held_gen;
+  held_no_exchange := false;
+  window_stale  := false;
+  window_closed := false;
+  window_ended  := false;
   in_window := false;
   check_busy := false;
   check_pending := false;
@@ -1176,7 +1296,7 @@ end;
 ruleset i : Index; f : FrameKind do
   rule "header pass, frame of an open exchange"
     CanIssue() & !in_window & f != F_OPEN & ref_esb[i].state != E_FREE
-    & (RULE_CI_START_ENDS | f != F_NEW_SEQ)
+    & (RULE_CI_START_ENDS | f != F_NEW_SEQ) & f != F_ABTS
     & !EndPassMoves(i) & !TimerAhead(i)
   ==>
     var op : Op;
@@ -1186,6 +1306,27 @@ ruleset i : Index; f : FrameKind do
       op.index := i;
       op.key   := ref_esb[i].key;
       in_window    := true;
+      Issue(op);
+    end;
+end;
+
+-- An ABTS names the exchange at its RX_ID, or names none when that index
+-- holds no exchange that an ABTS can abort.
+ruleset i : Index do
+  rule "header pass, ABTS"
+    CanIssue() & !in_window & !EndPassMoves(i) & !TimerAhead(i)
+  ==>
+    var op : Op;
+    begin
+      op := NewOp(HEADER);
+      op.frame := F_ABTS;
+      op.index := i;
+      if ref_esb[i].state = E_OPEN | ref_esb[i].state = E_ENDED then
+        op.key := ref_esb[i].key;
+      else
+        op.key := 0;
+      end;
+      in_window := true;
       Issue(op);
     end;
 end;
@@ -1260,7 +1401,7 @@ ruleset i : Index do
       Issue(op);
     end;
 
-  rule "ABTS"
+  rule "host abort"
     CanIssue() & (ref_esb[i].state = E_OPEN | ref_esb[i].state = E_ENDED)
   ==>
     var op : Op;
@@ -1290,13 +1431,18 @@ ruleset i : Index do
   end;
 end;
 
+-- The login generation does not come round again within a frame's window.
 rule "login removed"
-  forall i : Index do
+  !(held_valid & window_stale)
+  & forall i : Index do
     ref_esb[i].state = E_FREE | ref_esb[i].state = E_TERM
     | ref_esb[i].gen = login_gen
   end
   & exists i : Index do ref_esb[i].state != E_FREE & ref_esb[i].state != E_TERM end
 ==>
+  if held_valid & (!held_dropped | held_no_exchange) then
+    window_stale := true;
+  end;
   login_gen := 1 - login_gen;
   for i : Index do
     if ref_esb[i].state != E_FREE & ref_esb[i].state != E_TERM then

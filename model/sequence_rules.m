@@ -5,7 +5,7 @@
 -- ---- Sizes -----------------------------------------------------------------
 const
   SEQUENCES   : 3;
-  MAX_LENGTH  : 2;
+  MAX_LENGTH  : 3;
   COUNT_MOD   : 16;
   AHEAD_LIMIT : 7;
   CHANNEL     : 2;
@@ -27,6 +27,13 @@ const
   FIX_OVERSIZE_OPEN    : true;
   FIX_REFUSED_RECORD   : true;
   FIX_DE_NORMAL_MODE   : true;
+  FIX_HOLD_NEW_SEQUENCE : true;
+  FIX_INITIATIVE_ACCEPTED : true;
+
+-- The ABTS reads the SSB rows that Discard Exchange closed unread, and skips
+-- a row that another exchange took from the free list in between. Setting
+-- this false lets other exchanges take those rows.
+  UNREAD_ROWS_KEPT     : true;
 
 -- A frame that starts a sequence in continuously increasing mode while
 -- another is open ends the open one with the loss before it, flagged or not,
@@ -50,8 +57,8 @@ type
   Policy    : enum { PROCESS, DISCARD_SEQUENCE, DISCARD_EXCHANGE };
   CountMode : enum { NORMAL, CONTINUOUS };
   FrameKind : enum { DATA, ABTS };
-  EndCause  : enum { END_COMPLETE, END_TIMEOUT, END_DISCARD };
-  Delivery  : enum { NOT_DELIVERED, DELIVERED, DELIVERED_FLAGGED };
+  EndCause  : enum { END_COMPLETE, END_TIMEOUT, END_DISCARD, END_STARTED };
+  Delivery  : enum { NOT_DELIVERED, DELIVERED, DELIVERED_FLAGGED, DISCARDED };
 
   Frame : record
     kind     : FrameKind;
@@ -64,12 +71,18 @@ type
   Ssb : record
     valid      : boolean;
     ended      : boolean;
-    cause      : EndCause;
     seq_id     : SeqId;
     expected   : Count;
     loss       : boolean;
     discarding : boolean;
     truth      : SeqIndex;
+    anchor     : Count;
+  end;
+
+  Unread : record
+    valid    : boolean;
+    expected : Count;
+    anchor   : Count;
   end;
 
 var
@@ -108,15 +121,24 @@ var
   refused_valid  : boolean;
   refused_seq_id : SeqId;
   resources_short : boolean;
+  x_gap_covered   : boolean;
+  x_high       : Count;
+  unread       : array [Slot] of Unread;
+  initiative   : boolean;
 
   -- host view and ghost state
   written      : array [SeqIndex] of array [FrameIndex] of boolean;
   seen         : array [SeqIndex] of boolean;
+  covered      : array [SeqIndex] of boolean;
   opened       : array [SeqIndex] of boolean;
   ended        : array [SeqIndex] of boolean;
   delivered    : array [SeqIndex] of Delivery;
   loss_reports : array [SeqIndex] of 0..1;
+  limit_reports : array [SeqIndex] of 0..1;
+  timeout_reports : array [SeqIndex] of 0..1;
   x_reports    : 0..1;
+  high_valid   : boolean;
+  high_truth   : Count;
 
 -- ---- Header fields ---------------------------------------------------------
 function StartCount(s : SeqIndex) : Count;
@@ -192,20 +214,128 @@ end;
 -- ---- Host reports ----------------------------------------------------------
 procedure ReportLoss(s : SeqIndex);
 begin
+  assert !covered[s] "loss reported again after a timeout covered it";
   assert loss_reports[s] = 0 "loss reported twice";
   assert delivered[s] != DELIVERED "loss reported for a complete sequence";
+  assert delivered[s] = NOT_DELIVERED "loss entry after the sequence's result";
   loss_reports[s] := 1;
   seen[s] := true;
 end;
 
+procedure ReportLimit(s : SeqIndex);
+begin
+  assert limit_reports[s] = 0 "LIMIT written twice";
+  assert delivered[s] = NOT_DELIVERED "LIMIT entry after the sequence's result";
+  limit_reports[s] := 1;
+  seen[s] := true;
+end;
+
+-- Under Discard Sequence a timeout of a discarding sequence, or a start
+-- that ends it, writes a LOSS entry for its tail, the one entry after the
+-- first loss.
+procedure ReportDiscardingTail(s : SeqIndex);
+begin
+  assert policy = DISCARD_SEQUENCE "second loss entry outside Discard Sequence";
+  assert loss_reports[s] = 1 | limit_reports[s] = 1 "discarding sequence without its first loss";
+  assert timeout_reports[s] = 0 "timeout reported twice";
+  assert delivered[s] = NOT_DELIVERED "timeout entry after the sequence's result";
+  timeout_reports[s] := 1;
+end;
+
+procedure Discarded(s : SeqIndex);
+begin
+  assert delivered[s] = NOT_DELIVERED "sequence ended twice";
+  delivered[s] := DISCARDED;
+end;
+
+-- ---- Highest SEQ_CNT -------------------------------------------------------
+-- The ghost keeps the highest SEQ_CNT counted as received. The engine keeps
+-- it in the ESB, and a middle frame, which writes only its SSB, leaves the
+-- ESB value behind. Its sequence then keeps the ESB value at its anchor.
+procedure Counted(c : Count);
+begin
+  if !high_valid then
+    high_truth := c;
+  elsif IsAhead(c, high_truth) then
+    high_truth := c;
+  end;
+  high_valid := true;
+end;
+
+function Fold(v : Count; high : Count; anchor : Count) : Count;
+begin
+  if anchor = v | IsAhead(high, v) then
+    return high;
+  end;
+  return v;
+end;
+
+function Below(c : Count) : Count;
+begin
+  return (c + COUNT_MOD - 1) % COUNT_MOD;
+end;
+
+-- Frame of slot x (2 for none) that writes the ESB.
+procedure EsbWrite(x : 0..2; c : Count; opening : boolean);
+begin
+  Counted(c);
+  if x != 2 & !opening then
+    if ssb[x].anchor = x_high | IsAhead(c, x_high) then
+      x_high := c;
+    end;
+  elsif IsAhead(c, x_high) then
+    x_high := c;
+  end;
+  if x != 2 then
+    ssb[x].anchor := c;
+  end;
+end;
+
+procedure SsbWrite(x : Slot; c : Count);
+begin
+  Counted(c);
+  if IsAhead(c, x_high) then
+    ssb[x].anchor := x_high;
+  end;
+end;
+
+-- An operation that reads an open SSB and ends its sequence.
+procedure FoldRead(x : Slot);
+begin
+  x_high := Fold(x_high, Below(ssb[x].expected), ssb[x].anchor);
+end;
+
+function AbortHigh() : Count;
+var v : Count;
+begin
+  v := x_high;
+  for i : Slot do
+    if ssb[i].valid then
+      v := Fold(v, Below(ssb[i].expected), ssb[i].anchor);
+    end;
+  end;
+  for i : Slot do
+    if unread[i].valid then
+      v := Fold(v, Below(unread[i].expected), unread[i].anchor);
+    end;
+  end;
+  return v;
+end;
+
+
 -- A gap in continuously increasing mode also covers every sequence between
--- the one charged and the frame that found it.
+-- the one charged and the frame that found it. After a timeout the gap up
+-- to the next start is covered by the timeout's entry.
 procedure ChargeUnseenBefore(s : SeqIndex);
 begin
   if mode = CONTINUOUS then
     for i : SeqIndex do
-      if i < s & !seen[i] then
-        ReportLoss(i);
+      if i < s & !seen[i] & !covered[i] then
+        if x_gap_covered then
+          covered[i] := true;
+        else
+          ReportLoss(i);
+        end;
       end;
     end;
   end;
@@ -253,6 +383,8 @@ begin
     undefine ssb[i];
     ssb[i].valid := false;
     ssb[i].ended := false;
+    undefine unread[i];
+    unread[i].valid := false;
   end;
   undefine older;
   undefine recent;
@@ -263,16 +395,47 @@ begin
   undefine held_truth;
 end;
 
-procedure DiscardExchange();
+-- The operation read the SSB of slot reader (2 for none). The other open
+-- sequences end unread, and their rows keep SEQ_CNTs that the ESB lacks.
+procedure DiscardExchange(reader : 0..2);
+var kept : array [Slot] of Unread;
 begin
   x_discarding := true;
+  for i : Slot do
+    undefine kept[i];
+    kept[i].valid := false;
+    if ssb[i].valid then
+      Discarded(ssb[i].truth);
+      if i = reader then
+        FoldRead(i);
+      else
+        kept[i].valid    := true;
+        kept[i].expected := ssb[i].expected;
+        kept[i].anchor   := ssb[i].anchor;
+      end;
+    end;
+  end;
+  if held_valid then
+    Discarded(held_truth);
+  end;
   ClearSequences();
+  unread := kept;
 end;
 
 procedure EndExchangeReport();
 begin
   assert x_reports = 0 "exchange end reported twice";
   x_reports := 1;
+end;
+
+procedure Abort();
+begin
+  if high_valid then
+    assert AbortHigh() = high_truth "ABORTED highest SEQ_CNT is not the highest counted";
+  end;
+  x_aborting := true;
+  ClearSequences();
+  EndExchangeReport();
 end;
 
 procedure AdvanceExchange(c : Count);
@@ -284,18 +447,22 @@ end;
 
 -- ---- Sequence level --------------------------------------------------------
 -- The slot keeps SEQ_ID and next SEQ_CNT of the ended sequence until a new
--- sequence takes it, so that its late frames are known.
+-- sequence takes it, so that its late frames are known. OLDER is written
+-- only where a sequence opens beside an open one and continues, as in the
+-- design, so without FIX_HOLD_NEW_SEQUENCE it keeps a stale value.
 procedure FreeSsb(x : Slot; cause : EndCause);
 begin
   ended[ssb[x].truth] := true;
   ssb[x].valid := false;
   ssb[x].ended := true;
-  ssb[x].cause := cause;
   undefine ssb[x].loss;
   undefine ssb[x].discarding;
   undefine ssb[x].truth;
+  undefine ssb[x].anchor;
   recent := x;
-  undefine older;
+  if FIX_HOLD_NEW_SEQUENCE then
+    undefine older;
+  end;
 end;
 
 procedure ReleaseHeld();
@@ -319,45 +486,76 @@ begin
   case DISCARD_SEQUENCE:
     ssb[x].discarding := true;
   case DISCARD_EXCHANGE:
-    DiscardExchange();
+    DiscardExchange(x);
   else
   end;
 end;
 
--- Sequence ends with its tail missing (timeout or a later start).
+-- Sequence ends with its tail missing (timeout, close or a later start).
+-- A discarding sequence reports its tail at a timeout or a start, never at
+-- a close.
 procedure EndWithLoss(x : Slot; cause : EndCause);
+var s : SeqIndex;
 begin
-  LossFound(x);
-  if x_discarding then
-    return;
+  s := ssb[x].truth;
+  FoldRead(x);
+  if ssb[x].discarding then
+    if cause != END_DISCARD then
+      ReportDiscardingTail(s);
+    end;
+  else
+    LossFound(x);
+    if x_discarding then
+      return;
+    end;
   end;
   if policy = PROCESS then
-    Deliver(ssb[x].truth, true);
+    Deliver(s, true);
+  else
+    Discarded(s);
   end;
   FreeSsb(x, cause);
+  if cause = END_TIMEOUT & mode = CONTINUOUS then
+    x_gap_covered := true;
+  end;
 end;
 
-procedure Complete(x : Slot; last_sequence : boolean);
-var other : Slot;
+-- A sequence that opens in this frame is younger than any open one.
+procedure Complete(x : Slot; last_sequence : boolean; opening : boolean);
+var
+  other : Slot;
+  hold  : boolean;
 begin
   other := 1 - x;
+  hold  := false;
+  if policy = DISCARD_EXCHANGE & ssb[other].valid then
+    if opening & FIX_HOLD_NEW_SEQUENCE then
+      hold := true;
+    elsif older = other then
+      hold := true;
+    end;
+  end;
   if ssb[x].loss then
     if policy = PROCESS then
       Deliver(ssb[x].truth, true);
+    else
+      Discarded(ssb[x].truth);
     end;
     FreeSsb(x, END_DISCARD);
-  elsif policy = DISCARD_EXCHANGE & ssb[other].valid & older = other then
+  elsif hold then
     assert !held_valid "second held delivery";
     held_valid := true;
     held_truth := ssb[x].truth;
     ssb[x].valid := false;
     ssb[x].ended := true;
-    ssb[x].cause := END_COMPLETE;
     undefine ssb[x].loss;
     undefine ssb[x].discarding;
     undefine ssb[x].truth;
+    undefine ssb[x].anchor;
     recent := x;
-    undefine older;
+    if FIX_HOLD_NEW_SEQUENCE then
+      undefine older;
+    end;
   else
     Deliver(ssb[x].truth, false);
     FreeSsb(x, END_COMPLETE);
@@ -368,29 +566,35 @@ begin
   end;
 end;
 
-procedure OpenSsb(x : Slot; f : Frame; c : Count);
+procedure OpenSsb(x : Slot; f : Frame; c : Count; continues : boolean);
 begin
   assert !opened[f.sequence] "sequence opened twice";
   opened[f.sequence] := true;
-  if ssb[1 - x].valid then
+  if ssb[1 - x].valid & continues then
     older := 1 - x;
   end;
   ssb[x].valid      := true;
   ssb[x].ended      := false;
-  undefine ssb[x].cause;
   ssb[x].seq_id     := seq_id_of[f.sequence];
   ssb[x].expected   := (c + 1) % COUNT_MOD;
   ssb[x].loss       := false;
   ssb[x].discarding := false;
   ssb[x].truth      := f.sequence;
+  ssb[x].anchor     := c;
   seen[f.sequence]  := true;
 end;
 
--- Frame of an open sequence, in place after any loss handling.
-procedure TakeFrame(x : Slot; f : Frame; c : Count; last_frame : boolean);
+-- Frame of an open sequence, in place after any loss handling. The end
+-- frame of sequence 0 carries the sequence initiative.
+procedure TakeFrame(x : Slot; f : Frame; c : Count; last_frame : boolean; opening : boolean);
 begin
   ssb[x].expected := (c + 1) % COUNT_MOD;
   AdvanceExchange(c);
+  if last_frame | opening then
+    EsbWrite(x, c, opening);
+  else
+    SsbWrite(x, c);
+  end;
   if f.oversize then
     LossFound(x);
     if x_discarding then
@@ -398,31 +602,50 @@ begin
     end;
   elsif !ssb[x].discarding then
     Write(x, f);
+    if last_frame & f.sequence = 0 & FIX_INITIATIVE_ACCEPTED then
+      initiative := true;
+    end;
   end;
   if last_frame then
-    Complete(x, f.sequence = SEQUENCES-1);
+    if f.sequence = 0 & !FIX_INITIATIVE_ACCEPTED then
+      initiative := true;
+    end;
+    Complete(x, f.sequence = SEQUENCES-1, opening);
   end;
 end;
 
 procedure StartSequence(f : Frame; c : Count; flagged : boolean; last_frame : boolean);
-var x : Slot;
+var
+  x     : Slot;
+  retry : boolean;
 begin
+  retry := refused_valid & refused_seq_id = seq_id_of[f.sequence];
   if !flagged then
     ChargeUnseenBefore(f.sequence);
   end;
+  x_gap_covered := false;
 
-  -- refused for the limit or for a shared resource, reported once
+  -- refused for the limit or for a shared resource, reported once, with
+  -- FIRST_MISSING ahead of the limit check in continuously increasing mode
   if OpenCount() >= open_limit | resources_short then
-    if !(refused_valid & refused_seq_id = seq_id_of[f.sequence]) then
-      ReportLoss(f.sequence);
+    if !retry then
+      if !flagged & mode = CONTINUOUS then
+        ReportLoss(f.sequence);
+        if policy != DISCARD_EXCHANGE then
+          ReportLimit(f.sequence);
+        end;
+      else
+        ReportLimit(f.sequence);
+      end;
     end;
     if FIX_REFUSED_RECORD then
       refused_valid  := true;
       refused_seq_id := seq_id_of[f.sequence];
     end;
     AdvanceExchange(c);
+    EsbWrite(2, c, false);
     if policy = DISCARD_EXCHANGE then
-      DiscardExchange();
+      DiscardExchange(2);
     end;
     return;
   end;
@@ -438,21 +661,22 @@ begin
   else
     x := 1 - recent;
   end;
-  OpenSsb(x, f, c);
+  OpenSsb(x, f, c, !last_frame);
   if !flagged then
-    if refused_valid & refused_seq_id = seq_id_of[f.sequence] then
+    if retry then
       ssb[x].loss := true;
     end;
     LossFound(x);
     if x_discarding then
+      EsbWrite(2, c, false);
       return;
     end;
   end;
-  if refused_valid & refused_seq_id = seq_id_of[f.sequence] then
+  if retry then
     refused_valid := false;
     undefine refused_seq_id;
   end;
-  TakeFrame(x, f, c, last_frame);
+  TakeFrame(x, f, c, last_frame, true);
 end;
 
 -- ---- Frame receive ---------------------------------------------------------
@@ -468,9 +692,7 @@ var
 begin
   if f.kind = ABTS then
     if x_open & !x_aborting & !x_terminated & !x_closed then
-      x_aborting := true;
-      ClearSequences();
-      EndExchangeReport();
+      Abort();
     end;
     return;
   end;
@@ -495,6 +717,7 @@ begin
       return;
     end;
     x_open := true;
+    x_high := c;
     if mode = CONTINUOUS then
       x_next := CI_BASE;
     end;
@@ -527,8 +750,9 @@ begin
       if mode = CONTINUOUS & c != ssb[x].expected then
         ChargeUnseenBefore(f.sequence);
       end;
-      EndWithLoss(x, END_DISCARD);
+      EndWithLoss(x, END_STARTED);
       if x_discarding then
+        EsbWrite(2, c, false);
         return;
       end;
       StartSequence(f, c, true, last_frame);
@@ -538,20 +762,25 @@ begin
       ssb[x].expected := (c + 1) % COUNT_MOD;
       AdvanceExchange(c);
       if last_frame then
+        EsbWrite(x, c, false);
+        Discarded(ssb[x].truth);
         FreeSsb(x, END_DISCARD);
         if f.sequence = SEQUENCES-1 then
           x_ended := true;
         end;
+      else
+        SsbWrite(x, c);
       end;
       return;
     end;
     if c != ssb[x].expected then
       LossFound(x);
       if x_discarding then
+        EsbWrite(2, c, false);
         return;
       end;
     end;
-    TakeFrame(x, f, c, last_frame);
+    TakeFrame(x, f, c, last_frame, false);
     return;
   end;
 
@@ -581,7 +810,7 @@ begin
     else
       y := 1;
     end;
-    EndWithLoss(y, END_DISCARD);
+    EndWithLoss(y, END_STARTED);
   end;
 
   if flagged then
@@ -599,11 +828,12 @@ begin
       end;
       ChargeUnseenBefore(f.sequence);
       if found then
-        EndWithLoss(y, END_DISCARD);
+        EndWithLoss(y, END_STARTED);
       elsif policy = DISCARD_EXCHANGE then
-        DiscardExchange();
+        DiscardExchange(2);
       end;
       if x_discarding then
+        EsbWrite(2, c, false);
         return;
       end;
     end;
@@ -684,10 +914,13 @@ ruleset p : Policy; m : CountMode; limit : 1..2 do
         written[s][i] := false;
       end;
       seen[s]         := false;
+      covered[s]      := false;
       opened[s]       := false;
       ended[s]        := false;
       delivered[s]    := NOT_DELIVERED;
       loss_reports[s] := 0;
+      limit_reports[s] := 0;
+      timeout_reports[s] := 0;
     end;
     undefine queue;
     queued       := 0;
@@ -705,7 +938,11 @@ ruleset p : Policy; m : CountMode; limit : 1..2 do
       ssb[i].valid := false;
       ssb[i].ended := false;
     end;
-    undefine older;
+    if FIX_HOLD_NEW_SEQUENCE then
+      undefine older;
+    else
+      older := 0;
+    end;
     held_valid   := false;
     undefine held_truth;
     undefine recent;
@@ -713,7 +950,16 @@ ruleset p : Policy; m : CountMode; limit : 1..2 do
     refused_valid := false;
     undefine refused_seq_id;
     resources_short := false;
+    x_gap_covered := false;
+    undefine x_high;
+    for i : Slot do
+      undefine unread[i];
+      unread[i].valid := false;
+    end;
+    initiative   := false;
     x_reports    := 0;
+    high_valid   := false;
+    undefine high_truth;
   end;
 end;
 
@@ -723,6 +969,7 @@ ruleset len : 1..MAX_LENGTH; id : SeqId; big : boolean do
     !abts_sent & started < SEQUENCES & queued < CHANNEL
     & (started = 0 | sent = length_of[started - 1])
     & (!big | faults < FAULT_LIMIT)
+    & (len <= 2 | started = 0)
     & FreshSeqId(id)
   ==>
     seq_id_of[started] := id;
@@ -850,6 +1097,17 @@ rule "shared sequence resources run out"
   resources_short := true;
 end;
 
+-- Another exchange takes from the free list an SSB that Discard Exchange
+-- closed unread.
+ruleset i : Slot do
+  rule "another exchange takes an unread SSB"
+    !UNREAD_ROWS_KEPT & unread[i].valid
+  ==>
+    undefine unread[i];
+    unread[i].valid := false;
+  end;
+end;
+
 rule "shared sequence resources return"
   resources_short
 ==>
@@ -860,9 +1118,7 @@ end;
 rule "host aborts the exchange"
   x_open & !x_aborting & !x_terminated & !x_closed
 ==>
-  x_aborting := true;
-  ClearSequences();
-  EndExchangeReport();
+  Abort();
 end;
 
 rule "login removed"
@@ -904,7 +1160,7 @@ invariant "every seen sequence is delivered or reported"
   (Quiet() & !ssb[0].valid & !ssb[1].valid & !held_valid)
   ->
   forall s : SeqIndex do
-    (seen[s] & delivered[s] = NOT_DELIVERED & loss_reports[s] = 0)
+    (seen[s] & delivered[s] = NOT_DELIVERED & loss_reports[s] = 0 & limit_reports[s] = 0)
     -> (x_discarding | x_aborting | x_terminated)
   end;
 
@@ -914,9 +1170,25 @@ invariant "every lost sequence is reported in continuously increasing mode"
   ->
   forall s : SeqIndex do
     forall t : SeqIndex do
-      (s < t & seen[t] & !seen[s]) -> false
+      (s < t & seen[t] & !seen[s] & !covered[s]) -> false
     end
   end;
+
+invariant "every opened sequence has its result"
+  (Quiet() & !ssb[0].valid & !ssb[1].valid & !held_valid & !x_aborting & !x_terminated)
+  ->
+  forall s : SeqIndex do
+    opened[s] -> delivered[s] != NOT_DELIVERED
+  end;
+
+invariant "the initiative passes exactly with an accepted end frame"
+  initiative
+  = exists i : FrameIndex do
+      i + 1 = length_of[0] & written[0][i]
+    end;
+
+invariant "unread rows only in a discarding exchange"
+  (unread[0].valid | unread[1].valid) -> (x_discarding & !ssb[0].valid & !ssb[1].valid);
 
 invariant "open sequences within the limits"
   OpenCount() <= open_limit;
