@@ -120,11 +120,12 @@ Other sources enter in any free cycle: a timer check of an open SSB, host
 post buffer, close and abort, reclaim of an exchange after a login removal,
 and the login removal itself (a change of the liveness flops, not a pipeline
 operation). The login generation changes at most once in a frame's window,
-because the design's generation does not come round again that fast. A timer check is two pipeline operations, as in the RTL. The
-first reads the SSB at S and, at D, records its owner. The second is issued
-later from that record, reads the owner's ESB and the SSB, and decides. One
-check at a time is between its passes. The model stops
-issuing after seven operations plus the end pass of the frame in its window.
+because the design's generation does not come round again that fast. A
+timer check is two pipeline operations, as in the RTL. The first reads the
+SSB at S and, at D, records its owner. The second is issued later from that
+record, reads the owner's ESB and the SSB, and decides. One check at a time
+is between its passes. The model stops issuing after seven operations plus
+the end pass of the frame in its window.
 
 A further frame kind starts a sequence while the exchange's sequence is open.
 It ends that sequence and parks the new one in the ESB row under the same SSB
@@ -134,17 +135,19 @@ With it clear the model checks a pipeline that never parks. The parked state
 is a flag, the data token and the activity bit in the ESB row. The next frame
 of a parked sequence reads no SSB and writes the SSB row and the ESB row. Timer checks, closes and reclaims of a
 parked sequence take its state from the ESB.
-An ABTS is a frame with a header pass and an end pass.
-It names the exchange at its RX_ID when that exchange is open or ended under
-the live login, and otherwise names none. The held register keeps the
-ABTS's own login generation, and holds its row only when it names the
-exchange, so that no other row is forwarded (switch ``FIX_ABTS_OWN_LOGIN``).
+
+An ABTS is a frame with a header pass and an end pass. It names the
+exchange at its RX_ID when that exchange is open or ended under the live
+login, and otherwise names none. The held register keeps the ABTS's own
+login generation, and holds its row only when it names the exchange, so
+that no other row is forwarded (switch ``FIX_ABTS_OWN_LOGIN``).
 The end pass marks the exchange aborting, or writes an ABTS that names no
 exchange to the unsolicited ring. The end pass of a frame dropped for its
 exchange takes the first reason of the drop precedence from the held row and
 the held login (``NO_LOGIN``, ``RX_ID``, ``ABORTING``, ``DISCARD``). The model
 records what happened in the window (login removed, exchange closed, aborted
 or terminated) as the reference for that reason.
+
 Each header pass counts the ESB and SSB reads it makes, and its end pass adds
 its writes (and the login read of an opening frame). A header pass of an
 exchange waits at issue while the end pass of the frame before it, which
@@ -257,7 +260,7 @@ The parts of the design that neither model covers are listed below.
    * - More than three sequences, more than three frames in the first
        sequence or two in the others, more than two faults per run
      - Size cut to keep each run under five minutes. A second sequence of
-       three frames took the run past seven minutes.
+       three frames took the run past seven minutes at two threads.
    * - Later ``LOSS`` entries of a sequence under Process, and the SEQ_CNT
        ranges of every entry
      - The model counts entries per sequence. The split of section 8.3 of
@@ -711,10 +714,12 @@ run that reaches it fails. The options per model are in
    (ulimit -v 3900000 && build/murphi/sequence_rules)
 
 The results are given below. The default rows are the switches as set in the
-models, with ``RULE_CI_START_ENDS`` set, and were run by ``make model`` with all
-eight threads of a machine shared with other jobs. The rows with
-``RULE_CI_START_ENDS`` clear were run by hand on the same machine with
-``--threads 2``, so their times are not comparable with the default rows.
+models, with ``RULE_CI_START_ENDS`` set, and were run by ``make model`` with
+four threads on a machine shared with other jobs (a load of about nine on
+eight cores). The whole target took 5 min 28 s, compilation included. The
+rows with ``RULE_CI_START_ENDS`` clear were run by hand on the same machine
+with ``--threads 2`` while other models ran, so their times are not
+comparable with the default rows.
 
 .. list-table::
    :header-rows: 1
@@ -729,30 +734,95 @@ eight threads of a machine shared with other jobs. The rows with
    * - Sequence rules
      - default
      - No error
-     - 7,939,248
-     - 26,151,174
-     - 60 s
+     - 17,817,870
+     - 57,070,704
+     - 146 s
    * - Sequence rules
      - ``RULE_CI_START_ENDS`` clear
      - No error
-     - 7,986,936
-     - 26,295,414
-     - 57 s
+     - 18,004,242
+     - 57,628,728
+     - 348 s
    * - Context pipeline
      - default
      - No error
-     - 5,682,349
-     - 14,735,819
-     - 46 s
+     - 8,426,635
+     - 22,610,081
+     - 103 s
    * - Context pipeline
      - ``RULE_CI_START_ENDS`` clear
      - No error
-     - 4,521,214
-     - 11,700,860
-     - 93 s
+     - 7,053,165
+     - 18,908,996
+     - 440 s
 
-The context pipeline figures are for the model with the timer check as two
-pipeline passes. Each verifier uses about 480 MB. Setting one fix switch to
-false reproduces its counterexample in under 30 s, except
-``FIX_WAIT_BEHIND_TIMER``, whose counterexample takes about two minutes.
-Case P6 is reached only with ``RULE_CI_START_ENDS`` set.
+The sequence rules verifier peaks at about 1.1 GB and the context pipeline
+verifier at about 0.9 GB. The switch runs below were made by hand with one
+thread each, three at a time, so each trace is a shortest one. Every
+switch set to false gives the failure listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Model
+     - Switch set false
+     - Failure, states, time
+   * - Sequence rules
+     - ``SEQ_ID_NO_REUSE``
+     - frame written into another sequence (S9), 2,662,891 states, 77 s
+   * - Sequence rules
+     - ``NORMAL_IN_ORDER``
+     - sequence opened twice (S10), 2,211 states, under 1 s
+   * - Sequence rules
+     - ``RA_TOV_BOUND``
+     - late first-sequence frame opens a new exchange (S11), 20,787 states, under 1 s
+   * - Sequence rules
+     - ``FIX_OVERSIZE_OPEN``
+     - loss reported twice (S1), 2,404 states, under 1 s
+   * - Sequence rules
+     - ``FIX_REFUSED_RECORD``
+     - ``LIMIT`` written twice (S2), 189,815 states, 3 s
+   * - Sequence rules
+     - ``FIX_DE_NORMAL_MODE``
+     - Discard Exchange delivered after a loss (S8), 149,838 states, 4 s
+   * - Sequence rules
+     - ``FIX_HOLD_NEW_SEQUENCE``
+     - Discard Exchange delivered after a loss (S14), 806,055 states, 19 s
+   * - Sequence rules
+     - ``FIX_INITIATIVE_ACCEPTED``
+     - initiative passed without an accepted end frame (S15), 248 states, under 1 s
+   * - Sequence rules
+     - ``UNREAD_ROWS_KEPT``
+     - ``ABORTED`` highest SEQ_CNT is not the highest counted (S16), 2,728,669 states, 74 s
+   * - Context pipeline
+     - ``FIX_STAGE_REFRESH``
+     - stale tag set operand at decide (P1), 4,408 states, under 1 s
+   * - Context pipeline
+     - ``FIX_POINTER_WITH_ROW``
+     - SSB read from a stale pointer (P2), 8,044,896 states, 703 s
+   * - Context pipeline
+     - ``FIX_HELD_TAG``
+     - held tag row lost an update (P3), 1,884,364 states, 86 s
+   * - Context pipeline
+     - ``FIX_PROVISIONAL_APART``
+     - stale tag set operand at decide (P4), 42,230 states, 2 s
+   * - Context pipeline
+     - ``FIX_END_LOGIN_CHECK``
+     - frame of a removed login opened an exchange (P5), 65,724 states, 5 s
+   * - Context pipeline
+     - ``FIX_PARKED_OPEN``
+     - more than three context accesses (P6), 681,301 states, 62 s
+   * - Context pipeline
+     - ``FIX_WAIT_PLAN_AT_D``
+     - more than three context accesses (P7), 3,409,846 states, 247 s
+   * - Context pipeline
+     - ``FIX_WAIT_BEHIND_TIMER``
+     - more than three context accesses (P8), 8,513,864 states, 385 s
+   * - Context pipeline
+     - ``FIX_ABTS_OWN_LOGIN``
+     - ABTS of a stale login written to the unsolicited ring (P9), 80,142 states, 2 s
+
+Case P6 is reached only with ``RULE_CI_START_ENDS`` set. The counterexamples
+of cases P2 and P8 are found only after about eight million states, about
+the size of the whole state space of the default model.
