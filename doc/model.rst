@@ -67,7 +67,7 @@ increasing mode an unflagged frame refused at a limit writes
 when it times out or a start ends it. The switches ``FIX_HOLD_NEW_SEQUENCE``
 and ``FIX_INITIATIVE_ACCEPTED`` select the rules of cases S14 and S15, and
 the assumption ``UNREAD_ROWS_KEPT`` keeps other exchanges from taking an SSB
-that Discard Exchange closed unread (case S16).
+that Discard Exchange closed unread, as the design does (case S16).
 
 The model's actions are listed below.
 
@@ -571,10 +571,10 @@ named after S12 covers SEQ_CNT wrap (decision D1).
        sequence 1 is refused at the limit and discards the exchange, which
        closes sequence 0 unread. Another exchange takes that SSB, and the
        host's abort reports 0 as the highest SEQ_CNT instead of 1.
-     - None. The microarchitecture accepts the loss (section 3.4), which
-       needs as many sequence openings as there were free SSBs at the
-       discard. The Interface Specification, section 9.4, states no such
-       exception. The model assumes the row is kept (``UNREAD_ROWS_KEPT``).
+     - An SSB that Discard Exchange closes unread is kept out of the free
+       list until the abort, close or termination of its exchange
+       (Interface Specification, section 8.1), which is what
+       ``UNREAD_ROWS_KEPT`` assumes.
 
 5.2 Context Pipeline
 --------------------
