@@ -1906,10 +1906,11 @@ continuously increasing mode reports ``FIRST_MISSING`` before the limit check.
 With no other sequence of the exchange open, or under Discard Exchange, the
 range runs from the exchange's next SEQ_CNT to its own less one. With an open
 sequence the range is the frame's share of the split of section 8.3. A
-``LIMIT`` entry carries the refused SEQ_ID. In normal mode an unflagged frame
-refused at the limit is reported by its ``LIMIT`` entry alone. Under Discard
-Exchange a frame whose loss discards the exchange at the limit is counted
-``DISCARD``. A refused sequence under Discard
+``LIMIT`` entry carries the refused SEQ_ID. In normal mode under Process or
+Discard Sequence an unflagged frame refused at the limit is reported by its
+``LIMIT`` entry alone. Under Discard Exchange such a frame reports its
+``FIRST_MISSING`` loss and discards the exchange with no ``LIMIT`` (section
+9.2), and it is counted ``DISCARD``. A refused sequence under Discard
 Exchange gets no ``SEQ_DISCARDED`` of its own, while the open and held
 sequences each get one. A rejected end-of-sequence frame still ends its
 sequence (delivered with ``LOSS`` under Process, with that frame's SEQ_CNT as
