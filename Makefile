@@ -34,9 +34,9 @@ export CCACHE_DIR ?= $(abspath build/ccache)
 endif
 
 VERILATOR_BUILD_JOBS ?= 2
-VERILATOR_TEST_FLAGS := --binary --timing --assert --quiet -Wall -Wno-fatal \
+VERILATOR_TEST_FLAGS := --main --exe --timing --assert --quiet -Wall -Wno-fatal \
                         --x-assign unique --x-initial unique \
-                        -j $(VERILATOR_BUILD_JOBS) $(WAIVERS)
+                        -j $(VERILATOR_BUILD_JOBS) --output-groups 0 $(WAIVERS)
 TEST_TIMEOUT         ?= 600
 
 # Models whose tests run for about a second are compiled without optimization,
@@ -49,7 +49,7 @@ QUICK_MODELS := timer timer_asap7 timer_small timer_mid host_header host_regs ho
 O1_MODELS := tracker tracker_full
 MODEL_TIMEOUT        ?= 300
 
-.PHONY: all lint test elab model mutants synth pnr flow-check clean run-tests FORCE
+.PHONY: all lint test elab model mutants synth pnr flow-check clean run-tests check-pool FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -84,21 +84,49 @@ RESULT_DIR := $(BUILD_DIR)/tests
 model_stamp = $(MODEL_DIR)/$(1)/built
 test_model  = $(or $($(1)_MODEL),$(1))
 
+model_options = $(if $(filter $(1),$(QUICK_MODELS)),OPT_FAST=-O0 OPT_SLOW=-O0) \
+                $(if $(filter $(1),$(O1_MODELS)),OPT_FAST=-O1)
+model_inputs  = $(VERILATOR_TEST_FLAGS) $($(1)_FLAGS) \
+                $(addprefix -F ,$(or $($(1)_LISTS),$(TOP_LIST))) $($(1)_SOURCES) \
+                --top-module $($(1)_TOP)
+
+# The C++ of a model is compiled by a make that joins the job pool of this
+# make, so one large model spreads over every free core. Outside a pool it
+# takes VERILATOR_BUILD_JOBS cores. Each generated file is compiled on its own
+# (--output-groups 0): the initial blocks of some testbenches become single
+# functions of several megabytes, and grouping files behind them lengthens
+# the longest compile.
+compile_jobs = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(VERILATOR_BUILD_JOBS))
+
 # Verilator regenerates and recompiles only what changed, so a model is always
-# handed to it and the stamp records a clean build.
+# handed to it and the stamp records a clean build. The time file holds the
+# wall, user and system seconds of both steps.
 define model_rules
 $(call model_stamp,$(1)): FORCE
 	@mkdir -p $(MODEL_DIR)/$(1)
 	@rm -f $$@
-	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) $($(1)_FLAGS) \
-	  $(if $(filter $(1),$(QUICK_MODELS)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0) \
-	  $(if $(filter $(1),$(O1_MODELS)),-MAKEFLAGS OPT_FAST=-O1) \
-	  $(addprefix -F ,$(or $($(1)_LISTS),$(TOP_LIST))) $($(1)_SOURCES) \
-	  --top-module $($(1)_TOP) -Mdir $(MODEL_DIR)/$(1) -o V$(1) \
-	  > $(MODEL_DIR)/$(1)/build.log 2>&1 \
+	@TIMEFORMAT='verilate %R %U %S'; \
+	{ time $(VERILATOR) $(call model_inputs,$(1)) -Mdir $(MODEL_DIR)/$(1) -o V$(1) \
+	  > $(MODEL_DIR)/$(1)/build.log 2>&1; } 2> $(MODEL_DIR)/$(1)/time \
+	  || { echo "ERROR model $(1) did not build, see $(MODEL_DIR)/$(1)/build.log"; exit 1; }
+	+@TIMEFORMAT='compile %R %U %S'; \
+	{ time $(MAKE) --no-print-directory -C $(MODEL_DIR)/$(1) -f V$($(1)_TOP).mk $(compile_jobs) \
+	  $(call model_options,$(1)) >> $(MODEL_DIR)/$(1)/build.log 2>&1; } 2>> $(MODEL_DIR)/$(1)/time \
 	  || { echo "ERROR model $(1) did not build, see $(MODEL_DIR)/$(1)/build.log"; exit 1; }
 	@touch $$@
+
+# Front end only, for a mutant decided before this model was needed
+.PHONY: model-lint-$(1)
+model-lint-$(1):
+	@$(VERILATOR) --lint-only $(call model_inputs,$(1))
 endef
+
+# STOP_ON_FAIL makes a test that fails, other than as its listed known
+# failure, fail its result rule, so that a make without -k starts no further
+# test. The result file is kept.
+ifdef STOP_ON_FAIL
+.PRECIOUS: $(TESTS:%=$(RESULT_DIR)/%.result)
+endif
 
 define test_rules
 $(RESULT_DIR)/$(1).result: $(call model_stamp,$(call test_model,$(1)))
@@ -113,24 +141,27 @@ $(RESULT_DIR)/$(1).result: $(call model_stamp,$(call test_model,$(1)))
 	else \
 	  echo "FAIL $(1) (exit $$$$status, see $(RESULT_DIR)/$(1).log)" > $$@; \
 	fi; \
-	cat $$@
+	cat $$@$(if $(STOP_ON_FAIL),; scripts/test_summary.py --results $(RESULT_DIR) \
+	  $(addprefix --list ,$(KNOWN_FAILURES)) $(1) > /dev/null)
 endef
 
 $(foreach model,$(MODELS),$(eval $(call model_rules,$(model))))
 $(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
 
-# ---- test -------------------------------------------------------------------
-# `make test` runs every test, `make test-<name>` the tests named <name> or
-# starting with <name>_. Results are counted from the result files, so a test
-# whose model did not build or that crashed counts as failed.
-test:
-	@$(MAKE) --no-print-directory run-tests SELECTED="$(TESTS)"
+# ---- Job pool ---------------------------------------------------------------
+# Every check is split into jobs that each write a result file and never fail.
+# The checks named on one command line share one pool of JOBS jobs, so that no
+# core waits for a check to end, and each check then reads its own results.
+# The pool starts jobs in the order of POOL_FILES, longest chains first.
+CHECK_GOALS := $(or $(MAKECMDGOALS),all) $(if $(filter all,$(or $(MAKECMDGOALS),all)),lint test elab)
 
-test-%:
-	@$(MAKE) --no-print-directory run-tests SELECTED="$(filter $* $*_%,$(TESTS))"
+goal_tests  = $(filter $(1) $(1)_%,$(TESTS))
+POOL_TESTS := $(sort $(if $(filter test,$(CHECK_GOALS)),$(TESTS)) \
+                     $(if $(filter run-tests,$(CHECK_GOALS)),$(SELECTED)) \
+                     $(foreach goal,$(filter test-%,$(CHECK_GOALS)),$(call goal_tests,$(goal:test-%=%))))
 
-# Make starts goals in the order given, so the tests of the models that take
-# longest to build, and the longest tests, go first to keep the run short.
+# Tests are ordered by model, the models that take longest to build and run
+# first, and within a model the longest tests first.
 SLOW_MODELS := top tracker_full tracker timer_asap7 timer top_min top_mid top_model
 SLOW_TESTS  := top_timeout_tick_max top_wide_reclaim top_wide top_rate tracker_full
 ordered_tests = $(filter $(SLOW_TESTS),$(1)) \
@@ -139,54 +170,144 @@ ordered_tests = $(filter $(SLOW_TESTS),$(1)) \
                 $(foreach test,$(filter-out $(SLOW_TESTS),$(1)), \
                   $(if $(filter $(SLOW_MODELS),$(call test_model,$(test))),,$(test)))
 
-run-tests:
-	@test -n "$(SELECTED)" || { echo "FAIL no test selected"; exit 1; }
-	@rm -f $(SELECTED:%=$(RESULT_DIR)/%.result)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) \
-	  $(patsubst %,$(RESULT_DIR)/%.result,$(strip $(call ordered_tests,$(SELECTED))))
-	@scripts/test_summary.py --results $(RESULT_DIR) $(addprefix --list ,$(KNOWN_FAILURES)) \
-	  $(SELECTED)
+check_requested = $(filter $(1),$(CHECK_GOALS))
+list_names      = $(basename $(notdir $(BUILD_LISTS)))
+
+LINT_FILES   = $(if $(call check_requested,lint), \
+                 $(foreach name,$(list_names),$(BUILD_DIR)/lint/$(name).verilator $(BUILD_DIR)/lint/$(name).slang))
+ELAB_FILES   = $(if $(call check_requested,elab),$(list_names:%=$(BUILD_DIR)/elab/%.result))
+TEST_FILES   = $(patsubst %,$(RESULT_DIR)/%.result,$(strip $(call ordered_tests,$(POOL_TESTS))))
+
+POOL_FILES = $(filter $(SLOW_TESTS:%=$(RESULT_DIR)/%.result),$(TEST_FILES)) $(ELAB_FILES) \
+             $(MUTANT_FILES) $(FORMAL_FILES) $(LINT_FILES) \
+             $(filter-out $(SLOW_TESTS:%=$(RESULT_DIR)/%.result),$(TEST_FILES))
+
+.PHONY: check-pool
+check-pool:
+	@rm -f $(POOL_FILES)
+	-+@$(if $(strip $(POOL_FILES)),$(MAKE) --no-print-directory -k \
+	  $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(JOBS)) $(POOL_FILES))
+
+# Prints the failing results of a check; a missing result fails as well
+define check_summary
+	@status=0; passed=0; \
+	for result in $(2); do \
+	  if head -1 $$result 2> /dev/null | grep -q '^PASS'; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    cat $$result 2> /dev/null | grep . || echo "FAIL $(1): no result $$result"; \
+	    status=1; \
+	  fi; \
+	done; \
+	echo "$(1): $$passed of $(words $(2)) passed"; \
+	exit $$status
+endef
+
+# ---- test -------------------------------------------------------------------
+# `make test` runs every test, `make test-<name>` the tests named <name> or
+# starting with <name>_, `make run-tests SELECTED=...` the tests listed.
+# Results are counted from the result files, so a test whose model did not
+# build or that crashed counts as failed.
+test_summary = test -n "$(strip $(1))" || { echo "FAIL no test selected"; exit 1; }; \
+               scripts/test_summary.py --results $(RESULT_DIR) \
+               $(addprefix --list ,$(KNOWN_FAILURES)) $(1)
+
+test: check-pool
+	@$(call test_summary,$(TESTS))
+
+test-%: check-pool
+	@$(call test_summary,$(call goal_tests,$*))
+
+run-tests: check-pool
+	@$(call test_summary,$(SELECTED))
 
 # ---- lint -------------------------------------------------------------------
-lint:
+# Every build list in rtl/ is linted. Until cfx_top.v is in a list, its
+# modules are checked as separate tops.
+lint_top = $(if $(shell grep -qE '(^|/)$(TOP)\.v' $(RTL_DIR)/$(1).f && echo y),$(2),$(3))
+
+$(BUILD_DIR)/lint/%.verilator: FORCE
+	@mkdir -p $(@D)
+	@if $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -F $(RTL_DIR)/$*.f \
+	  $(call lint_top,$*,--top-module $(TOP),-Wno-MULTITOP) > $@.log 2>&1; then \
+	  echo "PASS lint verilator $(RTL_DIR)/$*.f" > $@; \
+	else \
+	  { echo "FAIL lint verilator $(RTL_DIR)/$*.f, see $@.log"; head -20 $@.log; } > $@; \
+	fi; \
+	cat $@
+
+$(BUILD_DIR)/lint/%.slang: FORCE
+	@mkdir -p $(@D)
+	@if $(SLANG) -q -Wextra -Werror $(addprefix -f ,$(SLANG_WAIVERS)) -F $(RTL_DIR)/$*.f \
+	  $(call lint_top,$*,--top $(TOP)) > $@.log 2>&1; then \
+	  echo "PASS lint slang $(RTL_DIR)/$*.f" > $@; \
+	else \
+	  { echo "FAIL lint slang $(RTL_DIR)/$*.f, see $@.log"; head -20 $@.log; } > $@; \
+	fi; \
+	cat $@
+
+lint: check-pool
 	@test -n "$(BUILD_LISTS)" || { echo "FAIL lint: no file list in $(RTL_DIR)"; exit 1; }
-	@status=0; \
-	for list in $(BUILD_LISTS); do \
-	  if grep -qE '(^|/)$(TOP)\.v' $$list; then \
-	    vtop="--top-module $(TOP)"; stop="--top $(TOP)"; \
-	  else \
-	    echo "NOTE $$list has no $(TOP).v, checking every top module"; \
-	    vtop="-Wno-MULTITOP"; stop=""; \
-	  fi; \
-	  if $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -F $$list $$vtop; then \
-	    echo "PASS lint verilator $$list"; \
-	  else \
-	    echo "FAIL lint verilator $$list"; status=1; \
-	  fi; \
-	  if $(SLANG) -q -Wextra -Werror $(addprefix -f ,$(SLANG_WAIVERS)) -F $$list $$stop; then \
-	    echo "PASS lint slang $$list"; \
-	  else \
-	    echo "FAIL lint slang $$list"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	$(call check_summary,lint,$(LINT_FILES))
 
 # ---- elab -------------------------------------------------------------------
-elab:
+$(BUILD_DIR)/elab/%.result: FORCE
+	@mkdir -p $(@D)
+	@if ELAB_LIST=$(RTL_DIR)/$*.f ELAB_TOP=$(call lint_top,$*,$(TOP)) ELAB_DIR=$(@D)/$* \
+	  $(YOSYS) -q -l $(@D)/$*.log -c syn/elab.tcl > $(@D)/$*.out 2>&1; then \
+	  echo "PASS elab $(RTL_DIR)/$*.f" > $@; \
+	else \
+	  { echo "FAIL elab $(RTL_DIR)/$*.f, see $(@D)/$*.log"; head -20 $(@D)/$*.out; } > $@; \
+	fi; \
+	cat $@
+
+elab: check-pool
 	@test -n "$(BUILD_LISTS)" || { echo "FAIL elab: no file list in $(RTL_DIR)"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/elab
-	@status=0; \
-	for list in $(BUILD_LISTS); do \
-	  name=$$(basename $$list .f); \
-	  if grep -qE '(^|/)$(TOP)\.v' $$list; then top=$(TOP); else top=""; fi; \
-	  if ELAB_LIST=$$list ELAB_TOP=$$top ELAB_DIR=$(BUILD_DIR)/elab/$$name \
-	    $(YOSYS) -q -l $(BUILD_DIR)/elab/$$name.log -c syn/elab.tcl; then \
-	    echo "PASS elab $$list"; \
-	  else \
-	    echo "FAIL elab $$list, see $(BUILD_DIR)/elab/$$name.log"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	$(call check_summary,elab,$(ELAB_FILES))
+
+# ---- mutants ----------------------------------------------------------------
+# Every enabled row of the mutant table is one job of the pool, run by
+# scripts/mutants_run.sh, the units with the longest builds and tests first.
+# MUTANT_SELECT names rows to run in place of the enabled ones.
+MUTANT_DIR   := $(BUILD_DIR)/mutants
+MUTANT_UNITS := tracker tx place lookup timer host reclaim rx login axi common
+
+ifneq ($(call check_requested,mutants),)
+MUTANT_ROWS := $(shell scripts/mutants_run.sh --list $(MUTANT_SELECT))
+endif
+mutant_id    = $(word 1,$(subst :, ,$(1)))
+mutant_unit  = $(word 2,$(subst :, ,$(1)))
+MUTANT_IDS   = $(foreach unit,$(MUTANT_UNITS),$(foreach row,$(MUTANT_ROWS), \
+                 $(if $(filter $(unit),$(call mutant_unit,$(row))),$(call mutant_id,$(row))))) \
+               $(foreach row,$(MUTANT_ROWS), \
+                 $(if $(filter $(call mutant_unit,$(row)),$(MUTANT_UNITS)),,$(call mutant_id,$(row))))
+MUTANT_FILES = $(if $(call check_requested,mutants),$(MUTANT_IDS:%=$(MUTANT_DIR)/%/status))
+
+$(MUTANT_DIR)/%/status: FORCE
+	+@MUTANT_DIR=$(MUTANT_DIR) scripts/mutants_run.sh --one $*
+
+mutants: check-pool
+	@MUTANT_DIR=$(MUTANT_DIR) scripts/mutants_run.sh --report $(strip $(MUTANT_IDS))
+
+# The tests of test-<name> as a mutant runs them, one line per model in build
+# order: the model, then its tests, the short ones first
+mutant_model_tests = $(strip $(foreach test,$(2),$(if $(filter $(1),$(call test_model,$(test))),$(test))))
+mutant_plan        = $(foreach model,$(MODELS),$(if $(call mutant_model_tests,$(model),$(1)), \
+                       "$(model) $(filter-out $(SLOW_TESTS),$(call mutant_model_tests,$(model),$(1))) \
+                       $(filter $(SLOW_TESTS),$(call mutant_model_tests,$(model),$(1)))"))
+
+.PHONY: mutant-plan-%
+mutant-plan-%:
+	@printf '%s\n' $(strip $(call mutant_plan,$(call goal_tests,$*)))
+
+# A mutant starts once the model it builds first is built from the product
+# RTL. Only the files of the mutated unit then differ, and the compiler cache
+# supplies the rest, among them the testbench functions that take longest.
+mutant_first_model = $(firstword $(foreach model,$(MODELS), \
+                       $(if $(call mutant_model_tests,$(model),$(call goal_tests,$(1))),$(model))))
+$(foreach row,$(if $(OBJCACHE),$(MUTANT_ROWS)), \
+  $(eval $(MUTANT_DIR)/$(call mutant_id,$(row))/status: \
+    $(call model_stamp,$(call mutant_first_model,$(patsubst test-%,%,$(word 3,$(subst :, ,$(row))))))))
 
 # ---- model ------------------------------------------------------------------
 # Murphi models, each checked by rumur within MODEL_TIMEOUT seconds
@@ -214,10 +335,6 @@ model:
 	  fi; \
 	done; \
 	exit $$status
-
-# ---- mutants ----------------------------------------------------------------
-mutants:
-	@JOBS=$(JOBS) MUTANT_DIR=$(BUILD_DIR)/mutants scripts/mutants_run.sh
 
 # ---- synth and pnr ----------------------------------------------------------
 # OpenROAD flow on syn/config.mk, with its output under build/flow. ABC hangs

@@ -21,34 +21,49 @@ FORMAL_JOBS := cfx_fifo:depth2 cfx_fifo:depth4 cfx_fifo:cover \
 
 .PHONY: formal
 
+# Jobs that take longest start first
+FORMAL_SLOW := cfx_timer_wheel:choice cfx_tracker_free_list:prove cfx_timer_wheel:bound \
+               cfx_timer_wheel:cover cfx_xlookup_free:ownership
+
+formal_name  = $(subst :,_,$(1))
+FORMAL_FILES = $(if $(call check_requested,formal), \
+                 $(foreach job,$(filter $(FORMAL_SLOW),$(FORMAL_JOBS)) $(filter-out $(FORMAL_SLOW),$(FORMAL_JOBS)), \
+                   $(FORMAL_DIR)/$(call formal_name,$(job)).result))
+
 # A job passes only when SymbiYosys reports PASS. A failed, undecided or
 # timed-out proof, or an unreached cover statement, fails the target.
-formal:
-	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) is not on PATH"; exit 1; }
+define formal_rules
+$(FORMAL_DIR)/$(call formal_name,$(1)).result: FORCE
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; total_start=$$(date +%s); \
-	printf '%-40s %-8s %s\n' job result seconds > $(FORMAL_DIR)/summary.txt; \
-	for job in $(FORMAL_JOBS); do \
-	  unit=$${job%%:*}; task=$${job#*:}; \
-	  name=$$unit$${task:+_$$task}; \
-	  rm -rf $(FORMAL_DIR)/$$name; \
-	  start=$$(date +%s); \
-	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(FORMAL_DIR))/$$unit \
-	    $$unit.sby $$task ) > $(FORMAL_DIR)/$$name.log 2>&1; \
-	  code=$$?; seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$$name.log; then \
-	    result=PASS; \
-	  elif [ $$code -eq 124 ]; then \
-	    result=TIMEOUT; status=1; \
-	  else \
-	    result=FAIL; status=1; \
-	  fi; \
-	  printf '%-40s %-8s %s\n' $$name $$result $$seconds >> $(FORMAL_DIR)/summary.txt; \
-	  echo "$$result formal $$name ($$seconds s)"; \
-	  if [ $$result != PASS ]; then \
-	    grep -E 'failed assertion|summary: engine' $(FORMAL_DIR)/$$name.log | sed 's/^/  /'; \
-	    echo "  see $(FORMAL_DIR)/$$name.log"; \
-	  fi; \
-	done; \
-	echo "formal: $$(( $$(date +%s) - total_start )) s in all, times in $(FORMAL_DIR)/summary.txt"; \
-	exit $$status
+	@name=$(call formal_name,$(1)); \
+	rm -rf $(FORMAL_DIR)/$$$$name; \
+	start=$$$$(date +%s); \
+	( cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(FORMAL_DIR))/$(word 1,$(subst :, ,$(1))) \
+	  $(word 1,$(subst :, ,$(1))).sby $(word 2,$(subst :, ,$(1))) ) > $(FORMAL_DIR)/$$$$name.log 2>&1; \
+	code=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	if [ $$$$code -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$$$$name.log; then \
+	  result=PASS; \
+	elif [ $$$$code -eq 124 ]; then \
+	  result=TIMEOUT; \
+	else \
+	  result=FAIL; \
+	fi; \
+	{ echo "$$$$result formal $$$$name ($$$$seconds s)"; \
+	  if [ $$$$result != PASS ]; then \
+	    grep -E 'failed assertion|summary: engine' $(FORMAL_DIR)/$$$$name.log | sed 's/^/  /'; \
+	    echo "  see $(FORMAL_DIR)/$$$$name.log"; \
+	  fi; } > $$@; \
+	cat $$@
+endef
+
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
+
+# The table of results and seconds goes to summary.txt
+formal: check-pool
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) is not on PATH"; exit 1; }
+	@printf '%-40s %-8s %s\n' job result seconds > $(FORMAL_DIR)/summary.txt
+	@for result in $(FORMAL_FILES); do \
+	  head -1 $$result 2> /dev/null | sed -E 's/^(\S+) formal (\S+) \(([0-9]+) s\)$$/\2 \1 \3/' \
+	    | xargs -r printf '%-40s %-8s %s\n' >> $(FORMAL_DIR)/summary.txt; \
+	done
+	$(call check_summary,formal,$(FORMAL_FILES))
