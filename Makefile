@@ -39,10 +39,15 @@ VERILATOR_TEST_FLAGS := --main --exe --timing --assert --quiet -Wall -Wno-fatal 
                         -j $(VERILATOR_BUILD_JOBS) --output-groups 0 $(WAIVERS)
 TEST_TIMEOUT         ?= 600
 
-# Models whose tests run for about a second are compiled without optimization,
-# because their build takes far longer than their tests. The optimizer spends
-# minutes on the inlined test bodies of the timer wheel testbench.
-QUICK_MODELS := timer timer_asap7 timer_small timer_mid host_header host_regs host_regs_small
+# Models whose tests take a few seconds in all are compiled without
+# optimization, because their build takes far longer than their tests. The
+# optimizer spends minutes on the inlined test bodies of the timer wheel
+# testbench.
+QUICK_MODELS := timer timer_asap7 timer_small timer_mid host_header host_regs host_regs_small \
+                host_queues host_queues_small common_fifo common_ram common_ram_asap7 \
+                common_clock_gate login_default login_small login_asap7 lookup_asap7 \
+                reclaim_default reclaim_small reclaim_asap7 rx_default rx_small rx_asap7 \
+                axi_manager tx_payload1024 top_model
 
 # The sequence tracker testbench builds and runs faster at -O1 than at the
 # default -Os.
@@ -160,11 +165,16 @@ POOL_TESTS := $(sort $(if $(filter test,$(CHECK_GOALS)),$(TESTS)) \
                      $(if $(filter run-tests,$(CHECK_GOALS)),$(SELECTED)) \
                      $(foreach goal,$(filter test-%,$(CHECK_GOALS)),$(call goal_tests,$(goal:test-%=%))))
 
-# Tests are ordered by model, the models that take longest to build and run
-# first, and within a model the longest tests first.
+# The longest tests start first, longest to shortest (CPU seconds of one
+# run), then the tests of the models that take longest to build. A mutant runs
+# its target's long tests last.
+SLOW_TESTS  := top_timeout_tick_max top_wide top_wide_reclaim tracker_full top_wide_seed4 \
+               top_rate top_wide_seed3 top_wide_frames place_small top_wide_seed2 tx_longest \
+               top_timeout_bound top_model_s12 top_tx_length_max top_r8_axi_headroom \
+               place_small_empty_errors top_r11_write_latency top_aborted_highest \
+               top_lookup_stall_delete place_asap7 tx_rate_small place_default place_default_seed2
 SLOW_MODELS := top tracker_full tracker timer_asap7 timer top_min top_mid top_model
-SLOW_TESTS  := top_timeout_tick_max top_wide_reclaim top_wide top_rate tracker_full
-ordered_tests = $(filter $(SLOW_TESTS),$(1)) \
+ordered_tests = $(foreach test,$(SLOW_TESTS),$(filter $(test),$(1))) \
                 $(foreach model,$(SLOW_MODELS),$(foreach test,$(filter-out $(SLOW_TESTS),$(1)), \
                   $(if $(filter $(model),$(call test_model,$(test))),$(test)))) \
                 $(foreach test,$(filter-out $(SLOW_TESTS),$(1)), \
