@@ -115,7 +115,7 @@ $(call model_stamp,$(1)): FORCE
 	  > $(MODEL_DIR)/$(1)/build.log 2>&1; } 2> $(MODEL_DIR)/$(1)/time \
 	  || { echo "ERROR model $(1) did not build, see $(MODEL_DIR)/$(1)/build.log"; exit 1; }
 	+@TIMEFORMAT='compile %R %U %S'; \
-	{ time $(MAKE) --no-print-directory -C $(MODEL_DIR)/$(1) -f V$($(1)_TOP).mk $(compile_jobs) \
+	{ time $(MAKE) --no-print-directory -C $(MODEL_DIR)/$(1) -f V$($(1)_TOP).mk $$(compile_jobs) \
 	  $(call model_options,$(1)) >> $(MODEL_DIR)/$(1)/build.log 2>&1; } 2>> $(MODEL_DIR)/$(1)/time \
 	  || { echo "ERROR model $(1) did not build, see $(MODEL_DIR)/$(1)/build.log"; exit 1; }
 	@touch $$@
