@@ -282,7 +282,7 @@ elab: check-pool
 MUTANT_DIR   := $(BUILD_DIR)/mutants
 MUTANT_UNITS := tracker tx place lookup timer host reclaim rx login axi common
 
-ifneq ($(call check_requested,mutants),)
+ifneq ($(call check_requested,mutants)$(filter $(MUTANT_DIR)/%/status,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(shell scripts/mutants_run.sh --list $(MUTANT_SELECT))
 endif
 mutant_id    = $(word 1,$(subst :, ,$(1)))
