@@ -36,18 +36,18 @@ endif
 VERILATOR_BUILD_JOBS ?= 2
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert --quiet -Wall -Wno-fatal \
                         --x-assign unique --x-initial unique \
-                        -j $(VERILATOR_BUILD_JOBS) --output-groups 0 $(WAIVERS)
+                        -j $(VERILATOR_BUILD_JOBS) $(WAIVERS)
 TEST_TIMEOUT         ?= 600
 
-# Models whose tests take a few seconds in all are compiled without
-# optimization, because their build takes far longer than their tests. The
-# optimizer spends minutes on the inlined test bodies of the timer wheel
-# testbench.
+# Models whose build takes far longer than their tests are compiled without
+# optimization. The initial blocks of the timer wheel and placement
+# testbenches become single functions of many megabytes, on which the
+# optimizer spends minutes.
 QUICK_MODELS := timer timer_asap7 timer_small timer_mid host_header host_regs host_regs_small \
                 host_queues host_queues_small common_fifo common_ram common_ram_asap7 \
                 common_clock_gate login_default login_small login_asap7 lookup_asap7 \
                 reclaim_default reclaim_small reclaim_asap7 rx_default rx_small rx_asap7 \
-                axi_manager tx_payload1024 top_model
+                axi_manager tx_payload1024 top_model place_default place_small place_asap7
 
 # The sequence tracker testbench builds and runs faster at -O1 than at the
 # default -Os.
@@ -92,15 +92,20 @@ test_model  = $(or $($(1)_MODEL),$(1))
 model_options = $(if $(filter $(1),$(QUICK_MODELS)),OPT_FAST=-O0 OPT_SLOW=-O0) \
                 $(if $(filter $(1),$(O1_MODELS)),OPT_FAST=-O1)
 model_inputs  = $(VERILATOR_TEST_FLAGS) $($(1)_FLAGS) \
+                --output-groups $(if $(filter $(1),$(GROUPED_MODELS)),$(MODEL_GROUPS),0) \
                 $(addprefix -F ,$(or $($(1)_LISTS),$(TOP_LIST))) $($(1)_SOURCES) \
                 --top-module $($(1)_TOP)
 
 # The C++ of a model is compiled by a make that joins the job pool of this
 # make, so one large model spreads over every free core. Outside a pool it
 # takes VERILATOR_BUILD_JOBS cores. Each generated file is compiled on its own
-# (--output-groups 0): the initial blocks of some testbenches become single
-# functions of several megabytes, and grouping files behind them lengthens
-# the longest compile.
+# (--output-groups 0), because the initial blocks of some unit testbenches
+# become single functions of several megabytes, and a group holding one of
+# them takes minutes. A mutant then also recompiles only the files its unit
+# changed. The top-level models, whose many files are even in size, are
+# compiled in MODEL_GROUPS groups to save CPU time.
+GROUPED_MODELS := top top_min top_mid
+MODEL_GROUPS   := 8
 compile_jobs = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(VERILATOR_BUILD_JOBS))
 
 # Verilator regenerates and recompiles only what changed, so a model is always
