@@ -315,14 +315,14 @@ mutant_plan        = $(foreach model,$(MODELS),$(if $(call mutant_model_tests,$(
 mutant-plan-%:
 	@printf '%s\n' $(strip $(call mutant_plan,$(call goal_tests,$*)))
 
-# A mutant starts once the model it builds first is built from the product
+# A mutant starts once the models of its target are built from the product
 # RTL. Only the files of the mutated unit then differ, and the compiler cache
 # supplies the rest, among them the testbench functions that take longest.
-mutant_first_model = $(firstword $(foreach model,$(MODELS), \
-                       $(if $(call mutant_model_tests,$(model),$(call goal_tests,$(1))),$(model))))
+mutant_models = $(foreach model,$(MODELS),$(if $(call mutant_model_tests,$(model),$(call goal_tests,$(1))),$(model)))
 $(foreach row,$(if $(OBJCACHE),$(MUTANT_ROWS)), \
   $(eval $(MUTANT_DIR)/$(call mutant_id,$(row))/status: \
-    $(call model_stamp,$(call mutant_first_model,$(patsubst test-%,%,$(word 3,$(subst :, ,$(row))))))))
+    $(foreach model,$(call mutant_models,$(patsubst test-%,%,$(word 3,$(subst :, ,$(row))))), \
+      $(call model_stamp,$(model)))))
 
 # ---- model ------------------------------------------------------------------
 # Murphi models, each checked by rumur within MODEL_TIMEOUT seconds
