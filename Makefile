@@ -171,14 +171,15 @@ POOL_TESTS := $(sort $(if $(filter test,$(CHECK_GOALS)),$(TESTS)) \
                      $(foreach goal,$(filter test-%,$(CHECK_GOALS)),$(call goal_tests,$(goal:test-%=%))))
 
 # The longest tests start first, longest to shortest (CPU seconds of one
-# run), then the tests of the models that take longest to build. A mutant runs
-# its target's long tests last.
+# run), then the builds of the models with the longest single compile, and
+# the tests of those models. A mutant runs its target's long tests last.
 SLOW_TESTS  := top_timeout_tick_max top_wide top_wide_reclaim tracker_full top_wide_seed4 \
                top_rate top_wide_seed3 top_wide_frames place_small top_wide_seed2 tx_longest \
                top_timeout_bound top_model_s12 top_tx_length_max top_r8_axi_headroom \
                place_small_empty_errors top_r11_write_latency top_aborted_highest \
                top_lookup_stall_delete place_asap7 tx_rate_small place_default place_default_seed2
-SLOW_MODELS := top tracker_full tracker timer_asap7 timer top_min top_mid top_model
+SLOW_MODELS := tracker_full tracker top lookup_small lookup_default top_mid top_min place_small \
+               place_default place_asap7 timer_asap7 timer timer_small timer_mid tx
 ordered_tests = $(foreach test,$(SLOW_TESTS),$(filter $(test),$(1))) \
                 $(foreach model,$(SLOW_MODELS),$(foreach test,$(filter-out $(SLOW_TESTS),$(1)), \
                   $(if $(filter $(model),$(call test_model,$(test))),$(test)))) \
@@ -193,7 +194,9 @@ LINT_FILES   = $(if $(call check_requested,lint), \
 ELAB_FILES   = $(if $(call check_requested,elab),$(list_names:%=$(BUILD_DIR)/elab/%.result))
 TEST_FILES   = $(patsubst %,$(RESULT_DIR)/%.result,$(strip $(call ordered_tests,$(POOL_TESTS))))
 
-POOL_FILES = $(filter $(SLOW_TESTS:%=$(RESULT_DIR)/%.result),$(TEST_FILES)) $(ELAB_FILES) \
+POOL_MODELS  = $(foreach test,$(POOL_TESTS),$(call test_model,$(test)))
+POOL_FILES = $(filter $(SLOW_TESTS:%=$(RESULT_DIR)/%.result),$(TEST_FILES)) \
+             $(foreach model,$(filter $(POOL_MODELS),$(SLOW_MODELS)),$(call model_stamp,$(model))) $(ELAB_FILES) \
              $(MUTANT_FILES) $(FORMAL_FILES) $(LINT_FILES) \
              $(filter-out $(SLOW_TESTS:%=$(RESULT_DIR)/%.result),$(TEST_FILES))
 
