@@ -96,6 +96,7 @@ module cfx_tracker_end (
   reg [   `CFX_PLOP_W-1:0] verdict;
   reg [              15:0] charge_first;
   reg [              15:0] charge_last;
+  reg                      next_kept;
 
   // ---- Entries and releases on the working state ---------------------------------
   `include "cfx_tracker_actions.vh"
@@ -200,6 +201,14 @@ module cfx_tracker_end (
     push_index1       = held_plan[`CFX_PLAN_SSB];
     set_base(esb, held_plan[`CFX_PLAN_ESB]);
     data_length = op_length - {10'd0, flags[`CFX_FLAG_FILL]};
+
+    // A transmit end or a refused frame can move the next SEQ_CNT past an open
+    // received sequence, and a later frame of it behind that value leaves it.
+    // The sequence's first SEQ_CNT tells such a value from an older one. Both
+    // compares read held registers only, so they stay off the decision path.
+    next_kept = held_esb[`CFX_ESB_SEQCNT_CI] && behind(seq_cnt, held_esb[`CFX_ESB_NEXT_SEQ_CNT]) &&
+        (held_plan[`CFX_PLAN_NEW_SEQ] ||
+         ahead(held_esb[`CFX_ESB_NEXT_SEQ_CNT], held_ssb[`CFX_SSB_FIRST]));
 
     // An ABTS names an exchange when its lookup found one that is still
     // there at the end pass; otherwise it only goes to the ring.
@@ -428,7 +437,8 @@ module cfx_tracker_end (
                 esb[`CFX_ESB_SLOT1] = ended_slot(seq_id, seq_cnt + 16'd1, `CFX_END_DISCARD);
               else esb[`CFX_ESB_SLOT0] = ended_slot(seq_id, seq_cnt + 16'd1, `CFX_END_DISCARD);
               esb[`CFX_ESB_RECENT] = held_plan[`CFX_PLAN_SLOT];
-              if (esb[`CFX_ESB_SEQCNT_CI]) esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
+              if (esb[`CFX_ESB_SEQCNT_CI] && !next_kept)
+                esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
               if (flags[`CFX_FLAG_LAST_SEQ]) begin
                 esb[`CFX_ESB_STATE] = `CFX_XS_ENDED;
                 delete_valid = 1'b1;
@@ -611,7 +621,7 @@ module cfx_tracker_end (
                     seq_id, seq_cnt + 16'd1, seq_discarded ? `CFX_END_DISCARD : `CFX_END_COMPLETE
                   );
                 esb[`CFX_ESB_RECENT] = held_plan[`CFX_PLAN_SLOT];
-                esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
+                if (!next_kept) esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
                 if (flags[`CFX_FLAG_REL_OFF]) esb[`CFX_ESB_NEXT_OFFSET] = ssb[`CFX_SSB_OFFSET];
                 // only an accepted end frame passes the initiative
                 if (flags[`CFX_FLAG_SEQ_INIT] && write) esb[`CFX_ESB_TX_INITIATIVE] = 1'b1;

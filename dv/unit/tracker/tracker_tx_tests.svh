@@ -496,6 +496,106 @@ task automatic test_tx_seq_cnt();
   end_test();
 endtask
 
+// ---- Received frames behind the next SEQ_CNT -----------------------------------------------
+// LOSS entry of a gap in sequence seq_id, taken wherever it sits in the log.
+function automatic bit [255:0] expect_loss_entry(int seq_id, int first, int last);
+  bit [`CFX_PLOP_W-1:0] p;
+  bit [255:0] e;
+  p = take_plop(`CFX_PL_EVENT, `CFX_CPL_LOSS);
+  e = p[`CFX_PLOP_EVENT];
+  if (e[`CFX_CPL_REASON] != `CFX_LOSS_GAP || e[`CFX_CPL_SEQ_ID] != 8'(seq_id) ||
+      e[`CFX_CPL_SEQ_CNT_FIRST] != 16'(first) || e[`CFX_CPL_SEQ_CNT_LAST] != 16'(last))
+    fail($sformatf(
+         "LOSS reason %0d seq %0d cnt %0d..%0d, expected gap seq %0d cnt %0d..%0d",
+         e[`CFX_CPL_REASON],
+         e[`CFX_CPL_SEQ_ID],
+         e[`CFX_CPL_SEQ_CNT_FIRST],
+         e[`CFX_CPL_SEQ_CNT_LAST],
+         seq_id,
+         first,
+         last
+         ));
+  return e;
+endfunction
+
+// A received sequence that ends behind a transmit end leaves the next SEQ_CNT
+// at that end. One that passes the value it opened after by more than half
+// the counter range still moves it.
+task automatic test_tx_seq_cnt_behind();
+  int esb;
+  int n[4];
+  bit [`CFX_PLOP_W-1:0] p;
+  bit [255:0] e;
+  begin_test("transmit SEQ_CNT, received frames behind the next SEQ_CNT");
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1));
+  open_tx_exchange(esb, 16'h3A00, 1'b1);
+  host_op(`CFX_CMD_POST_BUFFER, esb, 32'h5A00, make_bufd(1 << 20));
+  wait_idle();
+  void'(expect_event(`CFX_CPL_COMMAND_DONE));
+  tx_start(esb, 32'hE001);
+  wait_idle();
+  expect_answer(1'b1, 1, 1);
+
+  // the peer opens a sequence at SEQ_CNT 1 while A is active
+  n[0] = send(seq_frame(SID_A, 16'h3A00, esb, 8'd2, 1, 0, 1, 0));
+  wait_idle();
+  expect_frame(n[0], `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 0);
+  expect_verdict(n[0], 1'b1, 64);
+  expect_outcome(0);
+
+  // A ends at 000Ch, then the peer's sequence ends at 2
+  tx_end(esb, 32'hE001, 0, 0, 1, 1, 12, 3000, 16'h3A00);
+  wait_idle();
+  expect_done(esb, 32'hE001, 0, 1, 1, 12, 3000, 16'h3A00, F_SEQ_ID_VALID);
+  n[1] = send(seq_frame(SID_A, 16'h3A00, esb, 8'd2, 2, 1, 0, 1));
+  wait_idle();
+  expect_frame(n[1], `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 64);
+  expect_verdict(n[1], 1'b1, 64);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 2, 128, F_LOSS | F_RING, 0, esb));
+  expect_outcome(0);
+  tx_start(esb, 32'hE002);
+  wait_idle();
+  expect_answer(1'b1, 2, 13);
+  tx_end(esb, 32'hE002, 0, 0, 2, 13, 20, 800, 16'h3A00);
+  wait_idle();
+  expect_done(esb, 32'hE002, 0, 2, 13, 20, 800, 16'h3A00, F_SEQ_ID_VALID);
+
+  // gaps carry a sequence from 21 to 40021, more than half the range
+  n[0] = send(seq_frame(SID_A, 16'h3A00, esb, 8'd3, 21, 0, 1, 0));
+  n[1] = send(seq_frame(SID_A, 16'h3A00, esb, 8'd3, 20021, 1, 0, 0));
+  n[2] = send(seq_frame(SID_A, 16'h3A00, esb, 8'd3, 40020, 2, 0, 0));
+  n[3] = send(seq_frame(SID_A, 16'h3A00, esb, 8'd3, 40021, 3, 0, 1));
+  wait_idle();
+  void'(expect_loss_entry(3, 22, 20020));
+  void'(expect_loss_entry(3, 20022, 40019));
+  p = take_plop(`CFX_PL_EVENT, `CFX_CPL_SEQ_DELIVERED);
+  e = p[`CFX_PLOP_EVENT];
+  if (e[`CFX_CPL_SEQ_ID] != 8'd3 || e[`CFX_CPL_SEQ_CNT_FIRST] != 16'd21 ||
+      e[`CFX_CPL_SEQ_CNT_LAST] != 16'd40021)
+    fail($sformatf(
+         "SEQ_DELIVERED seq %0d cnt %0d..%0d, expected seq 3 cnt 21..40021",
+         e[`CFX_CPL_SEQ_ID],
+         e[`CFX_CPL_SEQ_CNT_FIRST],
+         e[`CFX_CPL_SEQ_CNT_LAST]
+         ));
+  for (int i = 0; i < 4; i++) begin
+    void'(take_plop(`CFX_PL_FRAME, ANY, n[i]));
+    p = take_plop(`CFX_PL_VERDICT, ANY, n[i]);
+    if (!p[`CFX_PLOP_WRITE]) fail($sformatf("frame %0d of the gap chain not written", i));
+    expect_outcome(0);
+  end
+  expect_quiet();
+  tx_start(esb, 32'hE003);
+  wait_idle();
+  expect_answer(1'b1, 3, 40022);
+  tx_end(esb, 32'hE003, 0, 0, 3, 40022, 40022, 10, 16'h3A00);
+  wait_idle();
+  expect_done(esb, 32'hE003, 0, 3, 40022, 40022, 10, 16'h3A00, F_SEQ_ID_VALID);
+  close_exchange(esb);
+  expect_tx_quiet();
+  end_test();
+endtask
+
 // ---- Aborts, terminations and closes while a sequence is active -----------------------------
 task automatic test_tx_wait();
   int esb;
@@ -665,6 +765,7 @@ task automatic run_tx_tests();
   test_tx_start();
   test_tx_end();
   test_tx_seq_cnt();
+  test_tx_seq_cnt_behind();
   test_tx_wait();
   test_tx_service();
 endtask
