@@ -586,13 +586,46 @@ like every other entry, so they follow the earlier writes of their exchange.
      - 
 
 A frame command of mode cut-through starts writing as soon as rows of its
-payload are in the buffer. A held frame waits for its verdict. Frames are
-written in order. An event is released to the host queues only after every
-data and ring write issued before it has its response. A sequence result
+payload are in the buffer. A held frame waits for its verdict. The planner has
+two frame slots. Cut-through data frames enter the cut slot, and every other
+frame (held, ring or dropped) enters the held slot. Frames enter the slots in
+index order, so a cut-through frame can be planned and written while an older
+held frame waits for its verdict or for the write channel. An event is
+released to the host queues only after every data and ring write of the
+frames before it has its response. A sequence result
 carries the write error flag when a data write of its own sequence failed,
 so the other sequence of the same exchange, open at the same time, is not
 affected. A frame command names its ESB index and the frame's SEQ_ID, and
 every data burst keeps both until its response is applied.
+
+The cut slot has the burst path first. While a cut-through frame is in the
+cut slot or on its way through the intake and the address pipeline, and for
+15 cycles after the cut slot empties or a held frame takes its verdict, the
+held slot is throttled, unless the cut slot is empty and the next frame in
+line waits for the held slot or for the held frame (below). The record of the next frame reaches the placement
+about as late as the verdict of the frame before it, which the 15 cycles
+cover. A throttled held data frame sends bursts of at most two beats, each
+paid with two credits. A credit is earned in every cycle in which the engine
+offers no write beat, up to four, so the held frame uses only cycles that the
+cut-through frames leave free and delays them by at most six cycles. A
+throttled ring frame waits for four credits and keeps full bursts, because the
+ring path counts the bursts of each slot. Otherwise a held frame sends full
+bursts. Its rows are released only after it is written, so a stream of
+cut-through frames that leaves too few free cycles fills the payload buffer
+behind it. Within eight rows of a full buffer the held frame is no longer
+throttled, and the cut-through frame, which waits for rows that cannot
+arrive, leaves it the channel. A held frame that is younger than the cut
+slot's frame waits until that frame has completed planning. Bursts of the two
+slots interleave on the W channel. A burst that follows one of the other slot
+fetches its rows again from its own first row, because the row window then
+holds rows of another frame.
+
+A cut-through frame of the held frame's exchange and another SEQ_ID waits
+until the held frame has completed planning, so the writes of two sequences of
+one exchange keep frame order also where they share bytes. The frames of one
+sequence never share bytes, because a cut-through frame starts at its
+sequence's expected offset, which lies past every accepted frame of the
+sequence.
 
 The engine is a chain of modules, one for each step, listed below in the
 order a frame passes through them.
@@ -609,9 +642,11 @@ order a frame passes through them.
    * - ``cfx_place_load``
      - page list reads into the scatter RAM
    * - ``cfx_place_plan``
-     - current frame: rows known to be stored, burst size at 512-byte and page boundaries, verdict, ring slot, discarded cut-through frames
+     - held and cut slots, verdict routing, burst path order, completion order, stops
+   * - ``cfx_place_frame``
+     - one slot's frame: rows known to be stored, burst size at 512-byte and page boundaries, verdict, ring slot, discarded cut-through frames
    * - ``cfx_place_command``
-     - burst stage, then row fetch, beat and write address commands and data burst owners
+     - burst stage, then row fetch, beat and write address commands and data burst owners; a fetch again from a burst's first row when the slot changes
    * - ``cfx_place_aw``
      - write address issue to the data requester and the ring path, at most 32 data bursts in flight
    * - ``cfx_place_wgen``
@@ -619,24 +654,40 @@ order a frame passes through them.
    * - ``cfx_place_ring``
      - unsolicited slot payload and descriptor writes
    * - ``cfx_place_event``
-     - event release order and write error marks
+     - event release order, data burst owner queues of both slots and write error marks
 
 Every event carries a tag, the number of frames resolved before it, and
-every frame gets an index, the number of frames planned before it. A frame is
-resolved by its verdict, or earlier by a stop (below). An event
-leaves once every frame with a lower index has completed planning, every data
-burst of those frames has its response applied to the marks, and every ring
-slot of those frames is filled. A data response is applied to the marks only
-once every event ahead of its frame has left, so the marks change in record
-order and an event sees exactly the failed writes of the frames before it,
-however long it waits for the completion ring. Indexes are 10 bits wide and
-compared as wrapped differences, which is exact only while every index in use
-lies less than 512 behind the next index to be given. The intake therefore
-holds verdicts while the oldest frame in planning, data burst owner, event or
-ring slot is 508 or more behind. The hold is registered and the next index
-grows by at most one a cycle, so the distance never exceeds 509. Older work
-never waits for a newer verdict, so the hold always ends once the oldest write
-responses return.
+every frame gets an index, the number of frames that entered a slot before it.
+A frame is resolved by its verdict, or earlier by a stop (below). Verdicts come
+in index order, so each belongs to the older of the two slot frames still
+without one. An event leaves once every frame with a lower index has completed
+planning, every data burst of those frames has its response applied to the
+marks, and every ring slot of those frames is filled.
+
+Completions go down the burst path in index order, because the payload buffer
+is released in frame order and the events count completed frames. A
+cut-through frame that completes, or is stopped, while an older held frame is
+in planning adds to a waiting count and leaves its release row with the
+planner. The waiting frames directly follow the held frame in index order,
+because no frame enters the held slot until it is free. The held frame's
+completion then counts them all and releases their rows. A count of 14 holds
+the cut slot until the held frame completes.
+
+Each slot keeps its own queue of data burst owners, in index order, in one
+half of the owner RAM. Write responses return in issue order, and a 64-entry
+issue queue names the slot of each burst from planning to its response and
+whether any of its strobes was set. The mark processor applies the head of
+either queue, so an event checks the heads of both queues. A data response is
+applied to the marks only once every event ahead of its frame has left, so
+the marks change in record order and an event sees exactly the failed writes
+of the frames before it, however long it waits for the completion ring.
+Indexes are 10 bits wide and compared as wrapped differences, which is exact
+only while every index in use lies less than 512 behind the next index to be
+given. The intake therefore holds verdicts while the oldest frame in
+planning, data burst owner, event or ring slot is 508 or more behind. The
+hold is registered and the next index grows by at most one a cycle, so the
+distance never exceeds 509. Older work never waits for a newer verdict, so
+the hold always ends once the oldest write responses return.
 
 The context pipeline takes the end pass of a frame before the header pass of
 the next, so at most one frame record is without its verdict at the intake.
@@ -683,7 +734,7 @@ events is listed below.
 
 A discarded cut-through frame can send bursts with every byte strobe off.
 Such a burst writes nothing, so its response marks no sequence. The W beats
-of each burst are followed in planning order and leave before its response.
+of each burst are followed in issue order and leave before its response.
 
 An exchange has at most two open sequences, and the results of both precede
 the frames of any later sequence in the record stream, so two SEQ_IDs cover
@@ -700,7 +751,7 @@ leaves. Two exchanges share a row, and the RAM has no write mask, so no mark
 update starts while an event is offered. The row written at the release is
 then the one it read. While an event waits for the completion ring, the
 responses of later frames are kept in the data burst table, and planning stops
-when its 256 entries are in use. After reset the rows are cleared one a cycle, and no event leaves before
+when the 128 entries of a slot's queue are in use. After reset the rows are cleared one a cycle, and no event leaves before
 the clear ends.
 
 The storage of the default build is listed below. Tables of 4,096 bits or
@@ -721,10 +772,14 @@ more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
      - ``cfx_place_event``
      - 128 x 266
      - RAM
-   * - data burst owners (ESB index, SEQ_ID, frame index)
+   * - data burst owners (ESB index, SEQ_ID, frame index), two queues
      - ``cfx_place_event``
      - 256 x 30
      - RAM
+   * - data burst issue queue (slot, strobes set)
+     - ``cfx_place_event``
+     - 64 x 2
+     - flops
    * - write error marks, two exchanges per row
      - ``cfx_place_event``
      - 2,048 x 38
@@ -758,11 +813,12 @@ more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
      - 2 x 193
      - flops
 
-The event queue, the burst owner table and the slot descriptors are read one
-entry ahead and hold the entry in use on the RAM output. Writes take the port
-first, and a read waits for a cycle without one. The burst owner at the apply
-pointer is read in the cycle the pointer moves, while the next event and the
-next descriptor are read in the cycle after the previous one has left. Slot
+The event queue and the slot descriptors are read one entry ahead and hold
+the entry in use on the RAM output. Writes take the port first, and a read
+waits for a cycle without one. The burst owner at each queue's apply pointer
+is read in the cycle the pointer moves and kept in a head register, while the
+next event and the next descriptor are read in the cycle after the previous
+one has left. Slot
 descriptors are stored as the
 beat that is written to the ring, and their status field is set from the
 payload responses as the beat leaves.

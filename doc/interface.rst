@@ -1234,6 +1234,15 @@ and end pass when a close, abort or termination of its exchange arrives writes
 no byte after the ``COMMAND_DONE``, ``ABORTED`` or ``TERMINATED`` entry, and
 that entry does not wait for the frame's remaining payload.
 
+A cut-through frame can be written ahead of an older held frame of another
+exchange or of its own sequence, and the held frame is then written in the
+cycles that the cut-through frames leave on the write channel. Frames of one
+sequence never place the same bytes. A cut-through frame of the held frame's
+exchange and another SEQ_ID is written after the held frame, so where two
+sequences of an exchange place the same bytes, the bytes of the frame that
+arrived later remain. Where the buffers of two exchanges share host bytes, the
+order of their writes is free.
+
 A completion entry is written only after the write responses of all the data
 it reports have returned. The exchange's next offset, which decides the
 cut-through of a first frame, starts at zero and changes only when a sequence
@@ -2120,7 +2129,14 @@ make target that measured it.
 
 Frames that are held until their last beat (section 10.2) and are longer than
 about 30 beats cannot meet the latency target, because their payload is
-written only after it has all arrived. This is a known miss.
+written only after it has all arrived. A cut-through frame that follows a held
+frame of another sequence of its own exchange is written after that frame
+(section 10.2), so it can miss the target too. These are known misses.
+Cut-through frames of other exchanges, and of the held frame's own sequence,
+meet the target behind a held frame. When they leave the write channel too few
+free cycles for the held frame, the payload buffer fills behind it, because its
+rows are freed only after it is written, and ``s_rx_ready`` stays low until it
+is written.
 
 When the payload and ring writes of the received frames need more than the
 AXI write channel carries, the receive rate is set by the channel. Unaligned

@@ -59,6 +59,7 @@ place/cfx_place_addr.v
 place/cfx_place_aw.v
 place/cfx_place_command.v
 place/cfx_place_event.v
+place/cfx_place_frame.v
 place/cfx_place_intake.v
 place/cfx_place_load.v
 place/cfx_place_plan.v

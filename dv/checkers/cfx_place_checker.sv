@@ -77,6 +77,7 @@ module cfx_place_checker #(
     input logic               owner_push,
     input logic [INDEX_W-1:0] owner_frame,
     input logic               owner_apply,
+    input logic [INDEX_W-1:0] owner_apply_frame,
     input logic               event_push,
     input logic [INDEX_W-1:0] event_tag,
     input logic               event_pop,
@@ -329,7 +330,9 @@ module cfx_place_checker #(
   // ---- Frame indexes ---------------------------------------------------------
   // Every index still in use lies less than half the index range behind the
   // next index to be given, so wrapped differences order every pair. The
-  // checker keeps its own copy of the burst owner and event queues.
+  // checker keeps its own copy of the burst owner and event queues. Burst
+  // owners of cut-through frames can be applied ahead of those of an older
+  // held frame, so an applied owner is removed wherever it stands.
   localparam int HALF_RANGE = 1 << (INDEX_W - 1);
 
   logic [INDEX_W-1:0] owner_frames[$];
@@ -340,7 +343,14 @@ module cfx_place_checker #(
       owner_frames.delete();
       event_tags.delete();
     end else begin
-      if (owner_apply && owner_frames.size() != 0) void'(owner_frames.pop_front());
+      if (owner_apply) begin
+        int found[$];
+        found = owner_frames.find_first_index(x) with (x == owner_apply_frame);
+        a_owner_known :
+        assert (found.size() != 0)
+        else $error("burst owner of frame %0d applied but never planned", owner_apply_frame);
+        if (found.size() != 0) owner_frames.delete(found[0]);
+      end
       if (owner_push) owner_frames.push_back(owner_frame);
       if (event_pop && event_tags.size() != 0) void'(event_tags.pop_front());
       if (event_push) event_tags.push_back(event_tag);
@@ -351,10 +361,18 @@ module cfx_place_checker #(
     return int'(INDEX_W'(next_index - index));
   endfunction
 
+  function automatic int oldest_owner();
+    int oldest;
+    oldest = -1;
+    foreach (owner_frames[i])
+    if (behind(owner_frames[i]) > oldest) oldest = behind(owner_frames[i]);
+    return oldest;
+  endfunction
+
   function automatic bit span_ok();
     if (behind(frames_completed) >= HALF_RANGE) return 1'b0;
     if (slot_pending && behind(slot_frame) >= HALF_RANGE) return 1'b0;
-    if (owner_frames.size() != 0 && behind(owner_frames[0]) >= HALF_RANGE) return 1'b0;
+    if (oldest_owner() >= HALF_RANGE) return 1'b0;
     if (event_tags.size() != 0 && behind(event_tags[0]) >= HALF_RANGE) return 1'b0;
     return 1'b1;
   endfunction
@@ -363,11 +381,11 @@ module cfx_place_checker #(
   assert property (@(posedge clk) disable iff (rst) span_ok())
   else
     $error(
-        "index in use %0d or more behind next index %0d (planned %0d, burst %0d, event %0d)",
+        "index in use %0d or more behind next index %0d (planned %0d, oldest burst %0d behind, event %0d)",
         HALF_RANGE,
         next_index,
         frames_completed,
-        (owner_frames.size() != 0) ? int'(owner_frames[0]) : -1,
+        oldest_owner(),
         (event_tags.size() != 0) ? int'(event_tags[0]) : -1
     );
 

@@ -94,6 +94,7 @@ module cfx_place #(
   localparam BYTE_W = `CFX_LEN_W + 1;
   localparam SEQ_ID_W = 8;
   localparam SEQUENCE_W = SEQ_ID_W + EXCH_LOG2;
+  localparam TALLY_W = 4;
 
   // ---- Record intake ---------------------------------------------------------
   wire                           run;
@@ -180,6 +181,7 @@ module cfx_place #(
   wire [     `CFX_SCATTER_W-2:0] scatter_odd_addr;
   wire [ `CFX_PAGE_NUMBER_W-1:0] scatter_odd_data;
   wire                           address_busy;
+  wire                           address_cut;
 
   wire [           `CFX_ESB_W:0] record_esb;
   wire [         SEQUENCE_W-1:0] record_sequence;
@@ -225,6 +227,7 @@ module cfx_place #(
       .load_odd_enable      (scatter_odd_enable),
       .load_odd_addr        (scatter_odd_addr),
       .load_odd_data        (scatter_odd_data),
+      .cut_coming           (address_cut),
       .busy                 (address_busy)
   );
 
@@ -273,8 +276,9 @@ module cfx_place #(
   wire [ `CFX_PAGE_NUMBER_W-1:0] burst_addr_high;
   wire [`CFX_FRAME_NUMBER_W-1:0] burst_number;
   wire                           burst_frame_start;
+  wire                           burst_lane;
   wire                           burst_complete;
-  wire                           burst_count;
+  wire [            TALLY_W-1:0] burst_count;
   wire [      `CFX_HANDLE_W-1:0] burst_release_row;
   wire [         SEQUENCE_W-1:0] burst_sequence;
   wire [            INDEX_W-1:0] burst_index;
@@ -301,9 +305,11 @@ module cfx_place #(
   wire [    `CFX_PBUF_ROW_W-1:0] beat_need_low;
   wire [    `CFX_PBUF_ROW_W-1:0] beat_need_high;
   wire [`CFX_FRAME_NUMBER_W-1:0] beat_frame;
-  wire                           beat_frame_start;
+  wire                           beat_restart;
+  wire [    `CFX_PBUF_ROW_W-1:0] beat_restart_row;
   wire                           owner_valid;
   wire                           owner_ready;
+  wire                           owner_lane;
   wire [         SEQUENCE_W-1:0] owner_sequence;
   wire                           slot_valid;
   wire                           slot_ready;
@@ -320,11 +326,15 @@ module cfx_place #(
   wire [            INDEX_W-1:0] owner_frame;
   wire [            INDEX_W-1:0] slot_frame_in;
   wire                           plan_busy;
+  wire                           channel_idle;
+  wire                           cut_coming;
+  wire                           intake_cut;
 
   cfx_place_plan #(
       .MAX_PAYLOAD(MAX_PAYLOAD),
       .SEQUENCE_W (SEQUENCE_W),
-      .INDEX_W    (INDEX_W)
+      .INDEX_W    (INDEX_W),
+      .TALLY_W    (TALLY_W)
   ) plan (
       .clk                  (clk),
       .rst                  (rst),
@@ -355,6 +365,7 @@ module cfx_place #(
       .s_stop_frame         (stop_frame),
       .write_row            (write_row),
       .write_frame          (write_frame),
+      .release_row          (m_pbuf_release_row),
       .cfg_uns_base         (cfg_uns_base),
       .m_burst_valid        (burst_valid),
       .m_burst_ready        (burst_ready),
@@ -366,12 +377,15 @@ module cfx_place #(
       .m_burst_addr_high    (burst_addr_high),
       .m_burst_number       (burst_number),
       .m_burst_frame_start  (burst_frame_start),
+      .m_burst_lane         (burst_lane),
       .m_burst_complete     (burst_complete),
       .m_burst_count        (burst_count),
       .m_burst_release_row  (burst_release_row),
       .m_burst_sequence     (burst_sequence),
       .m_burst_index        (burst_index),
       .m_burst_handle       (burst_handle),
+      .channel_idle         (channel_idle),
+      .cut_coming           (cut_coming),
       .m_ring_valid         (slot_valid),
       .m_ring_ready         (slot_ready),
       .m_ring_slot          (slot_reference),
@@ -387,12 +401,18 @@ module cfx_place #(
       .busy                 (plan_busy)
   );
 
+  // ---- Write channel state for held frames -----------------------------------
+  assign intake_cut = frame_valid && (record[`CFX_PLOP_DEST] == `CFX_DEST_DATA) &&
+                      (record[`CFX_PLOP_MODE] == `CFX_MODE_CUT);
+  assign cut_coming = intake_cut || address_cut;
+
   // ---- Burst commands --------------------------------------------------------
   wire command_busy;
 
   cfx_place_command #(
       .SEQUENCE_W(SEQUENCE_W),
-      .INDEX_W   (INDEX_W)
+      .INDEX_W   (INDEX_W),
+      .TALLY_W   (TALLY_W)
   ) command (
       .clk(clk),
       .rst(rst),
@@ -406,6 +426,7 @@ module cfx_place #(
       .s_burst_addr_high(burst_addr_high),
       .s_burst_number(burst_number),
       .s_burst_frame_start(burst_frame_start),
+      .s_burst_lane(burst_lane),
       .s_burst_complete(burst_complete),
       .s_burst_count(burst_count),
       .s_burst_release_row(burst_release_row),
@@ -434,9 +455,11 @@ module cfx_place #(
       .m_beat_need_low(beat_need_low),
       .m_beat_need_high(beat_need_high),
       .m_beat_frame(beat_frame),
-      .m_beat_frame_start(beat_frame_start),
+      .m_beat_restart(beat_restart),
+      .m_beat_restart_row(beat_restart_row),
       .m_owner_valid(owner_valid),
       .m_owner_ready(owner_ready),
+      .m_owner_lane(owner_lane),
       .m_owner_sequence(owner_sequence),
       .m_owner_frame(owner_frame),
       .frames_completed(frames_completed),
@@ -517,7 +540,8 @@ module cfx_place #(
       .s_beat_need_low    (beat_need_low),
       .s_beat_need_high   (beat_need_high),
       .s_beat_frame       (beat_frame),
-      .s_beat_frame_start (beat_frame_start),
+      .s_beat_restart     (beat_restart),
+      .s_beat_restart_row (beat_restart_row),
       .aw_accepted        (aw_accepted),
       .kill_valid         (kill_valid),
       .kill_frame         (kill_frame),
@@ -542,6 +566,8 @@ module cfx_place #(
       .ring_w_done        (ring_w_done),
       .busy               (writer_busy)
   );
+
+  assign channel_idle = !m_dw_w_valid && !ring_w_valid;
 
   // ---- Unsolicited slots -----------------------------------------------------
   wire               slot_pending;
@@ -611,6 +637,7 @@ module cfx_place #(
       .s_event_tag       (event_tag),
       .s_owner_valid     (owner_valid),
       .s_owner_ready     (owner_ready),
+      .s_owner_lane      (owner_lane),
       .s_owner_esb       (owner_sequence[EXCH_LOG2-1:0]),
       .s_owner_seq_id    (owner_sequence[SEQUENCE_W-1:EXCH_LOG2]),
       .s_owner_frame     (owner_frame),

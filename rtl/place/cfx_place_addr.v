@@ -48,6 +48,9 @@ module cfx_place_addr #(
     input  wire [    `CFX_SCATTER_W-2:0] load_odd_addr,
     input  wire [`CFX_PAGE_NUMBER_W-1:0] load_odd_data,
 
+    // ---- A cut-through data frame in the pipeline --------------------------
+    output wire cut_coming,
+
     output wire busy
 );
 
@@ -83,8 +86,12 @@ module cfx_place_addr #(
   // the context FIFO has room for everything already in flight.
   reg  [OCCUPANCY_W-1:0] occupancy_reg;
   reg  [OCCUPANCY_W-1:0] occupancy_next;
+  reg  [OCCUPANCY_W-1:0] cut_count_reg;
+  reg  [OCCUPANCY_W-1:0] cut_count_next;
   wire                   admit;
   wire                   context_pop;
+  wire                   admit_cut;
+  wire                   pop_cut;
 
   assign s_frame_ready = (occupancy_reg < CONTEXT_DEPTH);
   assign admit         = s_frame_valid && s_frame_ready;
@@ -95,6 +102,21 @@ module cfx_place_addr #(
       occupancy_next = occupancy_reg + 1'b1;
     end else if (context_pop && !admit) begin
       occupancy_next = occupancy_reg - 1'b1;
+    end
+  end
+
+  // cut-through data frames among them
+  assign admit_cut = admit && (s_frame_dest == `CFX_DEST_DATA) && (s_frame_mode == `CFX_MODE_CUT);
+  assign pop_cut = context_pop && (m_context_dest == `CFX_DEST_DATA) &&
+                   (m_context_mode == `CFX_MODE_CUT);
+  assign cut_coming = (cut_count_reg != {OCCUPANCY_W{1'b0}});
+
+  always @(*) begin
+    cut_count_next = cut_count_reg;
+    if (admit_cut && !pop_cut) begin
+      cut_count_next = cut_count_reg + 1'b1;
+    end else if (pop_cut && !admit_cut) begin
+      cut_count_next = cut_count_reg - 1'b1;
     end
   end
 
@@ -252,6 +274,7 @@ module cfx_place_addr #(
   always @(posedge clk) begin
     if (rst) begin
       occupancy_reg <= {OCCUPANCY_W{1'b0}};
+      cut_count_reg <= {OCCUPANCY_W{1'b0}};
       s1_valid_reg  <= 1'b0;
       s2_valid_reg  <= 1'b0;
       s3_valid_reg  <= 1'b0;
@@ -259,6 +282,7 @@ module cfx_place_addr #(
       s5_valid_reg  <= 1'b0;
     end else begin
       occupancy_reg <= occupancy_next;
+      cut_count_reg <= cut_count_next;
       s1_valid_reg  <= admit;
       s2_valid_reg  <= s1_valid_reg;
       s3_valid_reg  <= s2_valid_reg;

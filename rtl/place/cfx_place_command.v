@@ -5,7 +5,8 @@
 
 module cfx_place_command #(
     parameter SEQUENCE_W = 20,
-    parameter INDEX_W = 10
+    parameter INDEX_W = 10,
+    parameter TALLY_W = 4
 ) (
     input wire clk,
     input wire rst,
@@ -21,8 +22,9 @@ module cfx_place_command #(
     input  wire [ `CFX_PAGE_NUMBER_W-1:0] s_burst_addr_high,
     input  wire [`CFX_FRAME_NUMBER_W-1:0] s_burst_number,
     input  wire                           s_burst_frame_start,
+    input  wire                           s_burst_lane,
     input  wire                           s_burst_complete,
-    input  wire                           s_burst_count,
+    input  wire [            TALLY_W-1:0] s_burst_count,
     input  wire [      `CFX_HANDLE_W-1:0] s_burst_release_row,
     input  wire [         SEQUENCE_W-1:0] s_burst_sequence,
     input  wire [            INDEX_W-1:0] s_burst_index,
@@ -55,11 +57,13 @@ module cfx_place_command #(
     output wire [    `CFX_PBUF_ROW_W-1:0] m_beat_need_low,
     output wire [    `CFX_PBUF_ROW_W-1:0] m_beat_need_high,
     output wire [`CFX_FRAME_NUMBER_W-1:0] m_beat_frame,
-    output wire                           m_beat_frame_start,
+    output wire                           m_beat_restart,
+    output wire [    `CFX_PBUF_ROW_W-1:0] m_beat_restart_row,
 
     // ---- Data burst owners -------------------------------------------------
     output wire                  m_owner_valid,
     input  wire                  m_owner_ready,
+    output wire                  m_owner_lane,
     output wire [SEQUENCE_W-1:0] m_owner_sequence,
     output wire [   INDEX_W-1:0] m_owner_frame,
 
@@ -88,13 +92,15 @@ module cfx_place_command #(
   reg  [             PAGE_W-1:0] stage_addr_high_reg;
   reg  [`CFX_FRAME_NUMBER_W-1:0] stage_number_reg;
   reg                            stage_frame_start_reg;
+  reg                            stage_lane_reg;
   reg                            stage_complete_reg;
-  reg                            stage_count_reg;
+  reg  [            TALLY_W-1:0] stage_count_reg;
   reg  [      `CFX_HANDLE_W-1:0] stage_release_row_reg;
   reg  [         SEQUENCE_W-1:0] stage_sequence_reg;
   reg  [            INDEX_W-1:0] stage_index_reg;
   reg  [      `CFX_HANDLE_W-1:0] stage_handle_reg;
   reg  [            COUNT_W-1:0] rows_fetched_reg;
+  reg                            last_lane_reg;
   reg  [            INDEX_W-1:0] frames_completed_reg;
 
   wire                           stage_load;
@@ -109,6 +115,8 @@ module cfx_place_command #(
 
   wire [              BYTE_W-1:0] stage_last_byte;
   wire [             COUNT_W-1:0] stage_high_row;
+  wire                            stage_restart;
+  wire [             COUNT_W-1:0] stage_first_row;
   wire [             COUNT_W-1:0] stage_start_row;
   wire [             COUNT_W-1:0] stage_row_count;
   wire [              LANE_W-1:0] stage_lane;
@@ -130,7 +138,13 @@ module cfx_place_command #(
   assign stage_rotate = stage_start_reg[LANE_W-1:0] - stage_lane;
 
   assign stage_high_row = {{ROW_PAD{1'b0}}, stage_last_byte[BYTE_W-1:ROW_BYTES_LOG2]} + 1'b1;
-  assign stage_start_row = stage_frame_start_reg ? {COUNT_W{1'b0}} : rows_fetched_reg;
+
+  // Bursts of the two planning slots interleave. A burst that follows one of
+  // the other slot, or starts a frame, fetches again from its own first row,
+  // because the row window then holds rows of another frame.
+  assign stage_restart = stage_frame_start_reg || (stage_lane_reg != last_lane_reg);
+  assign stage_first_row = {{ROW_PAD{1'b0}}, stage_start_reg[BYTE_W-1:ROW_BYTES_LOG2]};
+  assign stage_start_row = stage_restart ? stage_first_row : rows_fetched_reg;
   assign stage_row_count = (stage_write_reg && (stage_high_row > stage_start_row)) ?
                            stage_high_row - stage_start_row : {COUNT_W{1'b0}};
   assign stage_last_lane = stage_lane + stage_bytes_reg[LANE_W-1:0] - 1'b1;
@@ -140,7 +154,7 @@ module cfx_place_command #(
   // ---- Output queues ---------------------------------------------------------
   localparam AW_W = 1 + `CFX_ADDR_W - BEAT_BYTES_LOG2 + 4;
   localparam FETCH_W = `CFX_HANDLE_W + COUNT_W + 1 + `CFX_HANDLE_W;
-  localparam BEAT_W = 1 + 4 + COUNT_W + 3 * LANE_W + 2 * COUNT_W + `CFX_FRAME_NUMBER_W + 1;
+  localparam BEAT_W = 1 + 4 + COUNT_W + 3 * LANE_W + 2 * COUNT_W + `CFX_FRAME_NUMBER_W + 1 + COUNT_W;
 
   wire                     aw_in_ready;
   wire                     fetch_in_ready;
@@ -169,7 +183,8 @@ module cfx_place_command #(
     stage_need_low,
     stage_need_high,
     stage_number_reg,
-    stage_frame_start_reg
+    stage_restart,
+    stage_first_row
   };
 
   wire stage_data_write;
@@ -183,6 +198,7 @@ module cfx_place_command #(
 
   assign m_owner_valid = stage_push && stage_data_write;
   assign m_owner_sequence = stage_sequence_reg;
+  assign m_owner_lane = stage_lane_reg;
   assign m_owner_frame = stage_index_reg;
 
   wire [   AW_W-1:0] aw_out;
@@ -250,7 +266,8 @@ module cfx_place_command #(
     m_beat_need_low,
     m_beat_need_high,
     m_beat_frame,
-    m_beat_frame_start
+    m_beat_restart,
+    m_beat_restart_row
   } = beat_out;
 
   assign frames_completed = frames_completed_reg;
@@ -277,6 +294,7 @@ module cfx_place_command #(
       stage_valid_reg      <= 1'b0;
       frames_completed_reg <= {INDEX_W{1'b0}};
       rows_fetched_reg     <= {COUNT_W{1'b0}};
+      last_lane_reg        <= 1'b0;
     end else begin
       if (stage_load) begin
         stage_valid_reg <= 1'b1;
@@ -285,9 +303,11 @@ module cfx_place_command #(
       end
       if (stage_push && stage_write_reg) begin
         rows_fetched_reg <= (stage_high_row > stage_start_row) ? stage_high_row : stage_start_row;
+        last_lane_reg    <= stage_lane_reg;
       end
-      if (stage_push && stage_count_reg) begin
-        frames_completed_reg <= frames_completed_reg + 1'b1;
+      if (stage_push) begin
+        frames_completed_reg <= frames_completed_reg +
+                                {{(INDEX_W - TALLY_W) {1'b0}}, stage_count_reg};
       end
     end
   end
@@ -302,6 +322,7 @@ module cfx_place_command #(
       stage_addr_high_reg   <= s_burst_addr_high;
       stage_number_reg      <= s_burst_number;
       stage_frame_start_reg <= s_burst_frame_start;
+      stage_lane_reg        <= s_burst_lane;
       stage_complete_reg    <= s_burst_complete;
       stage_count_reg       <= s_burst_count;
       stage_release_row_reg <= s_burst_release_row;

@@ -18,9 +18,10 @@ module cfx_place_event #(
     input  wire [`CFX_CPL_W-1:0] s_event_data,
     input  wire [   INDEX_W-1:0] s_event_tag,
 
-    // ---- Data burst owners, in planning order ------------------------------
+    // ---- Data burst owners, in planning order of each slot ------------------
     input  wire                 s_owner_valid,
     output wire                 s_owner_ready,
+    input  wire                 s_owner_lane,
     input  wire [EXCH_LOG2-1:0] s_owner_esb,
     input  wire [ SEQ_ID_W-1:0] s_owner_seq_id,
     input  wire [  INDEX_W-1:0] s_owner_frame,
@@ -58,7 +59,6 @@ module cfx_place_event #(
   // 128 entries in flops.
   localparam BURSTS = 256;
   localparam EVENTS = 128;
-  localparam BURST_PTR_W = $clog2(BURSTS) + 1;
   localparam EVENT_PTR_W = $clog2(EVENTS) + 1;
 
   // A mark entry holds the SEQ_IDs of up to two sequences of one exchange
@@ -103,47 +103,100 @@ module cfx_place_event #(
 
   // ---- Data bursts -----------------------------------------------------------
   // Every data burst has an entry from planning until the mark processor has
-  // applied its response. Responses of a frame are applied only after every
-  // event that came before the frame's verdict. The owner RAM output holds
-  // the entry at the apply pointer, read ahead as the pointer moves.
+  // applied its response. Cut-through frames are planned ahead of an older
+  // held frame, so each planning slot keeps its own queue of entries, in
+  // index order, in one half of the owner RAM. Responses return in issue
+  // order, and a short issue queue names the slot of each burst and whether
+  // any of its strobes was set. Responses of a frame are applied only after
+  // every event that came before the frame's verdict. A head register holds
+  // the entry at each slot's apply pointer, read ahead as the pointer moves.
+  localparam LANE_BURSTS = BURSTS / 2;
+  localparam LANE_PTR_W = $clog2(LANE_BURSTS) + 1;
+  localparam ISSUE = 64;
+  localparam ISSUE_PTR_W = $clog2(ISSUE) + 1;
   localparam OWNER_W = EXCH_LOG2 + SEQ_ID_W + INDEX_W;
 
   reg  [     BURSTS-1:0] owner_error_reg;
-  reg  [     BURSTS-1:0] owner_strobed_reg;
+  reg  [      ISSUE-1:0] issue_lane_reg;
+  reg  [      ISSUE-1:0] issue_strobed_reg;
   reg                    burst_strobed_reg;
-  reg  [BURST_PTR_W-2:0] beat_index_reg;
-  reg                    apply_loaded_reg;
-  reg                    apply_step;
-  reg  [BURST_PTR_W-1:0] plan_ptr_reg;
-  reg  [BURST_PTR_W-1:0] response_ptr_reg;
-  reg  [BURST_PTR_W-1:0] apply_ptr_reg;
+  reg  [ISSUE_PTR_W-1:0] issue_push_ptr_reg;
+  reg  [ISSUE_PTR_W-1:0] issue_beat_ptr_reg;
+  reg  [ISSUE_PTR_W-1:0] issue_response_ptr_reg;
+  reg                    mark_lane_reg;
 
-  wire [BURST_PTR_W-2:0] plan_index;
-  wire [BURST_PTR_W-2:0] response_index;
-  wire [BURST_PTR_W-2:0] apply_index;
-  wire                   owner_full;
+  wire [ISSUE_PTR_W-2:0] issue_push_index;
+  wire [ISSUE_PTR_W-2:0] issue_beat_index;
+  wire [ISSUE_PTR_W-2:0] issue_response_index;
+  wire                   issue_full;
+  wire                   response_lane;
   wire                   owner_push;
-
-  assign plan_index     = plan_ptr_reg[BURST_PTR_W-2:0];
-  assign response_index = response_ptr_reg[BURST_PTR_W-2:0];
-  assign apply_index    = apply_ptr_reg[BURST_PTR_W-2:0];
-  assign owner_full     = (plan_ptr_reg == {~apply_ptr_reg[BURST_PTR_W-1], apply_index});
-  assign owner_push     = s_owner_valid && !owner_full;
-  assign s_owner_ready  = !owner_full;
-
-  wire [BURST_PTR_W-1:0] apply_after;
-  wire                   owner_read;
-  wire [BURST_PTR_W-2:0] owner_read_index;
   wire [    OWNER_W-1:0] owner_rdata;
-  wire [  EXCH_LOG2-1:0] apply_esb;
-  wire [   SEQ_ID_W-1:0] apply_seq_id;
-  wire [    INDEX_W-1:0] apply_frame;
+
+  assign issue_push_index = issue_push_ptr_reg[ISSUE_PTR_W-2:0];
+  assign issue_beat_index = issue_beat_ptr_reg[ISSUE_PTR_W-2:0];
+  assign issue_response_index = issue_response_ptr_reg[ISSUE_PTR_W-2:0];
+  assign issue_full = (issue_push_ptr_reg ==
+                       {~issue_response_ptr_reg[ISSUE_PTR_W-1], issue_response_index});
+  assign response_lane = issue_lane_reg[issue_response_index];
+
+  // per slot: 0 held, 1 cut-through
+  reg  [LANE_PTR_W-1:0] plan_ptr_reg    [0:1];
+  reg  [LANE_PTR_W-1:0] response_ptr_reg[0:1];
+  reg  [LANE_PTR_W-1:0] apply_ptr_reg   [0:1];
+  reg  [   OWNER_W-1:0] owner_head_reg  [0:1];
+  reg  [           1:0] loaded_reg;
+  reg  [           1:0] on_ram_reg;
+
+  wire [LANE_PTR_W-1:0] apply_after     [0:1];
+  wire [   OWNER_W-1:0] owner_head      [0:1];
+  wire [   INDEX_W-1:0] lane_frame      [0:1];
+  wire [           1:0] lane_pending;
+  wire [           1:0] lane_responded;
+  wire [           1:0] lane_full;
+  wire [           1:0] lane_ready;
+  wire [           1:0] lane_step;
+  wire [           1:0] lane_read_want;
+  wire [           1:0] lane_early;
+  wire [           1:0] lane_done;
+
+  reg                   apply_step;
+  wire                  apply_ready;
+  wire                  apply_pick;
+  wire                  apply_lane;
+  wire [LANE_PTR_W-2:0] apply_index;
+  wire                  owner_read;
+  wire                  read_lane;
+  wire [LANE_PTR_W-2:0] read_index;
+  wire [LANE_PTR_W-2:0] push_index;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      assign apply_after[lane] = apply_ptr_reg[lane] + 1'b1;
+      assign owner_head[lane] = on_ram_reg[lane] ? owner_rdata : owner_head_reg[lane];
+      assign lane_frame[lane] = owner_head[lane][INDEX_W-1:0];
+      assign lane_pending[lane] = (apply_ptr_reg[lane] != plan_ptr_reg[lane]);
+      assign lane_responded[lane] = (apply_ptr_reg[lane] != response_ptr_reg[lane]);
+      assign lane_full[lane] = (plan_ptr_reg[lane] ==
+                                {~apply_ptr_reg[lane][LANE_PTR_W-1],
+                                 apply_ptr_reg[lane][LANE_PTR_W-2:0]});
+      assign lane_step[lane] = apply_step && (apply_lane == lane);
+      assign lane_read_want[lane] = lane_step[lane] ? (apply_after[lane] != plan_ptr_reg[lane]) :
+                                    (!loaded_reg[lane] && lane_pending[lane]);
+    end
+  endgenerate
+
+  assign owner_push = s_owner_valid && s_owner_ready;
+  assign s_owner_ready = !lane_full[s_owner_lane] && !issue_full;
 
   // Planning writes take the port first, and the read ahead waits a cycle.
-  assign apply_after = apply_ptr_reg + 1'b1;
-  assign owner_read       = !owner_push && (apply_step ? (apply_after != plan_ptr_reg) :
-                                            (!apply_loaded_reg && (apply_ptr_reg != plan_ptr_reg)));
-  assign owner_read_index = apply_step ? apply_after[BURST_PTR_W-2:0] : apply_index;
+  // When both slots want a read, the one that just stepped goes first.
+  assign owner_read = !owner_push && (lane_read_want[0] || lane_read_want[1]);
+  assign read_lane = (lane_read_want[0] && lane_read_want[1]) ? lane_step[1] : lane_read_want[1];
+  assign read_index = lane_step[read_lane] ? apply_after[read_lane][LANE_PTR_W-2:0] :
+                      apply_ptr_reg[read_lane][LANE_PTR_W-2:0];
+  assign push_index = plan_ptr_reg[s_owner_lane][LANE_PTR_W-2:0];
 
   cfx_ram_sp #(
       .DEPTH(BURSTS),
@@ -152,12 +205,16 @@ module cfx_place_event #(
       .clk  (clk),
       .en   (owner_push || owner_read),
       .we   (owner_push),
-      .addr (owner_push ? plan_index : owner_read_index),
+      .addr (owner_push ? {s_owner_lane, push_index} : {read_lane, read_index}),
       .wdata({s_owner_seq_id, s_owner_esb, s_owner_frame}),
       .rdata(owner_rdata)
   );
 
-  assign {apply_seq_id, apply_esb, apply_frame} = owner_rdata;
+  wire [EXCH_LOG2-1:0] apply_esb;
+  wire [ SEQ_ID_W-1:0] apply_seq_id;
+
+  assign apply_seq_id = owner_head[apply_lane][OWNER_W-1:EXCH_LOG2+INDEX_W];
+  assign apply_esb    = owner_head[apply_lane][EXCH_LOG2+INDEX_W-1:INDEX_W];
 
   // ---- Events ----------------------------------------------------------------
   // An event carries the number of verdicts before it. It leaves once every
@@ -177,23 +234,19 @@ module cfx_place_event #(
   wire [    ENTRY_W-1:0] event_rdata;
   wire [ `CFX_CPL_W-1:0] head_data;
   wire [    INDEX_W-1:0] head_tag;
-  wire                   apply_pending;
-  wire                   apply_early;
   wire                   frames_done;
   wire                   bursts_done;
   wire                   slots_done;
 
-  assign tail_index    = tail_ptr_reg[EVENT_PTR_W-2:0];
-  assign head_index    = head_ptr_reg[EVENT_PTR_W-2:0];
-  assign events_full   = (tail_ptr_reg == {~head_ptr_reg[EVENT_PTR_W-1], head_index});
-  assign head_valid    = (head_ptr_reg != tail_ptr_reg);
-  assign head_data     = event_rdata[`CFX_CPL_W-1:0];
-  assign head_tag      = event_rdata[ENTRY_W-1:`CFX_CPL_W];
-  assign apply_pending = (apply_ptr_reg != plan_ptr_reg);
-  assign apply_early   = precedes(apply_frame, head_tag);
-  assign frames_done   = !precedes(frames_completed, head_tag);
-  assign bursts_done   = !apply_pending || (apply_loaded_reg && !apply_early);
-  assign slots_done    = !slot_pending || !precedes(slot_frame, head_tag);
+  assign tail_index  = tail_ptr_reg[EVENT_PTR_W-2:0];
+  assign head_index  = head_ptr_reg[EVENT_PTR_W-2:0];
+  assign events_full = (tail_ptr_reg == {~head_ptr_reg[EVENT_PTR_W-1], head_index});
+  assign head_valid  = (head_ptr_reg != tail_ptr_reg);
+  assign head_data   = event_rdata[`CFX_CPL_W-1:0];
+  assign head_tag    = event_rdata[ENTRY_W-1:`CFX_CPL_W];
+  assign frames_done = !precedes(frames_completed, head_tag);
+  assign bursts_done = lane_done[0] && lane_done[1];
+  assign slots_done  = !slot_pending || !precedes(slot_frame, head_tag);
 
   // ---- Event classes ---------------------------------------------------------
   wire [`CFX_CPL_TYPE_W-1:0] head_type;
@@ -393,13 +446,27 @@ module cfx_place_event #(
       .rdata(event_rdata)
   );
 
+  // ---- Burst queue heads -----------------------------------------------------
+  // Each slot applies its queue in order. When both heads are ready the held
+  // slot goes first.
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_head
+      assign lane_early[lane] = precedes(lane_frame[lane], head_tag);
+      assign lane_ready[lane] = lane_responded[lane] && loaded_reg[lane] &&
+                                (!head_valid || (head_loaded_reg && lane_early[lane]));
+      assign lane_done[lane] = !lane_pending[lane] || (loaded_reg[lane] && !lane_early[lane]);
+    end
+  endgenerate
+
+  assign apply_ready = lane_ready[0] || lane_ready[1];
+  assign apply_pick  = !lane_ready[0];
+  assign apply_lane  = (state_reg == ST_MARK) ? mark_lane_reg : apply_pick;
+  assign apply_index = apply_ptr_reg[apply_lane][LANE_PTR_W-2:0];
+
   // ---- Release ---------------------------------------------------------------
-  wire apply_ready;
   wire release_ready;
   wire out_accept;
 
-  assign apply_ready   = (apply_ptr_reg != response_ptr_reg) && apply_loaded_reg &&
-                         (!head_valid || (head_loaded_reg && apply_early));
   assign release_ready = head_loaded_reg && frames_done && bursts_done && slots_done;
   assign out_accept = (state_reg == ST_OUT) && m_event_ready;
 
@@ -423,7 +490,7 @@ module cfx_place_event #(
       end
       ST_IDLE: begin
         if (apply_ready) begin
-          if (owner_error_reg[apply_index]) begin
+          if (owner_error_reg[{apply_lane, apply_index}]) begin
             mark_enable = 1'b1;
             state_next  = ST_MARK;
           end else begin
@@ -462,14 +529,15 @@ module cfx_place_event #(
     head_data[`CFX_CPL_FLAG_WRITE_ERROR-1:0]
   };
 
-  assign busy = (state_reg != ST_IDLE) || apply_pending || head_valid;
+  assign busy = (state_reg != ST_IDLE) || (|lane_pending) || head_valid;
 
   // ---- Index span ------------------------------------------------------------
   // Verdicts are held while an index in use lies HOLD_SPAN or more behind the
   // next one, so every compared pair stays within half the index range. The
   // hold is registered and the span grows by at most one index per cycle, so
   // the span never passes HOLD_SPAN + 1. While a RAM head is being read, its
-  // floor keeps the previous head, which is never newer.
+  // floor keeps the previous head, which is never newer. Each slot's burst
+  // queue has its own floor.
   localparam [INDEX_W-1:0] HOLD_SPAN = (1 << (INDEX_W - 1)) - 4;
 
   function behind;
@@ -482,11 +550,12 @@ module cfx_place_event #(
     end
   endfunction
 
-  reg  [INDEX_W-1:0] burst_floor_reg;
+  reg  [INDEX_W-1:0] burst_floor_reg [0:1];
   reg  [INDEX_W-1:0] event_floor_reg;
   reg                hold_reg;
 
-  wire [INDEX_W-1:0] burst_floor;
+  wire [INDEX_W-1:0] burst_floor     [0:1];
+  wire [        1:0] lane_behind;
   wire [INDEX_W-1:0] event_floor;
   wire               frames_behind;
   wire               bursts_behind;
@@ -494,10 +563,26 @@ module cfx_place_event #(
   wire               slots_behind;
   wire               hold_next;
 
-  assign burst_floor = apply_loaded_reg ? apply_frame : burst_floor_reg;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_floor
+      assign burst_floor[lane] = loaded_reg[lane] ? lane_frame[lane] : burst_floor_reg[lane];
+      assign lane_behind[lane] = lane_pending[lane] && behind(next_index, burst_floor[lane]);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          burst_floor_reg[lane] <= {INDEX_W{1'b0}};
+        end else if (loaded_reg[lane]) begin
+          burst_floor_reg[lane] <= lane_frame[lane];
+        end else if (!lane_pending[lane]) begin
+          burst_floor_reg[lane] <= s_owner_frame;
+        end
+      end
+    end
+  endgenerate
+
   assign event_floor = head_loaded_reg ? head_tag : event_floor_reg;
   assign frames_behind = behind(next_index, frames_completed);
-  assign bursts_behind = apply_pending && behind(next_index, burst_floor);
+  assign bursts_behind = |lane_behind;
   assign events_behind = head_valid && behind(next_index, event_floor);
   assign slots_behind = slot_pending && behind(next_index, slot_frame);
   assign hold_next = frames_behind || bursts_behind || events_behind || slots_behind;
@@ -505,15 +590,9 @@ module cfx_place_event #(
 
   always @(posedge clk) begin
     if (rst) begin
-      burst_floor_reg <= {INDEX_W{1'b0}};
       event_floor_reg <= {INDEX_W{1'b0}};
       hold_reg        <= 1'b0;
     end else begin
-      if (apply_loaded_reg) begin
-        burst_floor_reg <= apply_frame;
-      end else if (!apply_pending) begin
-        burst_floor_reg <= s_owner_frame;
-      end
       if (head_loaded_reg) begin
         event_floor_reg <= head_tag;
       end else if (!head_valid) begin
@@ -530,30 +609,12 @@ module cfx_place_event #(
   // ---- Registers -------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      plan_ptr_reg     <= {BURST_PTR_W{1'b0}};
-      response_ptr_reg <= {BURST_PTR_W{1'b0}};
-      apply_ptr_reg    <= {BURST_PTR_W{1'b0}};
-      apply_loaded_reg <= 1'b0;
-      tail_ptr_reg     <= {EVENT_PTR_W{1'b0}};
-      head_ptr_reg     <= {EVENT_PTR_W{1'b0}};
-      head_loaded_reg  <= 1'b0;
-      state_reg        <= ST_INIT;
-      init_row_reg     <= {MARK_ROW_W{1'b0}};
+      tail_ptr_reg    <= {EVENT_PTR_W{1'b0}};
+      head_ptr_reg    <= {EVENT_PTR_W{1'b0}};
+      head_loaded_reg <= 1'b0;
+      state_reg       <= ST_INIT;
+      init_row_reg    <= {MARK_ROW_W{1'b0}};
     end else begin
-      if (owner_push) begin
-        plan_ptr_reg <= plan_ptr_reg + 1'b1;
-      end
-      if (data_response) begin
-        response_ptr_reg <= response_ptr_reg + 1'b1;
-      end
-      if (apply_step) begin
-        apply_ptr_reg <= apply_after;
-      end
-      if (owner_read) begin
-        apply_loaded_reg <= 1'b1;
-      end else if (apply_step) begin
-        apply_loaded_reg <= 1'b0;
-      end
       if (event_write) begin
         tail_ptr_reg <= tail_ptr_reg + 1'b1;
       end
@@ -573,29 +634,84 @@ module cfx_place_event #(
   // ---- Strobed bursts --------------------------------------------------------
   // A discarded cut-through frame can send bursts with every byte strobe off.
   // Such a burst writes nothing, so an error response to it marks no
-  // sequence. W bursts leave in planning order, ahead of their responses.
+  // sequence. W bursts leave in issue order, ahead of their responses.
   always @(posedge clk) begin
     if (rst) begin
-      burst_strobed_reg <= 1'b0;
-      beat_index_reg    <= {(BURST_PTR_W - 1) {1'b0}};
-    end else if (data_beat) begin
-      if (data_beat_last) begin
-        burst_strobed_reg <= 1'b0;
-        beat_index_reg    <= beat_index_reg + 1'b1;
-      end else begin
-        burst_strobed_reg <= burst_strobed_reg || data_beat_strobed;
+      burst_strobed_reg      <= 1'b0;
+      issue_push_ptr_reg     <= {ISSUE_PTR_W{1'b0}};
+      issue_beat_ptr_reg     <= {ISSUE_PTR_W{1'b0}};
+      issue_response_ptr_reg <= {ISSUE_PTR_W{1'b0}};
+      mark_lane_reg          <= 1'b0;
+    end else begin
+      if (state_reg == ST_IDLE) begin
+        mark_lane_reg <= apply_pick;
+      end
+      if (data_beat) begin
+        if (data_beat_last) begin
+          burst_strobed_reg  <= 1'b0;
+          issue_beat_ptr_reg <= issue_beat_ptr_reg + 1'b1;
+        end else begin
+          burst_strobed_reg <= burst_strobed_reg || data_beat_strobed;
+        end
+      end
+      if (owner_push) begin
+        issue_push_ptr_reg <= issue_push_ptr_reg + 1'b1;
+      end
+      if (data_response) begin
+        issue_response_ptr_reg <= issue_response_ptr_reg + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (owner_push) begin
+      issue_lane_reg[issue_push_index] <= s_owner_lane;
+    end
     if (data_beat && data_beat_last) begin
-      owner_strobed_reg[beat_index_reg] <= burst_strobed_reg || data_beat_strobed;
+      issue_strobed_reg[issue_beat_index] <= burst_strobed_reg || data_beat_strobed;
     end
     if (data_response) begin
-      owner_error_reg[response_index] <= (data_response_code != `CFX_AXI_RESP_OKAY) &&
-                                         owner_strobed_reg[response_index];
+      owner_error_reg[{
+        response_lane, response_ptr_reg[response_lane][LANE_PTR_W-2:0]
+      }] <= (data_response_code != `CFX_AXI_RESP_OKAY) && issue_strobed_reg[issue_response_index];
     end
   end
+
+  // ---- Slot queues -----------------------------------------------------------
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_queue
+      always @(posedge clk) begin
+        if (rst) begin
+          plan_ptr_reg[lane]     <= {LANE_PTR_W{1'b0}};
+          response_ptr_reg[lane] <= {LANE_PTR_W{1'b0}};
+          apply_ptr_reg[lane]    <= {LANE_PTR_W{1'b0}};
+          loaded_reg[lane]       <= 1'b0;
+          on_ram_reg[lane]       <= 1'b0;
+        end else begin
+          if (owner_push && (s_owner_lane == lane)) begin
+            plan_ptr_reg[lane] <= plan_ptr_reg[lane] + 1'b1;
+          end
+          if (data_response && (response_lane == lane)) begin
+            response_ptr_reg[lane] <= response_ptr_reg[lane] + 1'b1;
+          end
+          if (lane_step[lane]) begin
+            apply_ptr_reg[lane] <= apply_after[lane];
+          end
+          if (owner_read && (read_lane == lane)) begin
+            loaded_reg[lane] <= 1'b1;
+          end else if (lane_step[lane]) begin
+            loaded_reg[lane] <= 1'b0;
+          end
+          on_ram_reg[lane] <= owner_read && (read_lane == lane);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (on_ram_reg[lane]) begin
+          owner_head_reg[lane] <= owner_rdata;
+        end
+      end
+    end
+  endgenerate
 
 endmodule

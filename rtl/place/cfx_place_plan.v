@@ -6,7 +6,8 @@
 module cfx_place_plan #(
     parameter MAX_PAYLOAD = 2112,
     parameter SEQUENCE_W  = 20,
-    parameter INDEX_W     = 10
+    parameter INDEX_W     = 10,
+    parameter TALLY_W     = 4
 ) (
     input wire clk,
     input wire rst,
@@ -45,6 +46,7 @@ module cfx_place_plan #(
     // ---- Payload buffer progress (registered copies) -----------------------
     input wire [      `CFX_HANDLE_W-1:0] write_row,
     input wire [`CFX_FRAME_NUMBER_W-1:0] write_frame,
+    input wire [      `CFX_HANDLE_W-1:0] release_row,
     input wire [        `CFX_ADDR_W-1:0] cfg_uns_base,
 
     // ---- Bursts and frame ends ---------------------------------------------
@@ -58,12 +60,17 @@ module cfx_place_plan #(
     output wire [ `CFX_PAGE_NUMBER_W-1:0] m_burst_addr_high,
     output wire [`CFX_FRAME_NUMBER_W-1:0] m_burst_number,
     output wire                           m_burst_frame_start,
+    output wire                           m_burst_lane,
     output wire                           m_burst_complete,
-    output wire                           m_burst_count,
+    output wire [            TALLY_W-1:0] m_burst_count,
     output wire [      `CFX_HANDLE_W-1:0] m_burst_release_row,
     output wire [         SEQUENCE_W-1:0] m_burst_sequence,
     output wire [            INDEX_W-1:0] m_burst_index,
     output wire [      `CFX_HANDLE_W-1:0] m_burst_handle,
+
+    // ---- Room on the write path for a held frame ---------------------------
+    input wire channel_idle,
+    input wire cut_coming,
 
     // ---- Ring slots --------------------------------------------------------
     output wire                       m_ring_valid,
@@ -87,19 +94,17 @@ module cfx_place_plan #(
   // ---- Sizes -----------------------------------------------------------------
   localparam BYTE_W = `CFX_LEN_W + 1;
   localparam PAGE_W = `CFX_PAGE_NUMBER_W;
-  localparam ROW_BYTES_LOG2 = 6;
-  localparam BEAT_BYTES_LOG2 = 5;
-  localparam LANE_W = `CFX_BEAT_BYTES_W - 1;
-  localparam KNOWN_W = `CFX_HANDLE_W + ROW_BYTES_LOG2;
-  localparam BURST_BYTES = 512;
   localparam PAGE_OFFSET_W = `CFX_UNS_SLOT_SHIFT;
   localparam SLOT_INDEX_W = `CFX_UNS_SLOT_W - 1;
-  localparam PAGE_BYTES = 4096;
-  localparam PAGE_BEATS_W = PAGE_OFFSET_W - BEAT_BYTES_LOG2;
-  localparam STORED_ROWS_W = `CFX_LEN_W - ROW_BYTES_LOG2 + 1;
-  localparam RING_PAYLOAD_OFFSET = `CFX_UNS_DESC_BYTES;
+  localparam BURST_BYTES = 512;
+  localparam ESB_W = SEQUENCE_W - 8;
   localparam [BYTE_W-1:0] PAYLOAD_MAX = MAX_PAYLOAD[BYTE_W-1:0];
-  localparam [BYTE_W-1:0] BYTE_LIMIT = {BYTE_W{1'b1}};
+  localparam [TALLY_W-1:0] WAITING_MAX = {TALLY_W{1'b1}} - 1'b1;
+  localparam [`CFX_HANDLE_W-1:0] TIGHT_ROWS = `CFX_PBUF_ROWS - 8;
+  localparam SETTLE_W = 4;
+  localparam CREDIT_W = 3;
+  localparam [CREDIT_W-1:0] CREDIT_MAX = 3'd4;
+  localparam [CREDIT_W-1:0] CREDIT_BURST = 3'd2;
 
   // ---- Registered buffer progress --------------------------------------------
   reg                            closed_valid_reg;
@@ -108,187 +113,248 @@ module cfx_place_plan #(
   reg  [      `CFX_HANDLE_W-1:0] last_write_row_reg;
   reg  [`CFX_FRAME_NUMBER_W-1:0] last_write_frame_reg;
 
-  // ---- Current frame ---------------------------------------------------------
-  reg                            frame_valid_reg;
-  reg  [        `CFX_DEST_W-1:0] dest_reg;
-  reg                            mode_reg;
-  reg  [         SEQUENCE_W-1:0] sequence_reg;
-  reg  [             BYTE_W-1:0] limit_reg;
-  reg  [                    1:0] fill_reg;
-  reg  [`CFX_FRAME_NUMBER_W-1:0] number_reg;
-  reg  [      `CFX_HANDLE_W-1:0] handle_reg;
-  reg                            cross_reg;
-  reg  [             PAGE_W-1:0] page1_reg;
-  reg                            second_page_reg;
-  reg  [             BYTE_W-1:0] segment_end_reg;
-  reg  [             BYTE_W-1:0] position_reg;
-  reg  [      PAGE_OFFSET_W-1:0] addr_low_reg;
-  reg  [             PAGE_W-1:0] addr_high_reg;
-  reg  [             PAGE_W-1:0] addr_next_page_reg;
-  reg                            verdict_reg;
-  reg                            discard_reg;
-  reg  [             BYTE_W-1:0] end_reg;
-  reg  [      `CFX_HANDLE_W-1:0] release_row_reg;
-  reg  [      `CFX_HANDLE_W-1:0] known_rows_reg;
-  reg                            open_delay1_reg;
-  reg                            open_delay2_reg;
-  reg  [             BYTE_W-1:0] allowed_reg;
-  reg                            frame_start_reg;
-  reg                            emitted_reg;
-  reg                            stopped_reg;
-  reg                            counted_reg;
-  reg  [            INDEX_W-1:0] index_reg;
-  reg  [            INDEX_W-1:0] next_index_reg;
-
-  reg                            frame_valid_next;
-  reg  [        `CFX_DEST_W-1:0] dest_next;
-  reg                            mode_next;
-  reg  [         SEQUENCE_W-1:0] sequence_next;
-  reg  [             BYTE_W-1:0] limit_next;
-  reg  [                    1:0] fill_next;
-  reg  [`CFX_FRAME_NUMBER_W-1:0] number_next;
-  reg  [      `CFX_HANDLE_W-1:0] handle_next;
-  reg                            cross_next;
-  reg  [             PAGE_W-1:0] page1_next;
-  reg                            second_page_next;
-  reg  [             BYTE_W-1:0] segment_end_next;
-  reg  [             BYTE_W-1:0] position_next;
-  reg  [      PAGE_OFFSET_W-1:0] addr_low_next;
-  reg  [             PAGE_W-1:0] addr_high_next;
-  reg  [             PAGE_W-1:0] addr_next_page_next;
-  reg                            verdict_next;
-  reg                            discard_next;
-  reg  [             BYTE_W-1:0] end_next;
-  reg  [      `CFX_HANDLE_W-1:0] release_row_next;
-  reg  [      `CFX_HANDLE_W-1:0] known_rows_next;
-  reg                            open_delay1_next;
-  reg                            open_delay2_next;
-  reg  [             BYTE_W-1:0] allowed_next;
-  reg                            frame_start_next;
-  reg                            emitted_next;
-  reg                            stopped_next;
-  reg                            counted_next;
-
-  // ---- Known rows of a frame still being stored ------------------------------
-  // While ingress stores frame f, every row from its handle up to the write
-  // row is a full row of f. The count is frozen when the frame closes, since
-  // the final row may hold fill bytes or belong to the next frame.
-  wire                           frame_open;
-  wire [      `CFX_HANDLE_W-1:0] open_rows;
-  wire [      `CFX_HANDLE_W-1:0] closed_rows_of_context;
-  wire                           context_closed_known;
-  wire                           context_storing;
-  wire [      `CFX_HANDLE_W-1:0] storing_rows_of_context;
-  wire [            KNOWN_W-1:0] known_bytes;
-  wire [            KNOWN_W-1:0] fill_guard;
-  wire [            KNOWN_W-1:0] known_data;
-  wire [            KNOWN_W-1:0] limit_wide;
-  wire [             BYTE_W-1:0] known_capped;
-  wire                           cut_data;
-
-  assign frame_open = (last_write_frame_reg == number_reg);
-  assign open_rows = last_write_row_reg - handle_reg;
-  assign closed_rows_of_context = closed_row_reg - s_context_handle;
-  assign known_bytes = {known_rows_reg, {ROW_BYTES_LOG2{1'b0}}};
-  assign limit_wide = {{(KNOWN_W - BYTE_W) {1'b0}}, limit_reg};
-  assign cut_data = (dest_reg == `CFX_DEST_DATA) && (mode_reg == `CFX_MODE_CUT);
-
-  assign context_closed_known = closed_valid_reg && (closed_frame_reg == s_context_number);
-
   // A frame that loads while it is stored, or in the cycle its final row is
   // written and before the closed-frame register names it, takes the rows up
   // to the last write row.
+  wire                           context_closed_known;
+  wire                           context_storing;
+  wire [      `CFX_HANDLE_W-1:0] load_known_rows;
+
+  assign context_closed_known = closed_valid_reg && (closed_frame_reg == s_context_number);
   assign context_storing = (last_write_frame_reg == s_context_number);
-  assign storing_rows_of_context = last_write_row_reg - s_context_handle;
+  assign load_known_rows = context_closed_known ? closed_row_reg - s_context_handle :
+                           context_storing ? last_write_row_reg - s_context_handle :
+                           {`CFX_HANDLE_W{1'b0}};
 
-  // fill bytes can reach back fill-1 bytes into the last known row
-  assign fill_guard = (fill_reg == 2'd0) ? {KNOWN_W{1'b0}} :
-                      {{(KNOWN_W - 2) {1'b0}}, fill_reg - 2'd1};
-  assign known_data = (known_bytes > fill_guard) ? known_bytes - fill_guard : {KNOWN_W{1'b0}};
-  assign known_capped = (known_data > limit_wide) ? limit_reg : known_data[BYTE_W-1:0];
+  // ---- Slot order ------------------------------------------------------------
+  // held_older_reg is set while the held slot's frame is older than the cut
+  // slot's, and cut_older_reg while the cut slot's frame is the older one.
+  reg                            held_older_reg;
+  reg                            cut_older_reg;
+  reg  [            INDEX_W-1:0] next_index_reg;
 
-  // ---- Burst size ------------------------------------------------------------
-  localparam LAST_FULL_BURST = (PAGE_BYTES - BURST_BYTES) >> BEAT_BYTES_LOG2;
-  localparam [PAGE_BEATS_W-1:0] LAST_FULL_BURST_BEAT = LAST_FULL_BURST[PAGE_BEATS_W-1:0];
-  localparam [BYTE_W-1:0] PAGE_BYTES_WIDE = PAGE_BYTES;
-  localparam [BYTE_W-1:0] BURST_BYTES_WIDE = BURST_BYTES;
+  // ---- Slots -----------------------------------------------------------------
+  // Cut-through data frames are planned in the cut slot and every other frame
+  // in the held slot. Frames enter the slots in index order, so each slot
+  // holds its frames in index order, and a cut-through frame can be planned
+  // while an older frame waits for its verdict or for the write channel.
+  wire                           held_load;
+  wire                           held_take;
+  wire                           held_hold_bursts;
+  wire                           held_hold_complete;
+  wire                           held_grant;
+  wire                           held_want;
+  wire                           held_emit;
+  wire                           held_complete;
+  wire                           held_stop_mark;
+  wire                           held_valid;
+  wire                           held_verdict_in;
+  wire                           held_counted;
+  wire                           held_data;
+  wire                           held_ring;
+  wire                           held_cut;
+  wire [         SEQUENCE_W-1:0] held_sequence;
+  wire [            INDEX_W-1:0] held_index;
+  wire [             BYTE_W-1:0] held_start;
+  wire [             BYTE_W-1:0] held_bytes;
+  wire [      PAGE_OFFSET_W-1:0] held_addr_low;
+  wire [             PAGE_W-1:0] held_addr_high;
+  wire [`CFX_FRAME_NUMBER_W-1:0] held_number;
+  wire                           held_frame_start;
+  wire [      `CFX_HANDLE_W-1:0] held_release_row;
+  wire [      `CFX_HANDLE_W-1:0] held_handle;
+  wire                           held_emitted;
 
-  wire [      BYTE_W-1:0] end_bound;
-  wire [      BYTE_W-1:0] room_allowed;
-  wire [      BYTE_W-1:0] room_segment;
-  wire [PAGE_BEATS_W-1:0] addr_beat;
-  wire                    near_page_end;
-  wire [      BYTE_W-1:0] page_room;
-  wire [      BYTE_W-1:0] addr_lane;
-  wire [      BYTE_W-1:0] burst_room;
-  wire [      BYTE_W-1:0] room_burst;
-  wire [      BYTE_W-1:0] room_shape;
-  wire [      BYTE_W-1:0] burst_bytes;
-  wire                    allowed_cut;
+  wire                           cut_load;
+  wire                           cut_take;
+  wire                           cut_stop_hit;
+  wire                           cut_hold_complete;
+  wire                           cut_grant;
+  wire                           cut_want;
+  wire                           cut_emit;
+  wire                           cut_complete;
+  wire                           cut_stop_mark;
+  wire                           cut_valid;
+  wire                           cut_verdict_in;
+  wire                           cut_counted;
+  wire                           cut_data;
+  wire                           cut_ring;
+  wire                           cut_cut;
+  wire [         SEQUENCE_W-1:0] cut_sequence;
+  wire [            INDEX_W-1:0] cut_index;
+  wire [             BYTE_W-1:0] cut_start;
+  wire [             BYTE_W-1:0] cut_bytes;
+  wire [      PAGE_OFFSET_W-1:0] cut_addr_low;
+  wire [             PAGE_W-1:0] cut_addr_high;
+  wire [`CFX_FRAME_NUMBER_W-1:0] cut_number;
+  wire                           cut_frame_start;
+  wire [      `CFX_HANDLE_W-1:0] cut_release_row;
+  wire [      `CFX_HANDLE_W-1:0] cut_handle;
+  wire                           cut_emitted;
 
-  assign end_bound     = verdict_reg ? end_reg : allowed_reg;
-  assign room_segment  = segment_end_reg - position_reg;
-  assign addr_beat     = addr_low_reg[PAGE_OFFSET_W-1:BEAT_BYTES_LOG2];
-  assign near_page_end = (addr_beat > LAST_FULL_BURST_BEAT);
-  assign page_room     = PAGE_BYTES_WIDE - {1'b0, addr_low_reg};
-  assign addr_lane     = {{(BYTE_W - LANE_W) {1'b0}}, addr_low_reg[LANE_W-1:0]};
-  assign burst_room    = BURST_BYTES_WIDE - addr_lane;
-  assign room_burst    = near_page_end ? page_room : burst_room;
-  assign room_shape    = (room_segment < room_burst) ? room_segment : room_burst;
+  wire                           held_verdict_valid;
+  wire                           cut_verdict_valid;
+  wire                           throttle;
+  wire                           held_throttle;
+  wire [             PAGE_W-1:0] slot_page;
 
-  assign room_allowed  = (end_bound > position_reg) ? end_bound - position_reg : {BYTE_W{1'b0}};
-  assign allowed_cut   = (room_allowed <= room_shape);
-  assign burst_bytes   = allowed_cut ? room_allowed : room_shape;
+  cfx_place_frame #(
+      .MAX_PAYLOAD(MAX_PAYLOAD),
+      .SEQUENCE_W (SEQUENCE_W),
+      .INDEX_W    (INDEX_W)
+  ) held_slot (
+      .clk                  (clk),
+      .rst                  (rst),
+      .load                 (held_load),
+      .load_index           (next_index_reg),
+      .load_known_rows      (load_known_rows),
+      .s_context_dest       (s_context_dest),
+      .s_context_mode       (s_context_mode),
+      .s_context_sequence   (s_context_sequence),
+      .s_context_limit      (s_context_limit),
+      .s_context_fill       (s_context_fill),
+      .s_context_number     (s_context_number),
+      .s_context_handle     (s_context_handle),
+      .s_context_addr       (s_context_addr),
+      .s_context_page1      (s_context_page1),
+      .s_context_cross      (s_context_cross),
+      .s_context_first_bytes(s_context_first_bytes),
+      .last_write_row       (last_write_row_reg),
+      .last_write_frame     (last_write_frame_reg),
+      .verdict_valid        (held_verdict_valid),
+      .take                 (held_take),
+      .verdict_write        (s_verdict_write),
+      .verdict_length       (s_verdict_length),
+      .verdict_slot_page    (slot_page),
+      .ring_ready           (m_ring_ready),
+      .stop_hit             (1'b0),
+      .hold_bursts          (held_hold_bursts),
+      .hold_complete        (held_hold_complete),
+      .throttle             (held_throttle),
+      .grant                (held_grant),
+      .want                 (held_want),
+      .emit                 (held_emit),
+      .complete             (held_complete),
+      .stop_mark            (held_stop_mark),
+      .frame_valid          (held_valid),
+      .verdict_in           (held_verdict_in),
+      .counted              (held_counted),
+      .data_frame           (held_data),
+      .ring_frame           (held_ring),
+      .cut_data             (held_cut),
+      .frame_sequence       (held_sequence),
+      .index                (held_index),
+      .burst_start          (held_start),
+      .burst_bytes          (held_bytes),
+      .burst_addr_low       (held_addr_low),
+      .burst_addr_high      (held_addr_high),
+      .burst_number         (held_number),
+      .burst_frame_start    (held_frame_start),
+      .burst_release_row    (held_release_row),
+      .burst_handle         (held_handle),
+      .emitted              (held_emitted)
+  );
 
-  // A burst cut only by the known bytes waits for more rows unless that end is
-  // final: verdict in, frame closed at ingress, or the write limit reached.
-  wire shaped;
-  wire end_final;
-  wire may_write;
-  wire take;
-  wire emit;
+  cfx_place_frame #(
+      .MAX_PAYLOAD(MAX_PAYLOAD),
+      .SEQUENCE_W (SEQUENCE_W),
+      .INDEX_W    (INDEX_W)
+  ) cut_slot (
+      .clk                  (clk),
+      .rst                  (rst),
+      .load                 (cut_load),
+      .load_index           (next_index_reg),
+      .load_known_rows      (load_known_rows),
+      .s_context_dest       (s_context_dest),
+      .s_context_mode       (s_context_mode),
+      .s_context_sequence   (s_context_sequence),
+      .s_context_limit      (s_context_limit),
+      .s_context_fill       (s_context_fill),
+      .s_context_number     (s_context_number),
+      .s_context_handle     (s_context_handle),
+      .s_context_addr       (s_context_addr),
+      .s_context_page1      (s_context_page1),
+      .s_context_cross      (s_context_cross),
+      .s_context_first_bytes(s_context_first_bytes),
+      .last_write_row       (last_write_row_reg),
+      .last_write_frame     (last_write_frame_reg),
+      .verdict_valid        (cut_verdict_valid),
+      .take                 (cut_take),
+      .verdict_write        (s_verdict_write),
+      .verdict_length       (s_verdict_length),
+      .verdict_slot_page    (slot_page),
+      .ring_ready           (1'b1),
+      .stop_hit             (cut_stop_hit),
+      .hold_bursts          (1'b0),
+      .hold_complete        (cut_hold_complete),
+      .throttle             (1'b0),
+      .grant                (cut_grant),
+      .want                 (cut_want),
+      .emit                 (cut_emit),
+      .complete             (cut_complete),
+      .stop_mark            (cut_stop_mark),
+      .frame_valid          (cut_valid),
+      .verdict_in           (cut_verdict_in),
+      .counted              (cut_counted),
+      .data_frame           (cut_data),
+      .ring_frame           (cut_ring),
+      .cut_data             (cut_cut),
+      .frame_sequence       (cut_sequence),
+      .index                (cut_index),
+      .burst_start          (cut_start),
+      .burst_bytes          (cut_bytes),
+      .burst_addr_low       (cut_addr_low),
+      .burst_addr_high      (cut_addr_high),
+      .burst_number         (cut_number),
+      .burst_frame_start    (cut_frame_start),
+      .burst_release_row    (cut_release_row),
+      .burst_handle         (cut_handle),
+      .emitted              (cut_emitted)
+  );
 
-  assign shaped = (room_shape <= room_allowed);
-  assign end_final = verdict_reg || !open_delay2_reg || (allowed_reg == limit_reg);
-  assign may_write = verdict_reg || cut_data;
+  // ---- Loads -----------------------------------------------------------------
+  // A cut-through frame of the held frame's exchange and another SEQ_ID waits
+  // for the held frame, so writes of two sequences to the same bytes keep
+  // their frame order. Frames of one sequence never overlap.
+  wire context_cut;
+  wire same_exchange;
+  wire other_sequence;
+  wire overlap_wait;
+  wire waiting_full;
+  wire held_free;
+  wire cut_free;
 
-  // A verdict taken this cycle holds the burst back, so a discard verdict
-  // reaches every burst of its frame.
-  assign emit = frame_valid_reg && !discard_reg && !stopped_reg && may_write &&
-                (burst_bytes != {BYTE_W{1'b0}}) && (shaped || end_final) && m_burst_ready && !take;
+  assign context_cut = (s_context_dest == `CFX_DEST_DATA) && (s_context_mode == `CFX_MODE_CUT);
+  assign same_exchange = (held_sequence[ESB_W-1:0] == s_context_sequence[ESB_W-1:0]);
+  assign other_sequence = (held_sequence[SEQUENCE_W-1:ESB_W] !=
+                           s_context_sequence[SEQUENCE_W-1:ESB_W]);
+  assign overlap_wait = held_valid && held_data && same_exchange && other_sequence;
+  assign held_free = !held_valid || held_complete;
+  assign cut_free = !cut_valid || cut_complete;
 
-  wire [     BYTE_W-1:0] position_after;
-  wire [PAGE_OFFSET_W:0] addr_low_sum;
-  wire                   segment_done;
-  wire                   frame_end;
-  wire                   complete;
-  wire                   stop_mark;
-  wire                   take_slot;
-  wire                   load;
+  assign cut_load = s_context_valid && context_cut && cut_free && !overlap_wait;
+  assign held_load = s_context_valid && !context_cut && held_free;
+  assign s_context_ready = cut_load || held_load;
 
-  assign position_after = position_reg + (emit ? burst_bytes : {BYTE_W{1'b0}});
-  assign addr_low_sum = {1'b0, addr_low_reg} + burst_bytes[PAGE_OFFSET_W:0];
-  assign segment_done = emit && !second_page_reg && cross_reg && (burst_bytes == room_segment);
-  // With the verdict in, the frame ends with the burst that reaches the
-  // allowed end. The size compare tells this without an adder.
-  assign frame_end = discard_reg || (room_allowed == {BYTE_W{1'b0}}) || (emit && allowed_cut);
-  assign complete = frame_valid_reg && verdict_reg && frame_end && m_burst_ready;
-  assign stop_mark = frame_valid_reg && stopped_reg && !counted_reg && !complete && m_burst_ready;
-  assign take_slot = (dest_reg == `CFX_DEST_RING) && s_verdict_write;
-  assign load = s_context_valid && (!frame_valid_reg || complete);
+  // ---- Verdicts --------------------------------------------------------------
+  // Verdicts come in index order, so each belongs to the older of the two
+  // frames still without one.
+  wire held_needs;
+  wire cut_needs;
 
-  assign take = frame_valid_reg && !verdict_reg && s_verdict_valid && (!take_slot || m_ring_ready);
-  assign s_context_ready = load;
-  assign s_verdict_ready = take;
+  assign held_needs = held_valid && !held_verdict_in;
+  assign cut_needs = cut_valid && !cut_verdict_in;
+  assign held_verdict_valid = s_verdict_valid && held_needs && !(cut_needs && cut_older_reg);
+  assign cut_verdict_valid = s_verdict_valid && cut_needs && !(held_needs && held_older_reg);
+  assign s_verdict_ready = held_take || cut_take;
 
   // ---- Stopped frames --------------------------------------------------------
   // A stopped frame emits no further burst and sends one mark down the burst
   // path in place of its completion, which counts it as planned for the
   // events. Its verdict, which comes later, completes it as a discard and
-  // releases its rows. Stops name frames in index order.
+  // releases its rows. Stops name cut-through frames in index order.
   wire               stop_head_valid;
   wire [INDEX_W-1:0] stop_head_frame;
-  wire               stop_head_current;
   wire               stop_pop;
   wire [        1:0] stop_count;
 
@@ -307,44 +373,118 @@ module cfx_place_plan #(
       .count  (stop_count)
   );
 
-  assign stop_head_current = frame_valid_reg && stop_head_valid && (stop_head_frame == index_reg);
-  assign stop_pop = complete && stop_head_current;
+  assign cut_stop_hit = cut_valid && stop_head_valid && (stop_head_frame == cut_index);
+  assign stop_pop = cut_complete && cut_stop_hit;
 
-  // ---- Verdict ---------------------------------------------------------------
-  localparam [BYTE_W-1:0] ROW_ROUND = (1 << ROW_BYTES_LOG2) - 1;
-  localparam [BYTE_W-1:0] BURST_ROUND = BURST_BYTES - 1;
+  // ---- Burst path ------------------------------------------------------------
+  // The cut slot has the burst path first. A held frame younger than the cut
+  // slot's frame waits for it. While a cut-through frame is loaded or on its
+  // way, a held data frame sends bursts of at most two beats, each paid with
+  // two credits. A credit is earned in every cycle without a write beat, up
+  // to four, so the held frame takes only cycles the cut-through frames leave
+  // free and delays them by at most six. Otherwise it sends full bursts, also
+  // while the next cut-through frame waits for it. A ring frame keeps full
+  // bursts, because the ring path counts the bursts of each slot, so it waits
+  // for full credit and can then delay a cut-through burst by up to 16 cycles.
+  //
+  // Within eight rows of a full payload buffer the held frame goes at full
+  // speed, because its rows are released only after it is written and the
+  // link stalls until then. Nor is it throttled for frames that cannot enter
+  // a slot before it completes.
+  //
+  // The record of the next frame reaches the intake about as late as the
+  // verdict of the frame before it, so the held slot stays throttled for 15
+  // cycles after its own verdict and after the cut slot empties. Full bursts
+  // queued in those cycles would delay a cut-through frame that follows by
+  // up to 64 cycles.
+  reg  [     SETTLE_W-1:0] settle_reg;
+  reg  [     CREDIT_W-1:0] credit_reg;
+  wire                     settling;
+  wire                     credit_burst;
+  wire                     credit_full;
+  wire                     head_blocked;
+  wire                     buffer_tight;
+  wire [`CFX_HANDLE_W-1:0] rows_in_use;
 
-  wire [   `CFX_LEN_W-1:0] fill_wide;
+  assign rows_in_use = last_write_row_reg - release_row;
+  assign buffer_tight = (rows_in_use >= TIGHT_ROWS);
+  assign head_blocked = s_context_valid && (context_cut ? overlap_wait : held_valid);
+  assign settling = (settle_reg != {SETTLE_W{1'b0}});
+  assign throttle = (cut_valid || ((cut_coming || settling) && !head_blocked)) && !buffer_tight;
+  assign held_throttle = throttle && held_data;
+  assign credit_burst = (credit_reg >= CREDIT_BURST);
+  assign credit_full = (credit_reg == CREDIT_MAX);
+  assign held_hold_bursts = cut_older_reg ||
+      (throttle && !(held_data ? credit_burst : credit_full));
+  assign held_hold_complete = cut_older_reg;
+
+  assign cut_grant = cut_want && m_burst_ready;
+  assign held_grant = held_want && !cut_want && m_burst_ready;
+
+  // ---- Completion order ------------------------------------------------------
+  // Completions reach the burst path in index order. A cut-through frame that
+  // ends, or is stopped, while an older held frame is in planning adds to the
+  // waiting count and leaves its release row, and the held frame's completion
+  // then counts them all and releases their rows. The frames waiting this way
+  // directly follow the held frame in index order, because no frame enters the
+  // held slot until it is free.
+  reg  [      TALLY_W-1:0] waiting_count_reg;
+  reg                      waiting_rows_reg;
+  reg  [`CFX_HANDLE_W-1:0] waiting_release_reg;
+
+  wire                     cut_defer;
+  wire                     cut_counts;
+  wire                     held_counts;
+
+  assign waiting_full = (waiting_count_reg == WAITING_MAX);
+  assign cut_defer = held_older_reg;
+  assign cut_hold_complete = held_older_reg && waiting_full;
+  assign cut_counts = cut_stop_mark || (cut_complete && !cut_counted);
+  assign held_counts = held_complete && !held_counted;
+
+  // ---- Burst output ----------------------------------------------------------
+  wire held_record;
+  wire cut_record;
+
+  assign held_record = held_emit || held_complete;
+  assign cut_record = cut_emit || (!cut_defer && (cut_complete || cut_stop_mark));
+
+  assign m_burst_valid = cut_grant ? cut_record : held_record;
+  assign m_burst_write = cut_grant ? cut_emit : held_emit;
+  assign m_burst_lane = cut_grant;
+  assign m_burst_ring = !cut_grant && held_ring;
+  assign m_burst_start = cut_grant ? cut_start : held_start;
+  assign m_burst_bytes = cut_grant ? cut_bytes : held_bytes;
+  assign m_burst_addr_low = cut_grant ? cut_addr_low : held_addr_low;
+  assign m_burst_addr_high = cut_grant ? cut_addr_high : held_addr_high;
+  assign m_burst_number = cut_grant ? cut_number : held_number;
+  assign m_burst_frame_start = cut_grant ? cut_frame_start : held_frame_start;
+  assign m_burst_complete = cut_grant ? (cut_complete && !cut_defer) : held_complete;
+  assign m_burst_count = cut_grant ? {{(TALLY_W - 1) {1'b0}}, cut_counts && !cut_defer} :
+                         held_complete ? waiting_count_reg + held_counts : {TALLY_W{1'b0}};
+  assign m_burst_release_row = cut_grant ? cut_release_row :
+                               waiting_rows_reg ? waiting_release_reg : held_release_row;
+  assign m_burst_sequence = cut_grant ? cut_sequence : held_sequence;
+  assign m_burst_index = cut_grant ? cut_index : held_index;
+  assign m_burst_handle = cut_grant ? cut_handle : held_handle;
+
+  // ---- Ring slots ------------------------------------------------------------
+  wire [BYTE_W-1:0] stored_round_bursts;
+  wire [BYTE_W-1:0] ring_bursts_wide;
   wire [   `CFX_LEN_W-1:0] stored_length;
-  wire [   `CFX_LEN_W-1:0] data_length;
-  wire [       BYTE_W-1:0] data_end;
-  wire [       BYTE_W-1:0] data_end_safe;
-  wire [       BYTE_W-1:0] stored_round_rows;
-  wire [       BYTE_W-1:0] stored_round_bursts;
-  wire [STORED_ROWS_W-1:0] stored_rows;
-  wire [       BYTE_W-1:0] ring_bursts_wide;
   wire [ SLOT_INDEX_W-1:0] slot_index;
-  wire [       PAGE_W-1:0] slot_page;
-  wire                     ring_push;
 
-  assign fill_wide = {{(`CFX_LEN_W - 2) {1'b0}}, fill_reg};
-  assign slot_index = s_verdict_slot[`CFX_UNS_SLOT_INDEX];
-  assign ring_push = take && take_slot;
+  localparam [BYTE_W-1:0] BURST_ROUND = BURST_BYTES - 1;
 
   assign stored_length = ({1'b0, s_verdict_length} > PAYLOAD_MAX) ?
                          PAYLOAD_MAX[`CFX_LEN_W-1:0] : s_verdict_length;
-  assign data_length = (s_verdict_length > fill_wide) ? s_verdict_length - fill_wide :
-                                                        {`CFX_LEN_W{1'b0}};
-  assign data_end = ({1'b0, data_length} < limit_reg) ? {1'b0, data_length} : limit_reg;
-  assign data_end_safe = (data_end < position_reg) ? position_reg : data_end;
-  assign stored_round_rows = {1'b0, stored_length} + ROW_ROUND;
   assign stored_round_bursts = {1'b0, stored_length} + BURST_ROUND;
-  assign stored_rows = stored_round_rows[BYTE_W-1:ROW_BYTES_LOG2];
   assign ring_bursts_wide = stored_round_bursts >> $clog2(BURST_BYTES);
+  assign slot_index = s_verdict_slot[`CFX_UNS_SLOT_INDEX];
   assign slot_page = cfg_uns_base[`CFX_ADDR_W-1:PAGE_OFFSET_W] +
                      {{(PAGE_W - SLOT_INDEX_W) {1'b0}}, slot_index};
 
-  assign m_ring_valid = ring_push;
+  assign m_ring_valid = held_take && held_ring && s_verdict_write;
   assign m_ring_slot = s_verdict_slot;
   assign m_ring_header = s_verdict_header;
   assign m_ring_length = s_verdict_length;
@@ -352,183 +492,83 @@ module cfx_place_plan #(
   assign m_ring_flags = s_verdict_flags;
   assign m_ring_class = s_verdict_class;
   assign m_ring_bursts = ring_bursts_wide[2:0];
-  assign m_ring_frame = index_reg;
+  assign m_ring_frame = held_index;
 
-  assign kill_valid = take && !s_verdict_write && cut_data && emitted_reg;
-  assign kill_frame = number_reg;
+  // ---- Discarded cut-through frames ------------------------------------------
+  assign kill_valid = cut_take && !s_verdict_write && cut_emitted;
+  assign kill_frame = cut_number;
 
-  // ---- Frame state -----------------------------------------------------------
-  always @(*) begin
-    frame_valid_next    = frame_valid_reg;
-    dest_next           = dest_reg;
-    mode_next           = mode_reg;
-    sequence_next       = sequence_reg;
-    limit_next          = limit_reg;
-    fill_next           = fill_reg;
-    number_next         = number_reg;
-    handle_next         = handle_reg;
-    cross_next          = cross_reg;
-    page1_next          = page1_reg;
-    second_page_next    = second_page_reg;
-    segment_end_next    = segment_end_reg;
-    position_next       = position_reg;
-    addr_low_next       = addr_low_reg;
-    addr_high_next      = addr_high_reg;
-    addr_next_page_next = addr_next_page_reg;
-    verdict_next        = verdict_reg;
-    discard_next        = discard_reg;
-    end_next            = end_reg;
-    release_row_next    = release_row_reg;
-    known_rows_next     = known_rows_reg;
-    open_delay1_next    = frame_open;
-    open_delay2_next    = open_delay1_reg;
-    allowed_next        = cut_data ? known_capped : {BYTE_W{1'b0}};
-    frame_start_next    = frame_start_reg;
-    emitted_next        = emitted_reg;
-    stopped_next        = stopped_reg || stop_head_current;
-    counted_next        = counted_reg || stop_mark;
-
-    if (frame_valid_reg && frame_open) begin
-      known_rows_next = open_rows;
-    end
-
-    // bursts
-    if (emit) begin
-      position_next    = position_after;
-      frame_start_next = 1'b0;
-      emitted_next     = 1'b1;
-      if (segment_done) begin
-        second_page_next = 1'b1;
-        addr_high_next   = page1_reg;
-        addr_low_next    = {PAGE_OFFSET_W{1'b0}};
-        segment_end_next = BYTE_LIMIT;
-      end else begin
-        addr_low_next = addr_low_sum[PAGE_OFFSET_W-1:0];
-        if (addr_low_sum[PAGE_OFFSET_W]) begin
-          addr_high_next = addr_next_page_reg;
-        end
-      end
-    end
-
-    // verdict
-    if (take) begin
-      verdict_next     = 1'b1;
-      release_row_next = handle_reg + {{(`CFX_HANDLE_W - STORED_ROWS_W) {1'b0}}, stored_rows};
-      case (dest_reg)
-        `CFX_DEST_DATA: begin
-          discard_next = !s_verdict_write || stopped_reg;
-          end_next     = data_end_safe;
-        end
-        `CFX_DEST_RING: begin
-          discard_next     = !s_verdict_write;
-          end_next         = {1'b0, stored_length};
-          addr_high_next   = slot_page;
-          addr_low_next    = RING_PAYLOAD_OFFSET[PAGE_OFFSET_W-1:0];
-          segment_end_next = BYTE_LIMIT;
-        end
-        default: begin
-          discard_next = 1'b1;
-          end_next     = position_reg;
-        end
-      endcase
-    end
-
-    if (complete) begin
-      frame_valid_next = 1'b0;
-    end
-
-    // next frame
-    if (load) begin
-      frame_valid_next    = 1'b1;
-      dest_next           = s_context_dest;
-      mode_next           = s_context_mode;
-      sequence_next       = s_context_sequence;
-      limit_next          = s_context_limit;
-      fill_next           = s_context_fill;
-      number_next         = s_context_number;
-      handle_next         = s_context_handle;
-      cross_next          = s_context_cross;
-      page1_next          = s_context_page1;
-      second_page_next    = 1'b0;
-      segment_end_next    = s_context_cross ? s_context_first_bytes : BYTE_LIMIT;
-      position_next       = {BYTE_W{1'b0}};
-      addr_low_next       = s_context_addr[PAGE_OFFSET_W-1:0];
-      addr_high_next      = s_context_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W];
-      addr_next_page_next = s_context_addr[`CFX_ADDR_W-1:PAGE_OFFSET_W] + 1'b1;
-      verdict_next        = 1'b0;
-      discard_next        = 1'b0;
-      end_next            = {BYTE_W{1'b0}};
-      if (context_closed_known) begin
-        known_rows_next = closed_rows_of_context;
-      end else if (context_storing) begin
-        known_rows_next = storing_rows_of_context;
-      end else begin
-        known_rows_next = {`CFX_HANDLE_W{1'b0}};
-      end
-      open_delay1_next = 1'b1;
-      open_delay2_next = 1'b1;
-      allowed_next     = {BYTE_W{1'b0}};
-      frame_start_next = 1'b1;
-      emitted_next     = 1'b0;
-      stopped_next     = 1'b0;
-      counted_next     = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load) begin
-      index_reg <= next_index_reg;
-    end
-  end
-
-  // ---- Burst output ----------------------------------------------------------
-  assign m_burst_valid       = emit || complete || stop_mark;
-  assign m_burst_write       = emit;
-  assign m_burst_ring        = (dest_reg == `CFX_DEST_RING);
-  assign m_burst_start       = position_reg;
-  assign m_burst_bytes       = burst_bytes;
-  assign m_burst_addr_low    = addr_low_reg;
-  assign m_burst_addr_high   = addr_high_reg;
-  assign m_burst_number      = number_reg;
-  assign m_burst_frame_start = frame_start_reg;
-  assign m_burst_complete    = complete;
-  assign m_burst_count       = stop_mark || (complete && !counted_reg);
-  assign m_burst_release_row = release_row_reg;
-  assign m_burst_sequence    = sequence_reg;
-  assign m_burst_index       = index_reg;
-  assign m_burst_handle      = handle_reg;
-
-  assign busy                = frame_valid_reg;
+  assign busy = held_valid || cut_valid;
 
   wire unused_bits;
 
   assign unused_bits = &{
     1'b0,
     ring_bursts_wide[BYTE_W-1:3],
-    stored_round_rows[ROW_BYTES_LOG2-1:0],
     cfg_uns_base[PAGE_OFFSET_W-1:0],
     stop_count,
-    addr_low_sum[0]
+    held_stop_mark,
+    held_cut,
+    held_emitted,
+    cut_data,
+    cut_ring,
+    cut_cut
     };
 
   // ---- Registers -------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
       closed_valid_reg     <= 1'b0;
-      frame_valid_reg      <= 1'b0;
       next_index_reg       <= {INDEX_W{1'b0}};
       last_write_frame_reg <= {`CFX_FRAME_NUMBER_W{1'b0}};
       last_write_row_reg   <= {`CFX_HANDLE_W{1'b0}};
+      held_older_reg       <= 1'b0;
+      cut_older_reg        <= 1'b0;
+      waiting_count_reg    <= {TALLY_W{1'b0}};
+      waiting_rows_reg     <= 1'b0;
+      settle_reg           <= {SETTLE_W{1'b0}};
+      credit_reg           <= {CREDIT_W{1'b0}};
     end else begin
+      if (held_emit && throttle) begin
+        credit_reg <= held_data ? credit_reg - CREDIT_BURST + {{(CREDIT_W - 1) {1'b0}}, channel_idle} :
+            {CREDIT_W{1'b0}};
+      end else if (channel_idle && !credit_full) begin
+        credit_reg <= credit_reg + 1'b1;
+      end
+      if (held_take || cut_valid) begin
+        settle_reg <= {SETTLE_W{1'b1}};
+      end else if (settle_reg != {SETTLE_W{1'b0}}) begin
+        settle_reg <= settle_reg - 1'b1;
+      end
       if (write_frame != last_write_frame_reg) begin
         closed_valid_reg <= 1'b1;
       end
-      frame_valid_reg <= frame_valid_next;
-      if (load) begin
+      if (cut_load || held_load) begin
         next_index_reg <= next_index_reg + 1'b1;
       end
       last_write_frame_reg <= write_frame;
       last_write_row_reg   <= write_row;
+
+      if (cut_load) begin
+        held_older_reg <= held_valid && !held_complete;
+      end else if (held_complete) begin
+        held_older_reg <= 1'b0;
+      end
+      if (held_load) begin
+        cut_older_reg <= cut_valid && !cut_complete;
+      end else if (cut_complete) begin
+        cut_older_reg <= 1'b0;
+      end
+
+      if (held_complete) begin
+        waiting_count_reg <= {TALLY_W{1'b0}};
+        waiting_rows_reg  <= 1'b0;
+      end else if (cut_grant && cut_defer) begin
+        waiting_count_reg <= waiting_count_reg + {{(TALLY_W - 1) {1'b0}}, cut_counts};
+        if (cut_complete) begin
+          waiting_rows_reg <= 1'b1;
+        end
+      end
     end
   end
 
@@ -537,35 +577,9 @@ module cfx_place_plan #(
       closed_frame_reg <= last_write_frame_reg;
       closed_row_reg   <= last_write_row_reg;
     end
-
-    dest_reg           <= dest_next;
-    mode_reg           <= mode_next;
-    sequence_reg       <= sequence_next;
-    limit_reg          <= limit_next;
-    fill_reg           <= fill_next;
-    number_reg         <= number_next;
-    handle_reg         <= handle_next;
-    cross_reg          <= cross_next;
-    page1_reg          <= page1_next;
-    second_page_reg    <= second_page_next;
-    segment_end_reg    <= segment_end_next;
-    position_reg       <= position_next;
-    addr_low_reg       <= addr_low_next;
-    addr_high_reg      <= addr_high_next;
-    addr_next_page_reg <= addr_next_page_next;
-    verdict_reg        <= verdict_next;
-    discard_reg        <= discard_next;
-    end_reg            <= end_next;
-    release_row_reg    <= release_row_next;
-    known_rows_reg     <= known_rows_next;
-    open_delay1_reg    <= open_delay1_next;
-    open_delay2_reg    <= open_delay2_next;
-    allowed_reg        <= allowed_next;
-    frame_start_reg    <= frame_start_next;
-    emitted_reg        <= emitted_next;
-    stopped_reg        <= stopped_next;
-    counted_reg        <= counted_next;
-
+    if (cut_grant && cut_defer && cut_complete) begin
+      waiting_release_reg <= cut_release_row;
+    end
   end
 
 endmodule

@@ -27,7 +27,8 @@ module cfx_place_wgen (
     input  wire [    `CFX_PBUF_ROW_W-1:0] s_beat_need_low,
     input  wire [    `CFX_PBUF_ROW_W-1:0] s_beat_need_high,
     input  wire [`CFX_FRAME_NUMBER_W-1:0] s_beat_frame,
-    input  wire                           s_beat_frame_start,
+    input  wire                           s_beat_restart,
+    input  wire [    `CFX_PBUF_ROW_W-1:0] s_beat_restart_row,
 
     // ---- Write addresses accepted by the manager ---------------------------
     input wire aw_accepted,
@@ -179,7 +180,8 @@ module cfx_place_wgen (
 
   // ---- Window of two rows ----------------------------------------------------
   // The window holds the last two rows taken from the queue. The second row
-  // is row popped-1 of the frame and the first is row popped-2.
+  // is row popped-1 of the frame and the first is row popped-2. A burst that
+  // fetched again from its own first row restarts the count there.
   reg  [              ROW_W-1:0] window_low_reg;
   reg  [              ROW_W-1:0] window_high_reg;
   reg  [            COUNT_W-1:0] popped_reg;
@@ -306,8 +308,8 @@ module cfx_place_wgen (
       need_low_next    = s_beat_need_low;
       need_high_next   = s_beat_need_high;
       frame_next       = s_beat_frame;
-      if (s_beat_frame_start) begin
-        popped_next = {COUNT_W{1'b0}};
+      if (s_beat_restart) begin
+        popped_next = s_beat_restart_row;
       end
     end
   end

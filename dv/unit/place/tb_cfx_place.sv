@@ -842,6 +842,10 @@ module tb_cfx_place;
     end
     push_record(verdict_record(mac_frame), cycle + longint'(verdict_delay), mac_frame);
     if (!frames[mac_frame].stopped) verdicts_pushed++;
+    if (mac_frame == after_frame) begin
+      add_event(after_data, int'(after_data[`CFX_CPL_RX_ID]), -1, cycle + longint'(verdict_delay));
+      expected_events[$].want = after_want;
+    end
     frames_since_reset++;
     for (k = 0; k < 2; k++) begin
       if (chance(event_rate)) begin
@@ -1431,6 +1435,11 @@ module tb_cfx_place;
   int stop_hold_after;
   logic [7:0] stop_kind;
 
+  // ---- Directed event right after a frame's verdict ---------------------------
+  int after_frame = -1;
+  logic [255:0] after_data;
+  int after_want;
+
   // ---- Held data response -----------------------------------------------------
   int held_frame = -1;
   int held_cycles;
@@ -1943,26 +1952,165 @@ module tb_cfx_place;
 
   // ---- Cut-through frames behind a held frame --------------------------------
   // Two frames of the maximum size, then a held frame and three cut-through
-  // frames, back to back on one aligned buffer. The held frame is written only
+  // frames, back to back on aligned buffers. The held frame is written only
   // after its last beat, so the cut-through frames behind it meet the latency
-  // target only if they are written ahead of it.
-  task automatic held_ahead(int round);
-    int first;
-    scenario_start($sformatf("held ahead %0d", round));
+  // target only if they are written ahead of it. The frames of a round form
+  // one sequence, or the three behind the held frame belong to another
+  // exchange.
+  task automatic held_buffer(string name, int frames_needed);
+    scenario_start(name);
     while (buffers[scenario_buffer].length - buffers[scenario_buffer].next_offset <
-           longint'(7 * MAX_PAYLOAD + 512)) begin
-      scenario_start($sformatf("held ahead %0d", round));
+           longint'(frames_needed * MAX_PAYLOAD + 512)) begin
+      scenario_start(name);
     end
-    first = frames.size();
+  endtask
+
+  task automatic held_ahead(int round, bit other_exchange);
+    int first;
+    int seq_id;
+    int buffer_a;
+    int buffer_b;
+    string name;
+    name = $sformatf("held ahead %0d", round);
+    if (other_exchange) name = {name, ", another exchange behind"};
+    held_buffer(name, 7);
+    buffer_a = scenario_buffer;
+    buffer_b = buffer_a;
+    if (other_exchange) begin
+      held_buffer(name, 4);
+      buffer_b = scenario_buffer;
+    end
+    seq_id = rnd(256);
+    first  = frames.size();
     for (int k = 0; k < 6; k++) begin
+      scenario_buffer = (k < 3) ? buffer_a : buffer_b;
       force_hold = (k == 2) ? 1 : 0;
-      scenario_frame(rnd(256), 1'b0);
+      scenario_frame(seq_id, 1'b0);
     end
     force_hold = -1;
-    drain($sformatf("held ahead %0d", round));
+    drain(name);
     for (int k = first; k < first + 6; k++) frames[k].probe = !frames[k].hold;
-    report_latency(first, $sformatf("cut-through frames behind a held frame, round %0d", round),
-                   1'b1);
+    report_latency(first, $sformatf("cut-through frames behind a held frame, %s", name), 1'b1);
+  endtask
+
+  // ---- Held frame hazards ------------------------------------------------------
+  // A held frame of one exchange followed at full rate by cut-through frames of
+  // another exchange, which are planned and written ahead of it.
+
+  // Write errors on either side, with a result of the held frame's sequence
+  // right after its verdict, ahead of the verdicts of the frames behind it.
+  // The flags come from the model's marks and from the scenario.
+  task automatic held_errors(bit held_fails, int behind);
+    int buffer_a;
+    int buffer_b;
+    int a;
+    int b;
+    string name;
+    name = $sformatf("held frame errors, %0d frames behind", behind);
+    name = {name, held_fails ? ", held frame fails" : ", later frames fail"};
+    held_buffer(name, 2);
+    buffer_a = scenario_buffer;
+    held_buffer(name, behind + 1);
+    buffer_b = scenario_buffer;
+    a = rnd(256);
+    b = rnd(256);
+    scenario_buffer = buffer_a;
+    force_hold = 1;
+    after_frame = frames.size();
+    after_data = random_event(buffers[buffer_a].esb);
+    after_data[`CFX_CPL_TYPE] = DELIVERED;
+    after_data[`CFX_CPL_SEQ_ID] = 8'(a);
+    after_data[`CFX_CPL_FLAG_WRITE_ERROR] = 1'b0;
+    after_want = held_fails;
+    scenario_frame(a, held_fails);
+    force_hold = 0;
+    scenario_buffer = buffer_b;
+    for (int k = 0; k < behind; k++) scenario_frame(b, !held_fails);
+    force_hold = -1;
+    scenario_event(DELIVERED, b, !held_fails, buffers[buffer_b].esb);
+    drain(name);
+    after_frame = -1;
+  endtask
+
+  // A cut-through frame planned ahead of the held frame is stopped by a close,
+  // abort or termination of its exchange in mid-payload, and one more
+  // cut-through frame of a third exchange follows.
+  task automatic held_stop(logic [7:0] kind);
+    int buffer_a;
+    int buffer_b;
+    int buffer_c;
+    int uid;
+    string name;
+    name = $sformatf("stop ahead of a held frame, entry type %h", kind);
+    held_buffer(name, 2);
+    buffer_a = scenario_buffer;
+    held_buffer(name, 2);
+    buffer_b = scenario_buffer;
+    held_buffer(name, 2);
+    buffer_c = scenario_buffer;
+    scenario_buffer = buffer_a;
+    force_hold = 1;
+    scenario_frame(rnd(256), 1'b0);
+    force_hold = 0;
+    scenario_buffer = buffer_b;
+    uid = frames.size();
+    stop_frame = uid;
+    stop_kind = kind;
+    stop_hold = 1'b0;
+    stop_beat = (MAX_PAYLOAD + 31) / 64;
+    scenario_frame(rnd(256), 1'b0);
+    scenario_buffer = buffer_c;
+    scenario_frame(rnd(256), 1'b0);
+    force_hold = -1;
+    drain(name);
+    stop_frame = -1;
+    if (!frames[uid].stopped) fail($sformatf("%s: frame %0d was not stopped", name, uid));
+    if (frames[uid].stop_cycle < 0) fail($sformatf("%s: no entry stopped frame %0d", name, uid));
+    if (frames[uid].verdict_cycle >= 0 && frames[uid-1].last_w_cycle >= 0 &&
+        frames[uid].stop_cycle > frames[uid-1].last_w_cycle)
+      $display("INFO tb_cfx_place: %s: entry after the held frame's last write", name);
+    $display("INFO tb_cfx_place: %s: entry at cycle %0d, held frame's last W beat at cycle %0d",
+             name, frames[uid].stop_cycle, frames[uid-1].last_w_cycle);
+  endtask
+
+  // Cut-through frames at full rate behind a held frame of the maximum size
+  // fill the payload buffer, whose rows are released in frame order. The link
+  // stalls until the held frame is written, and nothing may wait forever.
+  // Frames of 256 bytes fill the planner's count of frames waiting behind the
+  // held frame first, which must hold them the same way.
+  int cover_waiting_full;
+
+  always @(posedge clk) if (!rst && dut.plan.waiting_full) cover_waiting_full++;
+
+  task automatic held_full(int behind);
+    int buffer_a;
+    int buffer_b;
+    int first;
+    int stalls;
+    string name;
+    name = $sformatf("buffer full behind a held frame, %0d frames", behind);
+    held_buffer(name, 2);
+    buffer_a = scenario_buffer;
+    held_buffer(name, behind + 1);
+    buffer_b = scenario_buffer;
+    stalls = mac_stalls;
+    cover_waiting_full = 0;
+    first = frames.size();
+    scenario_buffer = buffer_a;
+    force_hold = 1;
+    scenario_frame(rnd(256), 1'b0);
+    force_hold = 0;
+    scenario_buffer = buffer_b;
+    for (int k = 0; k < behind; k++) scenario_frame(rnd(256), 1'b0);
+    force_hold = -1;
+    drain(name);
+    if (MAX_PAYLOAD >= 1024 && mac_stalls == stalls)
+      fail($sformatf("%s: the payload buffer never filled", name));
+    if (MAX_PAYLOAD < 1024 && cover_waiting_full == 0)
+      fail($sformatf("%s: the count of frames waiting behind the held frame never filled", name));
+    for (int k = first; k < frames.size(); k++) frames[k].probe = !frames[k].hold;
+    report_latency(first, name, 1'b0);
+    $display("INFO tb_cfx_place: %s: %0d link stalls", name, mac_stalls - stalls);
   endtask
 
   int phase_first;
@@ -2099,6 +2247,60 @@ module tb_cfx_place;
       $finish;
     end
 
+    // held frames with cut-through frames of other exchanges planned ahead
+    if ($test$plusargs("held_hazards")) begin
+      settings_default();
+      size_mode         = 1;
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      aw_rate           = 100;
+      w_rate            = 100;
+      mac_rate          = 100;
+      plop_rate         = 100;
+      read_rate         = 100;
+      b_latency_min     = 20;
+      b_latency_max     = 128;
+      while (dut.events.state_reg == 2'd0) @(negedge clk);
+      for (int behind = 1; behind <= 3; behind++) begin
+        held_errors(1'b1, behind);
+        held_errors(1'b0, behind);
+      end
+      held_stop(CLOSED);
+      held_stop(ABORTED);
+      held_stop(TERMINATED);
+      held_full(320 * 64 / MAX_PAYLOAD + 2);
+      // mixed traffic with many held frames, events and write errors
+      settings_default();
+      weight_cut      = 50;
+      weight_hold     = 30;
+      weight_ring     = 10;
+      weight_drop     = 5;
+      event_rate      = 60;
+      b_error_percent = 10;
+      aw_rate         = 100;
+      w_rate          = 100;
+      mac_rate        = 100;
+      plop_rate       = 100;
+      read_rate       = 100;
+      run_for(20000);
+      drain("held mix at full rate");
+      settings_default();
+      weight_hold     = 40;
+      event_rate      = 60;
+      b_error_percent = 10;
+      run_for(20000);
+      drain("held mix with backpressure");
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: held hazards, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
     if ($test$plusargs("held_ahead")) begin
       settings_default();
       size_mode         = 1;
@@ -2116,7 +2318,7 @@ module tb_cfx_place;
       b_latency_max     = 128;
       align_on          = 1;
       align_rotate      = 0;
-      for (int round = 0; round < 3; round++) held_ahead(round);
+      for (int round = 0; round < 3; round++) held_ahead(round, round == 1);
       if (errors == 0) begin
         $display("PASS tb_cfx_place: held ahead, %0d cycles, seed %0d", cycle, seed);
       end else begin
@@ -2441,6 +2643,7 @@ bind cfx_place cfx_place_checker place_checker (
     .owner_push        (events.owner_push),
     .owner_frame       (events.s_owner_frame),
     .owner_apply       (events.apply_step),
+    .owner_apply_frame (events.lane_frame[events.apply_lane]),
     .event_push        (events.event_write),
     .event_tag         (events.s_event_tag),
     .event_pop         (events.out_accept),
