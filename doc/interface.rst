@@ -2132,11 +2132,11 @@ about 30 beats cannot meet the latency target, because their payload is
 written only after it has all arrived. A cut-through frame that follows a held
 frame of another sequence of its own exchange is written after that frame
 (section 10.2), so it can miss the target too. These are known misses.
-Cut-through frames of other exchanges, and of the held frame's own sequence,
-meet the target behind a held frame. When they leave the write channel too few
-free cycles for the held frame, the payload buffer fills behind it, because its
-rows are freed only after it is written, and ``s_rx_ready`` stays low until it
-is written.
+Cut-through frames of other exchanges and of the held frame's own sequence are
+written ahead of a held frame, which uses the write cycles that they leave
+free. When those cycles are too few, the payload buffer fills behind the held
+frame, whose rows are freed only after it is written, and ``s_rx_ready`` stays
+low until it is written.
 
 When the payload and ring writes of the received frames need more than the
 AXI write channel carries, the receive rate is set by the channel. Unaligned
