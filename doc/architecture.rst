@@ -598,27 +598,30 @@ so the other sequence of the same exchange, open at the same time, is not
 affected. A frame command names its ESB index and the frame's SEQ_ID, and
 every data burst keeps both until its response is applied.
 
-The cut slot has the burst path first. While a cut-through frame is in the
-cut slot or on its way through the intake and the address pipeline, and for
-15 cycles after the cut slot empties or a held frame takes its verdict, the
-held slot is throttled, unless the cut slot is empty and the next frame in
-line waits for the held slot or for the held frame (below). The record of the next frame reaches the placement
-about as late as the verdict of the frame before it, which the 15 cycles
-cover. A throttled held data frame sends bursts of at most two beats, each
-paid with two credits. A credit is earned in every cycle in which the engine
-offers no write beat, up to four, so the held frame uses only cycles that the
-cut-through frames leave free and delays them by at most six cycles. A
-throttled ring frame waits for four credits and keeps full bursts, because the
-ring path counts the bursts of each slot. Otherwise a held frame sends full
-bursts. Its rows are released only after it is written, so a stream of
-cut-through frames that leaves too few free cycles fills the payload buffer
-behind it. Within eight rows of a full buffer the held frame is no longer
-throttled, and the cut-through frame, which waits for rows that cannot
-arrive, leaves it the channel. A held frame that is younger than the cut
-slot's frame waits until that frame has completed planning. Bursts of the two
-slots interleave on the W channel. A burst that follows one of the other slot
-fetches its rows again from its own first row, because the row window then
-holds rows of another frame.
+The cut slot has the burst path first. While a cut-through frame is in the cut
+slot or on its way through the intake and the address pipeline, and for 15
+cycles after the cut slot empties or a held frame takes its verdict, the held
+slot is throttled, unless the cut slot is empty and the next frame in line
+waits for the held slot or for the held frame (below). The record of the next
+frame reaches the placement about as late as the verdict of the frame before
+it, which the 15 cycles cover. A throttled held data frame sends bursts of at
+most two beats, each paid with two credits. A credit is earned in every cycle
+in which the engine offers no write beat, up to four, so the held frame uses
+only cycles that the cut-through frames leave free and delays them by at most
+six cycles. A throttled ring frame also waits for two credits but keeps full
+bursts, because the ring path counts the bursts of each slot, and spends every
+credit.
+
+Otherwise a held frame sends full bursts. Its rows are released only after it
+is written, so a stream of cut-through frames that leaves too few free cycles
+fills the payload buffer behind it. Within eight rows of a full buffer the
+held frame is no longer throttled, and the cut-through frame, which waits for
+rows that cannot arrive, leaves it the channel.
+
+A held frame that is younger than the cut slot's frame waits until that frame
+has completed planning. Bursts of the two slots interleave on the W channel. A
+burst that follows one of the other slot fetches its rows again from its own
+first row, because the row window then holds rows of another frame.
 
 A cut-through frame of the held frame's exchange and another SEQ_ID waits
 until the held frame has completed planning, so the writes of two sequences of
@@ -751,7 +754,7 @@ leaves. Two exchanges share a row, and the RAM has no write mask, so no mark
 update starts while an event is offered. The row written at the release is
 then the one it read. While an event waits for the completion ring, the
 responses of later frames are kept in the data burst table, and planning stops
-when the 128 entries of a slot's queue are in use. After reset the rows are cleared one a cycle, and no event leaves before
+when the 256 entries of a slot's queue are in use. After reset the rows are cleared one a cycle, and no event leaves before
 the clear ends.
 
 The storage of the default build is listed below. Tables of 4,096 bits or
@@ -774,7 +777,7 @@ more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
      - RAM
    * - data burst owners (ESB index, SEQ_ID, frame index), two queues
      - ``cfx_place_event``
-     - 256 x 30
+     - 512 x 30
      - RAM
    * - data burst issue queue (slot, strobes set)
      - ``cfx_place_event``

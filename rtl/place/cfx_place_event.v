@@ -54,9 +54,10 @@ module cfx_place_event #(
   // ---- Sizes -----------------------------------------------------------------
   // Events after an unsolicited slot wait for its payload responses and then
   // its descriptor response, about 280 cycles at a 128-cycle response time,
-  // so both tables cover that time at one event per 128-byte frame. The burst
-  // table has 256 entries because one RAM macro of that depth is smaller than
-  // 128 entries in flops.
+  // so both tables cover that time at one event per 128-byte frame. Each
+  // planning slot has its own queue of 256 data bursts, because one RAM macro
+  // of that depth is smaller than 128 entries in flops. The queues also hold
+  // every burst planned while the marks are cleared after reset.
   localparam BURSTS = 256;
   localparam EVENTS = 128;
   localparam EVENT_PTR_W = $clog2(EVENTS) + 1;
@@ -110,13 +111,13 @@ module cfx_place_event #(
   // any of its strobes was set. Responses of a frame are applied only after
   // every event that came before the frame's verdict. A head register holds
   // the entry at each slot's apply pointer, read ahead as the pointer moves.
-  localparam LANE_BURSTS = BURSTS / 2;
+  localparam LANE_BURSTS = BURSTS;
   localparam LANE_PTR_W = $clog2(LANE_BURSTS) + 1;
   localparam ISSUE = 64;
   localparam ISSUE_PTR_W = $clog2(ISSUE) + 1;
   localparam OWNER_W = EXCH_LOG2 + SEQ_ID_W + INDEX_W;
 
-  reg  [     BURSTS-1:0] owner_error_reg;
+  reg  [   2*BURSTS-1:0] owner_error_reg;
   reg  [      ISSUE-1:0] issue_lane_reg;
   reg  [      ISSUE-1:0] issue_strobed_reg;
   reg                    burst_strobed_reg;
@@ -199,7 +200,7 @@ module cfx_place_event #(
   assign push_index = plan_ptr_reg[s_owner_lane][LANE_PTR_W-2:0];
 
   cfx_ram_sp #(
-      .DEPTH(BURSTS),
+      .DEPTH(2 * BURSTS),
       .WIDTH(OWNER_W)
   ) owners (
       .clk  (clk),

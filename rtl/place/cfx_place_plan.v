@@ -384,8 +384,8 @@ module cfx_place_plan #(
   // to four, so the held frame takes only cycles the cut-through frames leave
   // free and delays them by at most six. Otherwise it sends full bursts, also
   // while the next cut-through frame waits for it. A ring frame keeps full
-  // bursts, because the ring path counts the bursts of each slot, so it waits
-  // for full credit and can then delay a cut-through burst by up to 16 cycles.
+  // bursts, because the ring path counts the bursts of each slot, so it spends
+  // every credit and can delay a cut-through burst by up to 16 cycles.
   //
   // Within eight rows of a full payload buffer the held frame goes at full
   // speed, because its rows are released only after it is written and the
@@ -414,8 +414,7 @@ module cfx_place_plan #(
   assign held_throttle = throttle && held_data;
   assign credit_burst = (credit_reg >= CREDIT_BURST);
   assign credit_full = (credit_reg == CREDIT_MAX);
-  assign held_hold_bursts = cut_older_reg ||
-      (throttle && !(held_data ? credit_burst : credit_full));
+  assign held_hold_bursts = cut_older_reg || (throttle && !credit_burst);
   assign held_hold_complete = cut_older_reg;
 
   assign cut_grant = cut_want && m_burst_ready;
