@@ -616,9 +616,11 @@ credit.
 
 Otherwise a held frame sends full bursts. Its rows are released only after it
 is written, so a stream of cut-through frames that leaves too few free cycles
-fills the payload buffer behind it. Within eight rows of a full buffer the
-held frame is no longer throttled, and the cut-through frame, which waits for
-rows that cannot arrive, leaves it the channel.
+fills the payload buffer behind it. Once three quarters of the buffer's rows
+are in use, the held frame is no longer throttled and takes the burst path
+ahead of the cut slot. The last quarter takes the payload that arrives while
+it is written, so the link does not stall, and the cut-through frames behind
+it are delayed by its bursts until the write channel catches up.
 
 A held frame that is younger than the cut slot's frame waits until that frame
 has completed planning. Bursts of the two slots interleave on the W channel. A

@@ -2145,9 +2145,12 @@ frame of another sequence of its own exchange is written after that frame
 (section 10.2), so it can miss the target too. These are known misses.
 Cut-through frames of other exchanges and of the held frame's own sequence are
 written ahead of a held frame, which uses the write cycles that they leave
-free. When those cycles are too few, the payload buffer fills behind the held
-frame, whose rows are freed only after it is written, and ``s_rx_ready`` stays
-low until it is written.
+free. The rows of the held frame and of every frame behind it are freed only
+after it is written. When three quarters of the payload buffer are in use,
+the held frame is therefore written ahead of the cut-through frames, so the
+receive rate is kept and the cut-through frames that follow miss the target
+until the write channel has caught up. Back-to-back frames leave one free
+write cycle per frame, so this happens in a long stream of large frames.
 
 When the payload and ring writes of the received frames need more than the
 AXI write channel carries, the receive rate is set by the channel. Unaligned

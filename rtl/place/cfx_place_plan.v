@@ -100,7 +100,7 @@ module cfx_place_plan #(
   localparam ESB_W = SEQUENCE_W - 8;
   localparam [BYTE_W-1:0] PAYLOAD_MAX = MAX_PAYLOAD[BYTE_W-1:0];
   localparam [TALLY_W-1:0] WAITING_MAX = {TALLY_W{1'b1}} - 1'b1;
-  localparam [`CFX_HANDLE_W-1:0] TIGHT_ROWS = `CFX_PBUF_ROWS - 8;
+  localparam [`CFX_HANDLE_W-1:0] TIGHT_ROWS = `CFX_PBUF_ROWS - (`CFX_PBUF_ROWS >> 2);
   localparam SETTLE_W = 4;
   localparam CREDIT_W = 3;
   localparam [CREDIT_W-1:0] CREDIT_MAX = 3'd4;
@@ -387,10 +387,13 @@ module cfx_place_plan #(
   // bursts, because the ring path counts the bursts of each slot, so it spends
   // every credit and can delay a cut-through burst by up to 16 cycles.
   //
-  // Within eight rows of a full payload buffer the held frame goes at full
-  // speed, because its rows are released only after it is written and the
-  // link stalls until then. Nor is it throttled for frames that cannot enter
-  // a slot before it completes.
+  // Once three quarters of the payload buffer are in use, the held frame
+  // takes the burst path ahead of the cut slot at full speed. Its rows, and
+  // those of every frame behind it, are released only after it is written, so
+  // waiting longer would stall the link. The last quarter holds the payload
+  // that arrives while it is written, at the cost of the latency of the
+  // cut-through frames behind it. Nor is it throttled for frames that cannot
+  // enter a slot before it completes.
   //
   // The record of the next frame reaches the intake about as late as the
   // verdict of the frame before it, so the held slot stays throttled for 15
@@ -417,8 +420,8 @@ module cfx_place_plan #(
   assign held_hold_bursts = cut_older_reg || (throttle && !credit_burst);
   assign held_hold_complete = cut_older_reg;
 
-  assign cut_grant = cut_want && m_burst_ready;
-  assign held_grant = held_want && !cut_want && m_burst_ready;
+  assign cut_grant = cut_want && !(buffer_tight && held_want) && m_burst_ready;
+  assign held_grant = held_want && (buffer_tight || !cut_want) && m_burst_ready;
 
   // ---- Completion order ------------------------------------------------------
   // Completions reach the burst path in index order. A cut-through frame that
