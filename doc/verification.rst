@@ -110,7 +110,8 @@ every feature and are not repeated in each row.
        ``top_wide_c3_gap_before_limit``, ``top_wide_c4_gap_after_discard``,
        ``top_wide_c5_write_error_held``, ``top_wide_c6_refused_copy``,
        ``top_discard_exch_single_order``,
-       ``top_discard_exch_missing_first_limit``
+       ``top_discard_exch_missing_first_limit``,
+       ``top_min_discard_kept_ssb``, ``top_seq_flagged_first_gap``
      - ``tracker_reference*``, ``tracker_report``
    * - Timeout
      - ``top_timeout_policies``, ``top_timeout_edge``,
@@ -136,8 +137,12 @@ every feature and are not repeated in each row.
        ``top_backpressure``, ``top_r8_axi_headroom``,
        ``top_write_error_sequence``, ``top_write_error_results``,
        ``top_write_error_exchanges``, ``top_quiesce_held``,
-       ``top_min_quiesce_held``
-     - ``place_*`` (``place_seq_errors``, ``place_ring_errors`` and
+       ``top_min_quiesce_held``, and for frames written ahead of a held
+       frame the ``top_order_`` and ``top_min_order_`` tests (completion
+       order, write errors, stops, streams, ring slots, overlapping bytes)
+     - ``place_*`` (``place_held_hazards`` and ``place_small_held_hazards``
+       for frames written ahead of a held frame, ``place_seq_errors``,
+       ``place_ring_errors`` and
        ``place_empty_errors`` for write errors, ``place_stop`` and
        ``place_small_stop`` for stops in a frame's window),
        ``axi_manager*``
@@ -161,18 +166,25 @@ every feature and are not repeated in each row.
    * - Performance
      - ``top_rate``, ``top_latency``, ``top_latency_held_first``,
        ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
-       ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``
+       ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
+       ``top_order_latency_held_other``, ``top_order_latency_held_two``,
+       ``top_order_latency_stream``, ``top_order_stream_held``
      - ``place_rows_race``, ``place_held_ahead``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
        fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
        latency and errors, abort, close, termination, reset, command errors,
        rate, random), ``top_tx_rate_short``, ``top_tx_rate_256``,
-       ``top_tx_abort_terminate``, ``top_tx_start_open_receive``, the
-       ``top_tx_stop_`` and ``top_min_tx_stop_`` sweeps
+       ``top_tx_rate_512``, ``top_tx_rate_2112``, ``top_tx_rate_mixed``,
+       ``top_tx_rate_exchanges``, ``top_tx_abort_terminate``,
+       ``top_tx_start_open_receive``, the ``top_tx_ahead_`` tests (order,
+       state, SEQ_CNT after a peer's sequence, stops and read errors of a
+       sequence read ahead), the ``top_tx_stop_`` and ``top_min_tx_stop_``
+       sweeps
      - ``tx_*`` (``tx_read_ahead*``, ``tx_start_order`` and
        ``tx_start_contexts`` for the read ahead, ``tx_stop_sweep`` and
-       ``tx_stop_retired`` for stops, ``tx_rate*`` for the rate),
+       ``tx_stop_retired`` for stops, ``tx_rate*`` for the rate,
+       ``tx_rate_ring`` with the command entries on the read channel),
        ``tracker_transmit``
    * - RAM, FIFO and clock-gate wrappers
      -
@@ -180,13 +192,17 @@ every feature and are not repeated in each row.
 
 The reference model has a self-test of its own (``top_model_selftest``).
 
-Five of these tests fail today and run as known failures. Cut-through frames
-behind a frame held until its verdict miss the 40-cycle latency target in
-``top_latency_held_first`` and ``place_held_ahead``. The transmit rate falls
-short of one transfer per cycle in ``top_tx_rate_256`` (0.9914 aligned,
-0.9846 at offset 13) and in ``top_tx_rate_short`` (0.8232 aligned). In
-``tx_start_contexts`` a command read ahead starts before older commands of
-other exchanges while every sequence context is in use.
+Some of these tests fail today and run as known failures, each listed with
+its reason. The transmit rate falls short of one transfer per cycle in the
+window that counts from the start in ``top_tx_rate_256``, ``top_tx_rate_512``,
+``top_tx_rate_mixed``, ``top_tx_rate_exchanges`` and ``tx_rate_ring``, and in
+``top_tx_rate_short``, whose load needs more read beats than transfers.
+Cut-through frames behind a held ring frame, behind two held frames, behind a
+held frame of another sequence of their own exchange, and in long streams
+behind held frames miss the 40-cycle latency in the ``top_order_latency_``
+tests. The buffer-full case of ``place_held_hazards`` no longer fills the
+buffer. In ``tx_start_contexts`` a command read ahead starts before older
+commands of other exchanges while every sequence context is in use.
 
 1.3 Cover Points
 ----------------
