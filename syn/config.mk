@@ -46,5 +46,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ---- Floorplan and placement -------------------------------------------------
+# The AXI manager has more pins than the perimeter of a 40 % die can hold.
+ifeq ($(DESIGN_NAME),cfx_axi_manager)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
