@@ -403,7 +403,7 @@ synth: flow-check
 # slack at WC and BC (syn/pnr_check.tcl). The unit netlists must then pass a
 # top-level test in place of their RTL, and the synthesized block of make
 # synth must leave reset from X with every control output known.
-PNR_UNITS ?= cfx_regs
+PNR_UNITS ?= cfx_regs cfx_axi_manager
 PNR_DIR   := $(BUILD_DIR)/pnr
 
 pnr_flow    = $(FLOW_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
