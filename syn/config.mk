@@ -28,6 +28,11 @@ export ADDER_MAP_FILE    :=
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 
+# Flop arrays up to 8,192 bits are accepted. The largest is the transmit
+# fetch's 64-entry frame record queue (4,352 bits), which is written and read
+# in the same cycle, so no single-port fakeram shape can hold it.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # ---- Macros ------------------------------------------------------------------
 # Every fakeram7 shape the RAM wrapper can pick. Unused shapes cost nothing.
 CFX_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
