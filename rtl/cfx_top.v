@@ -379,6 +379,7 @@ module cfx_top #(
   wire [                    4:0] tx_active_count;
   wire [                    5:0] tx_waiting_count;
   wire [                    5:0] tx_started_count;
+  wire [                    6:0] tx_held_count;
 
   assign init_done = login_init_done & lookup_init_done & tracker_init_done;
 
@@ -890,6 +891,7 @@ module cfx_top #(
       .cmd_consumer       (cmd_consumer),
       .cpl_producer       (cpl_producer),
       .uns_producer       (uns_producer),
+      .tx_held_count      (tx_held_count),
       .event_completion   (event_completion),
       .event_unsolicited  (event_unsolicited),
       .event_axi_error    (event_axi_error),
@@ -1100,6 +1102,7 @@ module cfx_top #(
       .tx_active_count     (tx_active_count),
       .tx_waiting_count    (tx_waiting_count),
       .tx_started_count    (tx_started_count),
+      .tx_held_count       (tx_held_count),
       .busy                (unit_busy[UNIT_TX])
   );
 

@@ -26,6 +26,7 @@ module cfx_cmd_fetch_checker #(
     input logic [       `CFX_CMD_W:0] m_entry_data,
     input logic [                6:0] credits_reg,
     input logic [                6:0] stored_reg,
+    input logic [                6:0] limit_reg,
     input logic                       busy
 );
 
@@ -124,6 +125,15 @@ module cfx_cmd_fetch_checker #(
   assert property (@(posedge clk) disable iff (rst)
       int'(credits_reg) <= DEPTH && stored_reg <= credits_reg);
 
+  // A burst stays within the read-ahead limit of the cycle it was planned in,
+  // which the commands held by the transmit sequencer narrow to 16 at least.
+  a_limit_range :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(limit_reg) >= 16 && int'(limit_reg) <= DEPTH);
+  a_burst_within_limit :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cr_ar_valid && !ar_held_reg |-> credits_reg <= $past(limit_reg));
+
   logic                entry_held_reg;
   logic [`CFX_CMD_W:0] entry_reg;
 
@@ -166,5 +176,6 @@ module cfx_cmd_fetch_checker #(
       m_cr_ar_valid && m_cr_ar_ready && burst_beats.size() >= 3);
   c_buffer_full :
   cover property (@(posedge clk) disable iff (rst) int'(credits_reg) == DEPTH);
+  cover property (@(posedge clk) disable iff (rst) int'(limit_reg) == 16 && int'(credits_reg) == 16);
 
 endmodule

@@ -15,6 +15,7 @@ module cfx_cmd_fetch #(
     input  wire [                3:0] cfg_cmd_size,
     input  wire [        INDEX_W-1:0] cfg_cmd_producer,
     output wire [        INDEX_W-1:0] cmd_consumer,
+    input  wire [                6:0] tx_held_count,
 
     // ---- Command read requester --------------------------------------------
     output wire                       m_cr_ar_valid,
@@ -46,6 +47,7 @@ module cfx_cmd_fetch #(
   localparam BURST_W = 4;
   localparam [BURST_W-1:0] BURST_MAX = 4'd8;
   localparam [CREDIT_W-1:0] CREDIT_LIMIT = DEPTH;
+  localparam [CREDIT_W-1:0] CREDIT_FLOOR = 7'd16;
 
   // ---- Ring index mask -----------------------------------------------------------
   // Sizes outside 1 to INDEX_W act as the nearest limit.
@@ -79,6 +81,17 @@ module cfx_cmd_fetch #(
   assign posted_capped = (|posted[INDEX_W-1:3]) ? BURST_MAX : {1'b0, posted[2:0]};
   assign work = fetch_enabled && (producer_index != fetch_index_reg);
 
+  // ---- Read-ahead limit ----------------------------------------------------------
+  // Commands held by the transmit sequencer count against the 64 entries read
+  // ahead, down to a floor of 16. All the entries read during a transmit
+  // start-up would otherwise come back between the first payload beats, which
+  // fill the read channel.
+  reg  [CREDIT_W-1:0] limit_reg;
+  wire [CREDIT_W-1:0] limit_next;
+
+  assign limit_next = (tx_held_count >= CREDIT_LIMIT - CREDIT_FLOOR) ? CREDIT_FLOOR :
+      CREDIT_LIMIT - tx_held_count;
+
   // ---- Burst size ----------------------------------------------------------------
   // A burst is the smallest of the posted entries, the free buffer entries, the
   // entries to the ring end and the entries to the next 512-byte boundary. The
@@ -104,7 +117,7 @@ module cfx_cmd_fetch #(
       {1'b0, to_end[2:0] + 3'd1};
   assign group_offset = cfg_cmd_base[ENTRY_SHIFT+2:ENTRY_SHIFT] + fetch_index_reg[2:0];
   assign group_room = BURST_MAX - {1'b0, group_offset};
-  assign free_credits = CREDIT_LIMIT - credits_reg;
+  assign free_credits = (credits_reg < limit_reg) ? limit_reg - credits_reg : {CREDIT_W{1'b0}};
   assign room_capped = (free_credits >= {{(CREDIT_W - BURST_W) {1'b0}}, BURST_MAX}) ? BURST_MAX :
       free_credits[BURST_W-1:0];
   assign first_min = (posted_reg < room_capped) ? posted_reg : room_capped;
@@ -218,6 +231,7 @@ module cfx_cmd_fetch #(
       posted_reg        <= {BURST_W{1'b0}};
       posted_fresh_reg  <= 1'b0;
       credits_reg       <= {CREDIT_W{1'b0}};
+      limit_reg         <= CREDIT_LIMIT;
       consumer_reg      <= {INDEX_W{1'b0}};
       beat_reg          <= 1'b0;
       error_reg         <= 1'b0;
@@ -232,6 +246,7 @@ module cfx_cmd_fetch #(
       posted_reg        <= posted_capped;
       posted_fresh_reg  <= fetch_enabled && !plan;
       credits_reg       <= credits_next;
+      limit_reg         <= limit_next;
       consumer_reg      <= consumer_next;
       beat_reg          <= beat_reg ^ m_cr_r_valid;
       error_reg         <= m_cr_r_valid ? (!beat_reg && beat_error) : error_reg;

@@ -24,6 +24,7 @@ module cfx_host_queues #(
     output wire [               11:0] cmd_consumer,
     output wire [               14:0] cpl_producer,
     output wire [               11:0] uns_producer,
+    input  wire [                6:0] tx_held_count,
 
     // ---- Interrupt events ----------------------------------------------------
     output wire event_completion,
@@ -126,6 +127,7 @@ module cfx_host_queues #(
       .cfg_cmd_size    (cfg_cmd_size),
       .cfg_cmd_producer(cfg_cmd_producer),
       .cmd_consumer    (cmd_consumer),
+      .tx_held_count   (tx_held_count),
       .m_cr_ar_valid   (m_cr_ar_valid),
       .m_cr_ar_ready   (m_cr_ar_ready),
       .m_cr_ar_addr    (m_cr_ar_addr),

@@ -95,6 +95,7 @@ module cfx_tx #(
     output wire [4:0] tx_active_count,
     output wire [5:0] tx_waiting_count,
     output wire [5:0] tx_started_count,
+    output wire [6:0] tx_held_count,
     output wire       busy
 );
 
@@ -489,6 +490,19 @@ module cfx_tx #(
       .busy               (frame_busy)
   );
 
+  // ---- Commands held ---------------------------------------------------------------------
+  // Every command taken leaves with its end operation or a refused start.
+  reg [6:0] held_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_count_reg <= 7'd0;
+    end else begin
+      held_count_reg <= held_count_reg + {6'd0, s_cmd_valid && s_cmd_ready} -
+          {6'd0, m_end_valid && m_end_ready} - {6'd0, refuse_valid};
+    end
+  end
+
   // ---- Outputs -------------------------------------------------------------------------
   // No transfer is offered while the unit is in reset.
   assign m_start_valid = start_valid && !rst;
@@ -496,6 +510,7 @@ module cfx_tx #(
   assign m_tr_ar_valid = ar_valid && !rst;
   assign m_tx_valid = tx_valid && !rst;
   assign tx_frame = sent_valid && !rst;
+  assign tx_held_count = held_count_reg;
   assign busy = queue_busy || sched_busy || context_busy || fetch_busy || align_busy || frame_busy;
 
 endmodule

@@ -84,6 +84,7 @@ module tb_cfx_host_queues #(
   logic                   filled_valid;
   logic                   filled_error;
   logic                   busy;
+  logic [            6:0] tx_held_count;
 
   cfx_host_queues #(
       .EXCH_LOG2  (EXCH_LOG2),
@@ -104,6 +105,7 @@ module tb_cfx_host_queues #(
       .cmd_consumer       (cmd_consumer),
       .cpl_producer       (cpl_producer),
       .uns_producer       (uns_producer),
+      .tx_held_count      (tx_held_count),
       .event_completion   (event_completion),
       .event_unsolicited  (event_unsolicited),
       .event_axi_error    (event_axi_error),
@@ -997,6 +999,17 @@ module tb_cfx_host_queues #(
       end else if (chance(10)) begin
         post_command();
       end
+    end
+  end
+
+  // ---- Transmit commands held -------------------------------------------------------
+  // The count of commands held by the transmit sequencer narrows the read
+  // ahead. It wanders over its whole range, except in the intake rate test.
+  initial tx_held_count = 7'd0;
+
+  always @(negedge clk) begin
+    if (!$test$plusargs("rate") && chance(1)) begin
+      tx_held_count = chance(25) ? 7'($urandom_range(48, 80)) : 7'($urandom_range(0, 47));
     end
   end
 

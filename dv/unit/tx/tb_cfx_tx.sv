@@ -92,6 +92,7 @@ module tb_cfx_tx #(
   logic [4:0] tx_active_count;
   logic [5:0] tx_waiting_count;
   logic [5:0] tx_started_count;
+  logic [6:0] tx_held_count;
   logic busy;
   logic unit_enable;
   logic unit_clk;
@@ -181,6 +182,7 @@ module tb_cfx_tx #(
       .tx_active_count     (tx_active_count),
       .tx_waiting_count    (tx_waiting_count),
       .tx_started_count    (tx_started_count),
+      .tx_held_count       (tx_held_count),
       .busy                (busy)
   );
 
@@ -461,10 +463,17 @@ module tb_cfx_tx #(
   // ---- AXI read subordinate --------------------------------------------------------------------
   // The channel returns bursts in order, one beat a cycle. With ring_reads
   // set it also carries the command ring reads of the host queues, two beats
-  // an entry: up to RING_AHEAD entries read and not yet taken, in bursts of up
+  // an entry: up to RING_AHEAD entries read and not yet taken, less the
+  // commands the unit holds but never fewer than RING_FLOOR, in bursts of up
   // to eight entries, one burst a cycle. Their beats are not offered to the
   // unit, but they hold the channel as they do at the top level.
   localparam longint RING_AHEAD = 64;
+  localparam longint RING_FLOOR = 16;
+
+  function automatic longint ring_limit();
+    longint held = longint'(tx_held_count);
+    return (held > RING_AHEAD - RING_FLOOR) ? RING_FLOOR : RING_AHEAD - held;
+  endfunction
 
   typedef struct {
     longint addr;
@@ -493,10 +502,10 @@ module tb_cfx_tx #(
         end
       end
       if (ring_reads && ring_issued < ring_taken + longint'(send_queue.size()) &&
-          ring_issued - ring_taken < RING_AHEAD) begin
+          ring_issued - ring_taken < ring_limit()) begin
         burst_t b;
         longint room;
-        room = RING_AHEAD - (ring_issued - ring_taken);
+        room = ring_limit() - (ring_issued - ring_taken);
         b.entries = int'(ring_taken + longint'(send_queue.size()) - ring_issued);
         if (b.entries > 8) b.entries = 8;
         if (longint'(b.entries) > room) b.entries = int'(room);
@@ -658,13 +667,18 @@ module tb_cfx_tx #(
 
   // Started sequences count from the accepted start to the accepted end.
   int started_open;
+  int held_open;
 
   always @(posedge clk) begin
     if (rst) begin
       started_open = 0;
+      held_open = 0;
     end else begin
       if (s_started_valid && s_started_ok) started_open++;
       if (m_end_valid && m_end_ready && !m_end_frame_only) started_open--;
+      if (s_cmd_valid && s_cmd_ready) held_open++;
+      if (m_end_valid && m_end_ready) held_open--;
+      if (s_started_valid && !s_started_ok) held_open--;
     end
   end
 
@@ -672,6 +686,8 @@ module tb_cfx_tx #(
     if (!rst && int'(tx_started_count) != started_open)
       fail($sformatf("%0d sequences counted started, expected %0d", tx_started_count, started_open
            ));
+    if (!rst && int'(tx_held_count) != held_open)
+      fail($sformatf("%0d commands counted held, expected %0d", tx_held_count, held_open));
   end
 
   // ---- Tracker: stops -------------------------------------------------------------------------
