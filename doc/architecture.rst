@@ -984,6 +984,19 @@ without a write. The RAM output holds the entry offered to the executor, and
 a credit is returned when an entry is read from the RAM. With 64 credits a
 read latency of 128 cycles still leaves the executor as the limit.
 
+The commands that the transmit sequencer holds count against the 64 credits.
+The sequencer reports them on ``tx_held_count``, and the fetcher registers
+its credit limit as 64 less that count, but never below 16. When many
+transmit commands are queued at once, the first 64 entries are read before
+any payload, and the sequencer takes its commands from them. An entry behind
+them is read only as a command leaves the sequencer, about one per sequence.
+An entry read while the executor fills the sequencer would instead come back
+among the first payload beats, which use the whole read channel (a 256-byte
+frame leaves one spare read cycle in 9 transfers), and the MAC would wait.
+While the sequencer holds 48 commands or more, the commands behind them are
+read 16 entries ahead, which gives one entry per 8 cycles at a ring read
+latency of 128 cycles.
+
 The executor ``cfx_cmd_exec`` takes an entry in its idle state and registers
 the first stage of the range checks from the entry as it is taken. It decides
 in the next cycle and offers the command to the sequence tracker, the
@@ -1635,6 +1648,10 @@ sequencer and the sequence tracker.
      - out
      - 5, 6, 6
      - slots in use, commands held that have not started, and sequences from the accepted start to the accepted end operation
+   * - ``tx_held_count``
+     - out
+     - 7
+     - commands taken and not yet ended by an accepted end operation or a refused start
    * - ``busy``
      - out
      - 1
@@ -1950,14 +1967,15 @@ and all single-frame sizes on 64 exchanges. The results are listed below.
      - 1.000
 
 At the top level the command entries are read on the same AXI read channel
-as the payload, two beats each, and the host queues read a new entry each time
-the sequencer takes a command. ``make test-tx_rate_ring`` reads every command
-entry through the read model of the testbench in this way. The model serves
-bursts in order, keeps 64 entries read ahead of the sequencer and offers at
+as the payload, two beats each, and the host queues read ahead 64 entries
+less the commands that the sequencer holds, but at least 16 (section 3.8).
+``make test-tx_rate_ring`` reads every command entry through the read model
+of the testbench in this way. The model serves bursts in order, limits the
+entries read ahead by ``tx_held_count`` as the host queues do and offers at
 most one command every four cycles, and the start answer follows four cycles
 after the request. Six sequences of three 256-byte frames are queued on each
 exchange at once, and the rate is taken from the 17th frame to the 17th
-before the last. The results are listed below. The target is not met.
+before the last. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1967,29 +1985,25 @@ before the last. The results are listed below. The target is not met.
      - Transfers per cycle
    * - 16
      - 32-byte aligned
-     - 0.997
+     - 1.000
    * - 16
      - offset 13
-     - 0.993
+     - 1.000
    * - 32
      - 32-byte aligned
-     - 0.990
+     - 1.000
 
-Every lost cycle is a frame whose payload has not arrived, and from the first
-payload beat the read channel is never idle. A 256-byte frame needs 8 read
-beats for its 9 transfers aligned, and 25 beats per three frames at offset 13
-once the shared beat is not read again, so the MAC gains one beat per frame
-aligned and two per sequence at offset 13. While the sequencer fills its 32
-command places and 16 slots, one command every four cycles, the entry reads
-take two beats per command, which is more than that margin, and the MAC waits.
-The next sequences of the exchanges are started and fetched long before their
+From the first payload beat the read channel is never idle. A 256-byte frame
+needs 8 read beats for its 9 transfers aligned, and 25 beats per three frames
+at offset 13 once the shared beat is not read again, so the MAC gains one
+beat per frame aligned and two per sequence at offset 13. The first 64
+entries are read before any payload. Every later entry is read as a command
+leaves the sequencer, one per sequence, which fits within that margin. The
+next sequences of the exchanges are started and fetched long before their
 frames are due, so the round trip of the end and start operations does not
-show in this traffic. With 32-entry frame queues fetch stopped issuing payload
-reads once 32 frames were queued, the entry reads behind them came in a group
-and the aligned figure was 0.990 (0.991 at the top level). Single-frame
-sequences of 128 bytes read 4 payload beats and one 2-beat entry for 5
-transfers, so the read channel bounds them to 0.83 transfers per cycle aligned
-and 0.71 at offset 13.
+show in this traffic. Single-frame sequences of 128 bytes read 4 payload
+beats and one 2-beat entry for 5 transfers, so the read channel bounds them
+to 0.83 transfers per cycle aligned and 0.71 at offset 13.
 
 An exchange starts its next sequence only after the end operation of the one
 before, so without the read ahead single-frame sequences of 128 bytes needed
@@ -2106,6 +2120,8 @@ below.
      - the MAC transmit port of ``cfx_top``
    * - ``cfg_port_id``, ``tx_frame``, ``tx_active_count``, ``tx_waiting_count``
      - ``PORT_ID``, ``TX_FRAMES`` and ``TX_STATUS`` of the registers
+   * - ``tx_held_count``
+     - the command fetcher of the host queues
 
 5 Verification Observation Points
 =================================

@@ -265,9 +265,10 @@ class TxStopTests;
     int stop_at;
     real measured;
     real rx_rate;
+    int rx_frame = env.max_payload < 2048 ? env.max_payload : 2048;
     if (receive) begin
       foreach (x[i]) begin
-        env.send_sequence(x[i], 6 * 2048, 2048, more, 1, 1, 0);
+        env.send_sequence(x[i], 6 * 2048, rx_frame, more, 1, 1, 0);
         foreach (more[k]) all.push_back(more[k]);
       end
     end

@@ -17,3 +17,12 @@ TXRATE_TESTS += tx_ahead_order tx_ahead_state tx_ahead_peer_open tx_ahead_stop_a
 TESTS += $(addprefix top_,$(TXRATE_TESTS))
 
 $(foreach t,$(TXRATE_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+
+# ---- Smallest build ----------------------------------------------------------------
+# 256-byte frames at MAX_PAYLOAD 256, six three-frame sequences on each of 16
+# exchanges, with and without receive traffic
+TXRATE_MIN_TESTS := tx_rate_256
+
+TESTS += $(addprefix top_min_,$(TXRATE_MIN_TESTS))
+
+$(foreach t,$(TXRATE_MIN_TESTS),$(eval top_min_$(t)_MODEL := top_min)$(eval top_min_$(t)_ARGS := +test=$(t)))

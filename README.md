@@ -158,10 +158,10 @@ otherwise. Targets are those of the interface specification, section 15.
 | Receive rate, 256 exchanges, 16 logins, 256-byte payloads | 1 transfer per cycle | 1.0000 aligned, 0.8709 unaligned | `make test-top_min_rate` |
 | Transmit rate at full receive rate, AXI read latency 128 cycles, 2,112-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
 | Transmit rate, same, 256-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
-| Transmit rate, six three-frame 256-byte sequences on each of 16 exchanges, read latency 128 cycles, from the 17th frame | 1 transfer per cycle | 0.9983 aligned, 0.9940 at offset 13; 0.9987 and 0.9940 beside full-rate receive traffic (known issue 3) | `make test-top_tx_rate_256` |
-| Transmit rate, multi-frame sequences of 512 bytes (16, 32 and 64 exchanges), of 256 to 2,112 bytes (20 exchanges) and of 2,112 bytes, read latency 2 and 128 cycles | 1 transfer per cycle | middle half of the frames 1.0000 in every case; from the 17th frame 0.9965 to 0.9968 (512 bytes), 0.9928 to 0.9939 (256 to 2,112), 0.9959 (32 exchanges), 0.9886 to 0.9926 (64 exchanges), 1.0000 (2,112 bytes) (known issue 3) | `make test-top_tx_rate_512`, `-top_tx_rate_mixed`, `-top_tx_rate_exchanges`, `-top_tx_rate_2112` |
+| Transmit rate, six three-frame 256-byte sequences on each of 16 exchanges, read latency 128 cycles, from the 17th frame | 1 transfer per cycle | 1.0000 aligned and at offset 13, with and without full-rate receive traffic, on the default and the smallest build | `make test-top_tx_rate_256`, `make test-top_min_tx_rate_256` |
+| Transmit rate, multi-frame sequences of 512 bytes (16, 32 and 64 exchanges), of 256 to 2,112 bytes (20 exchanges) and of 2,112 bytes, read latency 2 and 128 cycles | 1 transfer per cycle | middle half of the frames 1.0000 in every case; from the 17th frame 1.0000 (512 bytes, 32 and 64 exchanges, 2,112 bytes), 0.9968 to 0.9978 (256 to 2,112) (known issue 3) | `make test-top_tx_rate_512`, `-top_tx_rate_mixed`, `-top_tx_rate_exchanges`, `-top_tx_rate_2112` |
 | Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.995 and 0.987 for 160 and 200-byte sequences over 16 exchanges (known issue 1) | `make test-tx_rate_small` |
-| Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8276 aligned, 0.7196 unaligned, 0.8320 on 64 exchanges; the read channel bounds this load at 0.83 (known issue 1) | `make test-top_tx_rate_short` |
+| Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8349 aligned, 0.7201 unaligned, 0.8371 on 64 exchanges; the read channel bounds this load at 0.83 (known issue 1) | `make test-top_tx_rate_short` |
 | Command intake, one 64-byte entry per command, ring reads at 0, 16 and 128 cycles | one entry per 4 cycles | one entry per 3.00 cycles at each latency | `make test-host_queues_rate` |
 | Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 31.1 | `make test-top_latency` |
 | Last beat to last W beat, two-frame sequences of 548 to 576 and 644 to 672 bytes, write-response latency 2 to 128 cycles | 40 cycles | at most 33 | `make test-top_latency_sizes` |
@@ -242,8 +242,8 @@ in `dv/top/expected_failures.txt` and `dv/unit/expected_failures.txt` with
 their reasons.
 
 1. `top_tx_rate_short`: single-frame 128-byte transmit sequences on 16
-   exchanges with 128-cycle payload reads reach 0.8276 transfers per cycle
-   (0.7196 unaligned, 0.8320 on 64 exchanges), against one. Each such
+   exchanges with 128-cycle payload reads reach 0.8349 transfers per cycle
+   (0.7201 unaligned, 0.8371 on 64 exchanges), against one. Each such
    sequence needs 4 payload beats and a 2-beat command entry on the one AXI
    read channel for its 5 transfers, so no transmit design passes 0.83 on
    this load, and unaligned two-frame 512-byte sequences exceed the read
@@ -259,18 +259,18 @@ their reasons.
    are freed only behind the frame read ahead. The transmit model checks ring
    order only at the 48-place bound, and no longer checks the 16 slots or
    round-robin interleaving.
-3. Transmit rate from the start: `top_tx_rate_256` reaches 0.9983 transfers
-   per cycle aligned and 0.9940 at byte offset 13 from the 17th frame on,
-   and `top_tx_rate_512`, `top_tx_rate_mixed` and `top_tx_rate_exchanges`
-   reach 0.9886 to 0.9968 (64 exchanges lowest), against one. Every load
-   reaches 1.0000 over the middle half of its frames. Every lost cycle is the
-   MAC waiting for payload on the shared read channel at start-up, where the
-   host queues read the 2-beat entries of all 48 places while the first
-   payload is fetched, and a 256-byte frame leaves one spare read beat in 9
-   transfers. The fetch queues hold 64 frames, and the beat a frame shares
-   with the one before is kept per slot instead of read again. Pacing the
-   command reads at start-up, which could close the gap, is not built.
-   `tx_rate_ring` reproduces the case in the unit testbench.
+3. Transmit rate from the start with mixed frame sizes:
+   `top_tx_rate_mixed` (frames of 256 to 2,112 bytes on 20 exchanges)
+   reaches 0.9978 transfers per cycle from the 17th frame (0.9968 at offset
+   13), against one, and 1.0000 over the middle half of its frames. A frame
+   is sent only once it is complete in the payload buffer, and from the first
+   payload beat the read channel carries payload at the rate the MAC sends it,
+   so the buffer gains only one beat per frame sent. A 2,112-byte frame among
+   the first 40 frames, behind smaller ones, then waits 22 to 29 cycles for
+   its last beats. The command entries take no read cycles from the early
+   frames, because the host queues read ahead 64 entries less the commands
+   held by the transmit sequencer, and the entries behind the first 64 are
+   read one per sequence that ends.
 4. Latency behind held frames: cut-through frames are written ahead of an
    older held frame, but some cases still miss the 40-cycle target. Behind a
    held ring frame, which is throttled on credits and keeps full bursts, they
