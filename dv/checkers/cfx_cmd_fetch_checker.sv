@@ -132,7 +132,9 @@ module cfx_cmd_fetch_checker #(
       int'(limit_reg) >= 16 && int'(limit_reg) <= DEPTH);
   a_burst_within_limit :
   assert property (@(posedge clk) disable iff (rst)
-      m_cr_ar_valid && !ar_held_reg |-> credits_reg <= $past(limit_reg));
+      m_cr_ar_valid && !ar_held_reg |-> credits_reg <= $past(
+      limit_reg
+  ));
 
   logic                entry_held_reg;
   logic [`CFX_CMD_W:0] entry_reg;
