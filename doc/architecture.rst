@@ -1995,15 +1995,16 @@ before the last. The results are listed below.
 
 From the first payload beat the read channel is never idle. A 256-byte frame
 needs 8 read beats for its 9 transfers aligned, and 25 beats per three frames
-at offset 13 once the shared beat is not read again, so the MAC gains one
-beat per frame aligned and two per sequence at offset 13. The first 64
-entries are read before any payload. Every later entry is read as a command
-leaves the sequencer, one per sequence, which fits within that margin. The
-next sequences of the exchanges are started and fetched long before their
-frames are due, so the round trip of the end and start operations does not
-show in this traffic. Single-frame sequences of 128 bytes read 4 payload
-beats and one 2-beat entry for 5 transfers, so the read channel bounds them
-to 0.83 transfers per cycle aligned and 0.71 at offset 13.
+at offset 13 once the shared beat is not read again, so the MAC gains one beat
+per frame aligned and two per sequence at offset 13. The first 64 entries are
+read before any payload. Every later entry is read as a command leaves the
+sequencer, one per sequence, which fits within that margin, so the MAC waits
+only once, for 2 cycles before the second frame, in this test and in
+``top_tx_rate_256``. The next sequences of the exchanges are started and
+fetched long before their frames are due, so the round trip of the end and
+start operations does not show in this traffic. Single-frame sequences of 128
+bytes read 4 payload beats and one 2-beat entry for 5 transfers, so the read
+channel bounds them to 0.83 transfers per cycle aligned and 0.71 at offset 13.
 
 An exchange starts its next sequence only after the end operation of the one
 before, so without the read ahead single-frame sequences of 128 bytes needed
