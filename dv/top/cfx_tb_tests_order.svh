@@ -212,6 +212,41 @@ class OrderTests;
     env.close_exchange(gap);
   endtask
 
+  // Frames that continue a sequence already started on an exchange of its
+  // own with a 256 KB buffer: behind a ring frame of exchange r, and behind
+  // the first frame of a second sequence of the exchange at offset 131,072
+  static task latency_started(Env env, Login l, Xchg r, bit [15:0] ox_id, string responses);
+    Xchg  c;
+    Xchg  d;
+    Frame hold  [$];
+    Frame first [$];
+    Frame second[$];
+    open_lane(env, l, ox_id, POLICY_PROCESS, 1, c, 1 << 18);
+    open_lane(env, l, ox_id + 1, POLICY_PROCESS, 1, d, 1 << 18);
+    env.wait_quiet();
+
+    build_sequence(env, c, 4, env.max_payload, 0, first);
+    env.send(first[0]);
+    env.wait_quiet();
+    build_sequence(env, r, 1, env.max_payload, 0, hold);
+    first.delete(0);
+    latency_frames(env, hold, first, $sformatf(
+                   "held 2112-byte ring frame, frames 2 to 4 of a started sequence, %s",
+                   responses));
+
+    build_sequence(env, d, 4, env.max_payload, 0, first);
+    d.next_offset = 131072;
+    build_sequence(env, d, 1, env.max_payload, 0, second);
+    env.send(first[0]);
+    env.wait_quiet();
+    hold.delete();
+    hold.push_back(second[0]);
+    first.delete(0);
+    latency_frames(env, hold, first, $sformatf(
+                   "held first frame of sequence 2 at offset 131072, frames 2 to 4 of sequence 1, %s",
+                   responses));
+  endtask
+
   static task latency_setup(Env env, output Xchg a, output Xchg b, output Xchg c);
     Login la;
     Login lb;
@@ -230,9 +265,11 @@ class OrderTests;
 
   // Exchange A's frame is held by an offset mismatch, exchange B cuts through
   static task latency_held_other(Env env);
-    Xchg a;
-    Xchg b;
-    Xchg c;
+    Xchg  a;
+    Xchg  b;
+    Xchg  c;
+    Login ls;
+    Xchg  ring;
     Xchg held [$];
     int  bytes[$];
     latency_setup(env, a, b, c);
@@ -245,6 +282,12 @@ class OrderTests;
     latency_round(env, held, bytes, b, env.max_payload, 3,
                   "one held 1024-byte frame, 2112-byte frames");
     latency_other_kinds(env, b);
+    env.install(5, 24'h6A0005, env.param(.edtov(LongTov)), ls);
+    open_lane(env, ls, 16'h0500, POLICY_PROCESS, 0, ring);
+    latency_started(env, ls, ring, 16'h0501, "write responses after 4 cycles");
+    env.mem.b_latency_min = 20;
+    env.mem.b_latency_max = 128;
+    latency_started(env, ls, ring, 16'h0503, "write responses after 20 to 128 cycles");
     check_bursts(env, "latency behind one held frame");
     env.check_counters();
   endtask
@@ -287,6 +330,114 @@ class OrderTests;
                     ));
     end
     check_bursts(env, "latency behind two held frames");
+    env.check_counters();
+  endtask
+
+  // ---- Cut-through frames of the held frame's own sequence --------------------------------------
+  // The first frame of a sequence of x starts skip bytes past the exchange's
+  // next offset and is held. The frames behind it match and are written as
+  // they arrive. Sequences of other exchanges, when given, are merged at
+  // random, and idle_max bounds the idle cycles before each frame but the first.
+  static task own_round(Env env, Xchg x, int count, int frame_bytes, int skip, int idle_max,
+                        OrderSequence others[$], string label);
+    OrderSequence own = new();
+    OrderSequence all[$];
+    Frame merged[$];
+    Frame held;
+    longint held_latency;
+    longint worst = 0;
+    int cut = 0;
+    int number = 0;
+    build_sequence(env, x, count, frame_bytes, skip, own.frames);
+    held = own.frames[0];
+    all.push_back(own);
+    foreach (others[i]) begin
+      all.push_back(others[i]);
+      cut += others[i].frames.size();
+    end
+    cut += count - 1;
+    merge(all, merged, 1'b0);
+    foreach (merged[i]) if (i > 0) merged[i].idle_before = $urandom_range(idle_max);
+
+    TbStats::clear_latency();
+    foreach (merged[i]) env.send(merged[i]);
+    env.wait_quiet();
+    expect_held(env, held, {label, ": first frame"});
+    held_latency = PlaceTests::latency_of(env, held);
+    env.check(held_latency >= 0, $sformatf("%s: held frame: no last W beat measured", label));
+
+    foreach (merged[i]) begin
+      Frame f = merged[i];
+      longint latency;
+      if (f == held) continue;
+      number++;
+      latency = PlaceTests::latency_of(env, f);
+      if (latency > worst) worst = latency;
+      $display("RESULT %s: cut-through frame %0d of %0d, OX_ID %04h SEQ_CNT %0d, %0d bytes, %0d idle cycles before, latency %0d cycles",
+               label, number, cut, f.ox_id, f.seq_cnt, f.payload.size(), f.idle_before, latency);
+      expect_cut(env, f, $sformatf("%s: frame %0d", label, number));
+      env.check(latency >= 0, $sformatf("%s: frame %0d: no last W beat measured", label, number));
+      env.check(latency <= LatencyTarget, $sformatf(
+                "%s: cut-through frame %0d of %0d: latency %0d cycles from last beat to last W beat, target %0d",
+                label,
+                number,
+                cut,
+                latency,
+                LatencyTarget
+                ));
+    end
+    $display("RESULT %s: held frame of %0d bytes %0d past the next offset, latency %0d cycles; %0d cut-through frames, at most %0d cycles",
+             label, frame_bytes, skip, held_latency, cut, worst);
+  endtask
+
+  // Eight Process exchanges with 256 KB buffers, write responses after 20
+  // to 128 cycles. Four frames of one exchange whose first frame is held
+  // 4,096 bytes past its next offset, then random rounds with traffic on
+  // the other exchanges.
+  static task latency_held_own(Env env);
+    Login l;
+    Xchg lanes[$];
+    OrderSequence none[$];
+    int sizes[2] = '{2088, 1528};
+    env.start();
+    env.mem.b_latency_min = 20;
+    env.mem.b_latency_max = 128;
+    env.install(1, 24'h6C0001, env.param(.edtov(LongTov)), l);
+    for (int i = 0; i < 8; i++) begin
+      Xchg x;
+      open_lane(env, l, 16'h0A00 + 16'(i), POLICY_PROCESS, 1, x, 1 << 18);
+      lanes.push_back(x);
+    end
+    env.wait_quiet();
+
+    foreach (sizes[k]) begin
+      own_round(env, lanes[0], 4, sizes[k], 4096, 0, none, $sformatf(
+                "four %0d-byte frames back to back", sizes[k]));
+      own_round(env, lanes[0], 4, sizes[k], 4096, 3, none, $sformatf(
+                "four %0d-byte frames 0 to 3 idle cycles apart", sizes[k]));
+    end
+
+    // random rounds, each exchange holds once
+    for (int round = 0; round < 8; round++) begin
+      OrderSequence others[$];
+      int count = $urandom_range(6, 2);
+      int frame_bytes = 4 * $urandom_range(528, 32);
+      int skip = 4 * $urandom_range(2048, 1);
+      int busy = $urandom_range(3, 1);
+      int first = $urandom_range(6, 0);
+      for (int i = 0; i < busy; i++)
+        add_sequence(env, lanes[(round+1+(first+2*i)%7)%8], LaneCut, $urandom_range(4, 1),
+                     4 * $urandom_range(528, 32), others);
+      own_round(env, lanes[round], count, frame_bytes, skip, 3, others, $sformatf(
+                "random round %0d, %0d %0d-byte frames %0d past the next offset, %0d other sequences",
+                round,
+                count,
+                frame_bytes,
+                skip,
+                others.size()
+                ));
+    end
+    check_bursts(env, "latency behind a held first frame");
     env.check_counters();
   endtask
 
@@ -1469,6 +1620,7 @@ class OrderTests;
     case (name)
       "order_latency_held_other": latency_held_other(env);
       "order_latency_held_two": latency_held_two(env);
+      "order_latency_held_own": latency_held_own(env);
       "order_completions": completions(env);
       "order_completions_random": completions_random(env);
       "order_write_error": write_error(env);

@@ -250,26 +250,31 @@ class TxStopTests;
   endtask
 
   // ---- Transmit rate with 256-byte frames ------------------------------------------------
-  // Measured as the transfers per cycle to the MAC from the 17th frame to the
-  // 17th from the end, with m_tx_ready high.
+  // Measured as the transfers per cycle to the MAC with m_tx_ready high, from
+  // the end of frame skip_first to the end of frame skip_last before the last
+  // (from the 17th frame to the 17th from the end unless given).
   localparam real RATE_TARGET = 0.999;
   localparam int SEQUENCES_EACH = 6;
   localparam int SEQUENCE_BYTES = 768;
+  localparam int RECEIVE_BYTES = 16 * 6 * 2048;
 
-  static task rate_phase(Env env, Xchg x[$], int align, bit receive, string label);
+  // Receive traffic on the exchanges rx, when there are any, spreads
+  // RECEIVE_BYTES over them in frames of 2,048 bytes or MAX_PAYLOAD.
+  static task rate_phase(Env env, Xchg x[$], Xchg rx[$], int align, string label,
+                         input int skip_first = 16, input int skip_last = 16);
     Frame all[$];
     Frame more[$];
     int tags[$];
     int total = 0;
     int start_at;
     int stop_at;
+    int rx_frame = env.max_payload < 2048 ? env.max_payload : 2048;
+    int rx_accepted = 0;
     real measured;
     real rx_rate;
-    if (receive) begin
-      foreach (x[i]) begin
-        env.send_sequence(x[i], 6 * 2048, 2048, more, 1, 1, 0);
-        foreach (more[k]) all.push_back(more[k]);
-      end
+    foreach (rx[i]) begin
+      env.send_sequence(rx[i], RECEIVE_BYTES / rx.size(), rx_frame, more, 1, 1, 0);
+      foreach (more[k]) all.push_back(more[k]);
     end
 
     // every command queued before the ring is fetched
@@ -287,13 +292,13 @@ class TxStopTests;
     foreach (all[i]) env.send(all[i]);
     env.reg_write(`CFX_REG_CONTROL, 32'h3);
 
-    start_at = TxSink::frames + 16;
-    stop_at  = TxSink::frames + total - 16;
+    start_at = TxSink::frames + skip_first;
+    stop_at  = TxSink::frames + total - skip_last;
     while (TxSink::frames < start_at) @(negedge env.ctrl.clk);
     TxSink::rate_cycles = 0;
     TxSink::rate_transfers = 0;
     TxSink::rate_window = 1'b1;
-    TbStats::rx_window = receive;
+    TbStats::rx_window = rx.size() != 0;
     while (TxSink::frames < stop_at) @(negedge env.ctrl.clk);
     TxSink::rate_window = 1'b0;
     TbStats::rx_window = 1'b0;
@@ -313,11 +318,21 @@ class TxStopTests;
               ));
     foreach (tags[i]) TxTests::expect_result(env, tags[i], TxTests::TX_SENT, label, 4000000);
     env.wait_quiet(4000000);
+    foreach (all[i]) if (all[i].drop == REF_ACCEPT) rx_accepted++;
+    env.check(rx_accepted == all.size(), $sformatf(
+              "%s: stimulus: the model accepts %0d of %0d received frames",
+              label,
+              rx_accepted,
+              all.size()
+              ));
   endtask
 
   static task rate_256(Env env);
     Login l;
+    Login lr;
     Xchg  x [$];
+    Xchg  rx[$];
+    Xchg  none[$];
     TbStats::watchdog = 20_000_000;
     TxTests::begin_test(env, 10, 14, 8);
     TxSink::ready_percent = 100;
@@ -331,10 +346,26 @@ class TxStopTests;
       TxTests::open_tx(env, l, 16'h4800 + 16'(i), one, POLICY_PROCESS, 65536);
       x.push_back(one);
     end
-    rate_phase(env, x, 0, 1'b0, "256-byte frames, aligned");
-    rate_phase(env, x, 0, 1'b1, "256-byte frames, aligned, full receive rate");
-    rate_phase(env, x, 13, 1'b0, "256-byte frames, offset 13");
-    rate_phase(env, x, 13, 1'b1, "256-byte frames, offset 13, full receive rate");
+    rate_phase(env, x, none, 0, "256-byte frames, aligned");
+    rate_phase(env, x, x, 0, "256-byte frames, aligned, full receive rate");
+    rate_phase(env, x, none, 13, "256-byte frames, offset 13");
+    rate_phase(env, x, x, 13, "256-byte frames, offset 13, full receive rate");
+
+    // receive traffic on 32 other exchanges, write responses after 100
+    // cycles, from the end of the 11th frame to the end of the 10th before last
+    env.install(2, 24'h3E0102, env.param(), lr);
+    for (int i = 0; i < 32; i++) begin
+      Xchg one;
+      TestLib::open_posted(env, lr, 16'h4900 + 16'(i), POLICY_PROCESS, 65536, one, 16);
+      rx.push_back(one);
+    end
+    env.wait_quiet();
+    env.mem.b_latency_min = 100;
+    env.mem.b_latency_max = 100;
+    rate_phase(env, x, rx, 0, "256-byte frames, aligned, 32 receive exchanges, responses at 100",
+               11, 10);
+    rate_phase(env, x, rx, 13,
+               "256-byte frames, offset 13, 32 receive exchanges, responses at 100", 11, 10);
     TxTests::check_registers(env);
   endtask
 

@@ -2,15 +2,17 @@
 # order.mk : held and cut-through frames written out of order
 # ============================================================================
 
-# Cut-through latency behind held frames of every kind and over long
-# streams, completion entries of mixed held, cut-through and ring traffic
-# (directed, and random with failed bursts, rejected frames and ABTS frames,
-# on three seeds, with AXI backpressure and on a stalled completion ring),
+# Cut-through latency behind held frames of every kind, behind the held
+# first frame of their own sequence and over long streams, completion
+# entries of mixed held, cut-through and ring traffic (directed, and random
+# with failed bursts, rejected frames and ABTS frames, on three seeds, with
+# AXI backpressure and on a stalled completion ring),
 # WRITE_ERROR of held and cut-through bursts, a close, abort or termination
 # of an exchange with a held frame, long streams behind held frames, ring
 # slots among data frames, and a rejected cut-through frame over the bytes
 # of an accepted held frame
-ORDER_TESTS := order_latency_held_other order_latency_held_two order_latency_stream \
+ORDER_TESTS := order_latency_held_other order_latency_held_two order_latency_held_own \
+               order_latency_stream \
                order_completions order_completions_random order_write_error \
                order_stop_held order_stream_held order_ring_mix order_overlap
 

@@ -12,8 +12,9 @@ TESTS += $(addprefix top_,$(TXSTOP_TESTS))
 
 $(foreach t,$(TXSTOP_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
 
-# Abort and close sweeps on the smallest build, with 256-byte frames
-TXSTOP_MIN_TESTS := tx_stop_abort_sweep tx_stop_close_sweep
+# Abort and close sweeps and the 256-byte transmit rate on the smallest
+# build, whose frames are 256 bytes
+TXSTOP_MIN_TESTS := tx_stop_abort_sweep tx_stop_close_sweep tx_rate_256
 
 TESTS += $(addprefix top_min_,$(TXSTOP_MIN_TESTS))
 
