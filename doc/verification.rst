@@ -168,19 +168,20 @@ every feature and are not repeated in each row.
        ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
        ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
-       ``top_order_latency_stream``, ``top_order_stream_held``
+       ``top_order_latency_held_own``, ``top_order_latency_stream``,
+       ``top_order_stream_held``
      - ``place_rows_race``, ``place_held_ahead``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
        fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
        latency and errors, abort, close, termination, reset, command errors,
        rate, random), ``top_tx_rate_short``, ``top_tx_rate_256``,
-       ``top_tx_rate_512``, ``top_tx_rate_2112``, ``top_tx_rate_mixed``,
-       ``top_tx_rate_exchanges``, ``top_tx_abort_terminate``,
-       ``top_tx_start_open_receive``, the ``top_tx_ahead_`` tests (order,
-       state, SEQ_CNT after a peer's sequence, stops and read errors of a
-       sequence read ahead), the ``top_tx_stop_`` and ``top_min_tx_stop_``
-       sweeps
+       ``top_min_tx_rate_256``, ``top_tx_rate_512``, ``top_tx_rate_2112``,
+       ``top_tx_rate_mixed``, ``top_tx_rate_exchanges``,
+       ``top_tx_abort_terminate``, ``top_tx_start_open_receive``, the
+       ``top_tx_ahead_`` tests (order, state, SEQ_CNT after a peer's
+       sequence, stops and read errors of a sequence read ahead), the
+       ``top_tx_stop_`` and ``top_min_tx_stop_`` sweeps
      - ``tx_*`` (``tx_read_ahead*``, ``tx_start_order`` and
        ``tx_start_contexts`` for the read ahead, ``tx_stop_sweep`` and
        ``tx_stop_retired`` for stops, ``tx_rate*`` for the rate,

@@ -337,17 +337,22 @@ class OrderTests;
   // The first frame of a sequence of x starts skip bytes past the exchange's
   // next offset and is held. The frames behind it match and are written as
   // they arrive. Sequences of other exchanges, when given, are merged at
-  // random, and idle_max bounds the idle cycles before each frame but the first.
-  static task own_round(Env env, Xchg x, int count, int frame_bytes, int skip, int idle_max,
-                        OrderSequence others[$], string label);
+  // random. Each frame but the first follows idles[i - 1] idle cycles, or 0
+  // to 3 at random when idles is empty. Every cut-through frame is checked
+  // against the target when check is set, and the worst latency and the
+  // frames over the target are returned.
+  static task own_round(Env env, Xchg x, int count, int frame_bytes, int skip, int idles[$],
+                        OrderSequence others[$], string label, bit check, output longint worst,
+                        output int over);
     OrderSequence own = new();
     OrderSequence all[$];
     Frame merged[$];
     Frame held;
     longint held_latency;
-    longint worst = 0;
     int cut = 0;
     int number = 0;
+    worst = 0;
+    over  = 0;
     build_sequence(env, x, count, frame_bytes, skip, own.frames);
     held = own.frames[0];
     all.push_back(own);
@@ -357,7 +362,8 @@ class OrderTests;
     end
     cut += count - 1;
     merge(all, merged, 1'b0);
-    foreach (merged[i]) if (i > 0) merged[i].idle_before = $urandom_range(idle_max);
+    foreach (merged[i])
+    if (i > 0) merged[i].idle_before = idles.size() != 0 ? idles[i-1] : $urandom_range(3);
 
     TbStats::clear_latency();
     foreach (merged[i]) env.send(merged[i]);
@@ -373,10 +379,12 @@ class OrderTests;
       number++;
       latency = PlaceTests::latency_of(env, f);
       if (latency > worst) worst = latency;
-      $display("RESULT %s: cut-through frame %0d of %0d, OX_ID %04h SEQ_CNT %0d, %0d bytes, %0d idle cycles before, latency %0d cycles",
-               label, number, cut, f.ox_id, f.seq_cnt, f.payload.size(), f.idle_before, latency);
+      if (latency > LatencyTarget) over++;
       expect_cut(env, f, $sformatf("%s: frame %0d", label, number));
       env.check(latency >= 0, $sformatf("%s: frame %0d: no last W beat measured", label, number));
+      if (!check) continue;
+      $display("RESULT %s: cut-through frame %0d of %0d, OX_ID %04h SEQ_CNT %0d, %0d bytes, %0d idle cycles before, latency %0d cycles",
+               label, number, cut, f.ox_id, f.seq_cnt, f.payload.size(), f.idle_before, latency);
       env.check(latency <= LatencyTarget, $sformatf(
                 "%s: cut-through frame %0d of %0d: latency %0d cycles from last beat to last W beat, target %0d",
                 label,
@@ -390,31 +398,74 @@ class OrderTests;
              label, frame_bytes, skip, held_latency, cut, worst);
   endtask
 
-  // Eight Process exchanges with 256 KB buffers, write responses after 20
-  // to 128 cycles. Four frames of one exchange whose first frame is held
-  // 4,096 bytes past its next offset, then random rounds with traffic on
-  // the other exchanges.
+  // Eight Process exchanges with 256 KB buffers, four of 64 KB pages and
+  // four of 4 KB pages, write responses after 20 to 128 cycles. Four frames
+  // of one exchange whose first frame is held 4,096 bytes past its next
+  // offset, every pattern of 0 to 3 idle cycles between them on two more
+  // exchanges with 2 MB buffers, then random rounds with traffic on the
+  // other exchanges.
   static task latency_held_own(Env env);
     Login l;
     Xchg lanes[$];
+    Xchg sweep[2];
     OrderSequence none[$];
     int sizes[2] = '{2088, 1528};
+    int back_to_back[$] = '{0, 0, 0};
+    int at_random[$];
+    longint worst;
+    int over;
     env.start();
     env.mem.b_latency_min = 20;
     env.mem.b_latency_max = 128;
     env.install(1, 24'h6C0001, env.param(.edtov(LongTov)), l);
     for (int i = 0; i < 8; i++) begin
       Xchg x;
-      open_lane(env, l, 16'h0A00 + 16'(i), POLICY_PROCESS, 1, x, 1 << 18);
+      open_lane(env, l, 16'h0A00 + 16'(i), POLICY_PROCESS, 1, x, 1 << 18, i < 4 ? 16 : 12);
       lanes.push_back(x);
     end
+    open_lane(env, l, 16'h0A08, POLICY_PROCESS, 1, sweep[0], 2 << 20, 16);
+    open_lane(env, l, 16'h0A09, POLICY_PROCESS, 1, sweep[1], 2 << 20, 12);
     env.wait_quiet();
 
-    foreach (sizes[k]) begin
-      own_round(env, lanes[0], 4, sizes[k], 4096, 0, none, $sformatf(
-                "four %0d-byte frames back to back", sizes[k]));
-      own_round(env, lanes[0], 4, sizes[k], 4096, 3, none, $sformatf(
-                "four %0d-byte frames 0 to 3 idle cycles apart", sizes[k]));
+    for (int pages = 0; pages < 2; pages++) begin
+      string kb = pages == 0 ? "64 KB pages" : "4 KB pages";
+      foreach (sizes[k]) begin
+        longint sweep_worst = 0;
+        int sweep_over = 0;
+        int worst_pattern = 0;
+        own_round(env, lanes[4*pages], 4, sizes[k], 4096, back_to_back, none, $sformatf(
+                  "four %0d-byte frames back to back, %s", sizes[k], kb), 1, worst, over);
+        own_round(env, lanes[4*pages], 4, sizes[k], 4096, at_random, none, $sformatf(
+                  "four %0d-byte frames 0 to 3 idle cycles apart, %s", sizes[k], kb), 1, worst,
+                  over);
+
+        // idle cycles before frames 2, 3 and 4 are the digits of pattern in base 4
+        for (int pattern = 0; pattern < 64; pattern++) begin
+          int idles[$] = '{pattern % 4, (pattern / 4) % 4, pattern / 16};
+          own_round(env, sweep[pages], 4, sizes[k], 4096, idles, none, $sformatf(
+                    "four %0d-byte frames, %s, idle cycles %0d %0d %0d", sizes[k], kb, idles[0],
+                    idles[1], idles[2]), 0, worst, over);
+          if (over > 0) sweep_over++;
+          if (worst > sweep_worst) begin
+            sweep_worst   = worst;
+            worst_pattern = pattern;
+          end
+        end
+        $display("RESULT four %0d-byte frames, %s: %0d of 64 idle patterns over %0d cycles, at most %0d cycles (idle %0d %0d %0d)",
+                 sizes[k], kb, sweep_over, LatencyTarget, sweep_worst, worst_pattern % 4,
+                 (worst_pattern / 4) % 4, worst_pattern / 16);
+        env.check(sweep_worst <= LatencyTarget, $sformatf(
+                  "four %0d-byte frames, %s, every pattern of 0 to 3 idle cycles: %0d of 64 patterns miss, cut-through latency up to %0d cycles (idle %0d %0d %0d) from last beat to last W beat, target %0d",
+                  sizes[k],
+                  kb,
+                  sweep_over,
+                  sweep_worst,
+                  worst_pattern % 4,
+                  (worst_pattern / 4) % 4,
+                  worst_pattern / 16,
+                  LatencyTarget
+                  ));
+      end
     end
 
     // random rounds, each exchange holds once
@@ -428,14 +479,14 @@ class OrderTests;
       for (int i = 0; i < busy; i++)
         add_sequence(env, lanes[(round+1+(first+2*i)%7)%8], LaneCut, $urandom_range(4, 1),
                      4 * $urandom_range(528, 32), others);
-      own_round(env, lanes[round], count, frame_bytes, skip, 3, others, $sformatf(
+      own_round(env, lanes[round], count, frame_bytes, skip, at_random, others, $sformatf(
                 "random round %0d, %0d %0d-byte frames %0d past the next offset, %0d other sequences",
                 round,
                 count,
                 frame_bytes,
                 skip,
                 others.size()
-                ));
+                ), 1, worst, over);
     end
     check_bursts(env, "latency behind a held first frame");
     env.check_counters();

@@ -318,13 +318,19 @@ class TxStopTests;
               ));
     foreach (tags[i]) TxTests::expect_result(env, tags[i], TxTests::TX_SENT, label, 4000000);
     env.wait_quiet(4000000);
+
+    // Frames over the login's RX_SIZE are refused and still load the receive port
     foreach (all[i]) if (all[i].drop == REF_ACCEPT) rx_accepted++;
-    env.check(rx_accepted == all.size(), $sformatf(
-              "%s: stimulus: the model accepts %0d of %0d received frames",
-              label,
-              rx_accepted,
-              all.size()
-              ));
+    if (rx.size() != 0)
+      $display("RESULT tx_rate_256 %s: %0d of %0d received frames accepted", label, rx_accepted,
+               all.size());
+    if (rx.size() != 0 && rx_frame <= rx[0].login.rx_size())
+      env.check(rx_accepted == all.size(), $sformatf(
+                "%s: stimulus: the model accepts %0d of %0d received frames",
+                label,
+                rx_accepted,
+                all.size()
+                ));
   endtask
 
   static task rate_256(Env env);
