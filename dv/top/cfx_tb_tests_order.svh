@@ -339,20 +339,20 @@ class OrderTests;
   // they arrive. Sequences of other exchanges, when given, are merged at
   // random. Each frame but the first follows idles[i - 1] idle cycles, or 0
   // to 3 at random when idles is empty. Every cut-through frame is checked
-  // against the target when check is set, and the worst latency and the
-  // frames over the target are returned.
+  // against the target when check is set. The worst cut-through latency, the
+  // cut-through frames over the target and the held frame's latency are
+  // returned.
   static task own_round(Env env, Xchg x, int count, int frame_bytes, int skip, int idles[$],
                         OrderSequence others[$], string label, bit check, output longint worst,
-                        output int over);
+                        output int over, output int cut, output longint held_latency);
     OrderSequence own = new();
     OrderSequence all[$];
     Frame merged[$];
     Frame held;
-    longint held_latency;
-    int cut = 0;
     int number = 0;
     worst = 0;
     over  = 0;
+    cut   = 0;
     build_sequence(env, x, count, frame_bytes, skip, own.frames);
     held = own.frames[0];
     all.push_back(own);
@@ -382,17 +382,17 @@ class OrderTests;
       if (latency > LatencyTarget) over++;
       expect_cut(env, f, $sformatf("%s: frame %0d", label, number));
       env.check(latency >= 0, $sformatf("%s: frame %0d: no last W beat measured", label, number));
-      if (!check) continue;
       $display("RESULT %s: cut-through frame %0d of %0d, OX_ID %04h SEQ_CNT %0d, %0d bytes, %0d idle cycles before, latency %0d cycles",
                label, number, cut, f.ox_id, f.seq_cnt, f.payload.size(), f.idle_before, latency);
-      env.check(latency <= LatencyTarget, $sformatf(
-                "%s: cut-through frame %0d of %0d: latency %0d cycles from last beat to last W beat, target %0d",
-                label,
-                number,
-                cut,
-                latency,
-                LatencyTarget
-                ));
+      if (check)
+        env.check(latency <= LatencyTarget, $sformatf(
+                  "%s: cut-through frame %0d of %0d: latency %0d cycles from last beat to last W beat, target %0d",
+                  label,
+                  number,
+                  cut,
+                  latency,
+                  LatencyTarget
+                  ));
     end
     $display("RESULT %s: held frame of %0d bytes %0d past the next offset, latency %0d cycles; %0d cut-through frames, at most %0d cycles",
              label, frame_bytes, skip, held_latency, cut, worst);
@@ -401,9 +401,9 @@ class OrderTests;
   // Eight Process exchanges with 256 KB buffers, four of 64 KB pages and
   // four of 4 KB pages, write responses after 20 to 128 cycles. Four frames
   // of one exchange whose first frame is held 4,096 bytes past its next
-  // offset, every pattern of 0 to 3 idle cycles between them on two more
-  // exchanges with 2 MB buffers, then random rounds with traffic on the
-  // other exchanges.
+  // offset, back to back and with every pattern of 0 to 3 idle cycles
+  // between them (on two more exchanges with 2 MB buffers), then random
+  // rounds with traffic on the other exchanges.
   static task latency_held_own(Env env);
     Login l;
     Xchg lanes[$];
@@ -413,7 +413,9 @@ class OrderTests;
     int back_to_back[$] = '{0, 0, 0};
     int at_random[$];
     longint worst;
+    longint held_latency;
     int over;
+    int cut;
     env.start();
     env.mem.b_latency_min = 20;
     env.mem.b_latency_max = 128;
@@ -431,29 +433,29 @@ class OrderTests;
       string kb = pages == 0 ? "64 KB pages" : "4 KB pages";
       foreach (sizes[k]) begin
         longint sweep_worst = 0;
+        longint sweep_held = 0;
         int sweep_over = 0;
         int worst_pattern = 0;
         own_round(env, lanes[4*pages], 4, sizes[k], 4096, back_to_back, none, $sformatf(
-                  "four %0d-byte frames back to back, %s", sizes[k], kb), 1, worst, over);
-        own_round(env, lanes[4*pages], 4, sizes[k], 4096, at_random, none, $sformatf(
-                  "four %0d-byte frames 0 to 3 idle cycles apart, %s", sizes[k], kb), 1, worst,
-                  over);
+                  "four %0d-byte frames back to back, %s", sizes[k], kb), 1, worst, over, cut,
+                  held_latency);
 
         // idle cycles before frames 2, 3 and 4 are the digits of pattern in base 4
         for (int pattern = 0; pattern < 64; pattern++) begin
           int idles[$] = '{pattern % 4, (pattern / 4) % 4, pattern / 16};
           own_round(env, sweep[pages], 4, sizes[k], 4096, idles, none, $sformatf(
                     "four %0d-byte frames, %s, idle cycles %0d %0d %0d", sizes[k], kb, idles[0],
-                    idles[1], idles[2]), 0, worst, over);
+                    idles[1], idles[2]), 0, worst, over, cut, held_latency);
           if (over > 0) sweep_over++;
+          if (held_latency > sweep_held) sweep_held = held_latency;
           if (worst > sweep_worst) begin
             sweep_worst   = worst;
             worst_pattern = pattern;
           end
         end
-        $display("RESULT four %0d-byte frames, %s: %0d of 64 idle patterns over %0d cycles, at most %0d cycles (idle %0d %0d %0d)",
+        $display("RESULT four %0d-byte frames, %s, 64 idle patterns: %0d over %0d cycles, cut-through latency at most %0d cycles (idle %0d %0d %0d), held frame at most %0d cycles",
                  sizes[k], kb, sweep_over, LatencyTarget, sweep_worst, worst_pattern % 4,
-                 (worst_pattern / 4) % 4, worst_pattern / 16);
+                 (worst_pattern / 4) % 4, worst_pattern / 16, sweep_held);
         env.check(sweep_worst <= LatencyTarget, $sformatf(
                   "four %0d-byte frames, %s, every pattern of 0 to 3 idle cycles: %0d of 64 patterns miss, cut-through latency up to %0d cycles (idle %0d %0d %0d) from last beat to last W beat, target %0d",
                   sizes[k],
@@ -476,17 +478,28 @@ class OrderTests;
       int skip = 4 * $urandom_range(2048, 1);
       int busy = $urandom_range(3, 1);
       int first = $urandom_range(6, 0);
+      string label;
       for (int i = 0; i < busy; i++)
         add_sequence(env, lanes[(round+1+(first+2*i)%7)%8], LaneCut, $urandom_range(4, 1),
                      4 * $urandom_range(528, 32), others);
-      own_round(env, lanes[round], count, frame_bytes, skip, at_random, others, $sformatf(
-                "random round %0d, %0d %0d-byte frames %0d past the next offset, %0d other sequences",
-                round,
-                count,
-                frame_bytes,
-                skip,
-                others.size()
-                ), 1, worst, over);
+      label = $sformatf(
+          "random round %0d, %0d %0d-byte frames %0d past the next offset, %0d other sequences",
+          round,
+          count,
+          frame_bytes,
+          skip,
+          others.size()
+      );
+      own_round(env, lanes[round], count, frame_bytes, skip, at_random, others, label, 0, worst,
+                over, cut, held_latency);
+      env.check(worst <= LatencyTarget, $sformatf(
+                "%s: %0d of %0d cut-through frames miss, latency up to %0d cycles from last beat to last W beat, target %0d",
+                label,
+                over,
+                cut,
+                worst,
+                LatencyTarget
+                ));
     end
     check_bursts(env, "latency behind a held first frame");
     env.check_counters();
