@@ -195,15 +195,17 @@ The reference model has a self-test of its own (``top_model_selftest``).
 
 Some of these tests fail today and run as known failures, each listed with
 its reason. The transmit rate falls short of one transfer per cycle in the
-window that counts from the start in ``top_tx_rate_256``, ``top_tx_rate_512``,
-``top_tx_rate_mixed``, ``top_tx_rate_exchanges`` and ``tx_rate_ring``, and in
-``top_tx_rate_short``, whose load needs more read beats than transfers.
-Cut-through frames behind a held ring frame, behind two held frames, behind a
-held frame of another sequence of their own exchange, and in long streams
-behind held frames miss the 40-cycle latency in the ``top_order_latency_``
-tests. The buffer-full case of ``place_held_hazards`` no longer fills the
-buffer. In ``tx_start_contexts`` a command read ahead starts before older
-commands of other exchanges while every sequence context is in use.
+window that counts from the start in ``top_tx_rate_256``,
+``top_min_tx_rate_256``, ``top_tx_rate_512``, ``top_tx_rate_mixed``,
+``top_tx_rate_exchanges`` and ``tx_rate_ring``, and in ``top_tx_rate_short``,
+whose load needs more read beats than transfers. Cut-through frames behind a
+held ring frame, behind two held frames, behind a held frame of another
+sequence of their own exchange, behind the held first frame of their own
+sequence, and in long streams behind held frames miss the 40-cycle latency in
+the ``top_order_latency_`` tests. The buffer-full case of
+``place_held_hazards`` no longer fills the buffer. In ``tx_start_contexts`` a
+command read ahead starts before older commands of other exchanges while
+every sequence context is in use.
 
 1.3 Cover Points
 ----------------
