@@ -231,8 +231,8 @@ class OrderTests;
     build_sequence(env, r, 1, env.max_payload, 0, hold);
     first.delete(0);
     latency_frames(env, hold, first, $sformatf(
-                   "held 2112-byte ring frame, frames 2 to 4 of a started sequence, %s",
-                   responses));
+                   "held 2112-byte ring frame, frames 2 to 4 of a started sequence, %s", responses
+                   ));
 
     build_sequence(env, d, 4, env.max_payload, 0, first);
     d.next_offset = 131072;
@@ -244,7 +244,8 @@ class OrderTests;
     first.delete(0);
     latency_frames(env, hold, first, $sformatf(
                    "held first frame of sequence 2 at offset 131072, frames 2 to 4 of sequence 1, %s",
-                   responses));
+                   responses
+                   ));
   endtask
 
   static task latency_setup(Env env, output Xchg a, output Xchg b, output Xchg c);
@@ -270,8 +271,8 @@ class OrderTests;
     Xchg  c;
     Login ls;
     Xchg  ring;
-    Xchg held [$];
-    int  bytes[$];
+    Xchg  held [$];
+    int   bytes[$];
     latency_setup(env, a, b, c);
     held.push_back(a);
     bytes.push_back(env.max_payload);
@@ -363,7 +364,7 @@ class OrderTests;
     cut += count - 1;
     merge(all, merged, 1'b0);
     foreach (merged[i])
-    if (i > 0) merged[i].idle_before = idles.size() != 0 ? idles[i-1] : $urandom_range(3);
+      if (i > 0) merged[i].idle_before = idles.size() != 0 ? idles[i-1] : $urandom_range(3);
 
     TbStats::clear_latency();
     foreach (merged[i]) env.send(merged[i]);
@@ -373,7 +374,7 @@ class OrderTests;
     env.check(held_latency >= 0, $sformatf("%s: held frame: no last W beat measured", label));
 
     foreach (merged[i]) begin
-      Frame f = merged[i];
+      Frame   f = merged[i];
       longint latency;
       if (f == held) continue;
       number++;
@@ -382,8 +383,9 @@ class OrderTests;
       if (latency > LatencyTarget) over++;
       expect_cut(env, f, $sformatf("%s: frame %0d", label, number));
       env.check(latency >= 0, $sformatf("%s: frame %0d: no last W beat measured", label, number));
-      $display("RESULT %s: cut-through frame %0d of %0d, OX_ID %04h SEQ_CNT %0d, %0d bytes, %0d idle cycles before, latency %0d cycles",
-               label, number, cut, f.ox_id, f.seq_cnt, f.payload.size(), f.idle_before, latency);
+      $display(
+          "RESULT %s: cut-through frame %0d of %0d, OX_ID %04h SEQ_CNT %0d, %0d bytes, %0d idle cycles before, latency %0d cycles",
+          label, number, cut, f.ox_id, f.seq_cnt, f.payload.size(), f.idle_before, latency);
       if (check)
         env.check(latency <= LatencyTarget, $sformatf(
                   "%s: cut-through frame %0d of %0d: latency %0d cycles from last beat to last W beat, target %0d",
@@ -394,8 +396,9 @@ class OrderTests;
                   LatencyTarget
                   ));
     end
-    $display("RESULT %s: held frame of %0d bytes %0d past the next offset, latency %0d cycles; %0d cut-through frames, at most %0d cycles",
-             label, frame_bytes, skip, held_latency, cut, worst);
+    $display(
+        "RESULT %s: held frame of %0d bytes %0d past the next offset, latency %0d cycles; %0d cut-through frames, at most %0d cycles",
+        label, frame_bytes, skip, held_latency, cut, worst);
   endtask
 
   // Eight Process exchanges with 256 KB buffers, four of 64 KB pages and
@@ -444,8 +447,13 @@ class OrderTests;
         for (int pattern = 0; pattern < 64; pattern++) begin
           int idles[$] = '{pattern % 4, (pattern / 4) % 4, pattern / 16};
           own_round(env, sweep[pages], 4, sizes[k], 4096, idles, none, $sformatf(
-                    "four %0d-byte frames, %s, idle cycles %0d %0d %0d", sizes[k], kb, idles[0],
-                    idles[1], idles[2]), 0, worst, over, cut, held_latency);
+                    "four %0d-byte frames, %s, idle cycles %0d %0d %0d",
+                    sizes[k],
+                    kb,
+                    idles[0],
+                    idles[1],
+                    idles[2]
+                    ), 0, worst, over, cut, held_latency);
           if (over > 0) sweep_over++;
           if (held_latency > sweep_held) sweep_held = held_latency;
           if (worst > sweep_worst) begin
@@ -453,9 +461,10 @@ class OrderTests;
             worst_pattern = pattern;
           end
         end
-        $display("RESULT four %0d-byte frames, %s, 64 idle patterns: %0d over %0d cycles, cut-through latency at most %0d cycles (idle %0d %0d %0d), held frame at most %0d cycles",
-                 sizes[k], kb, sweep_over, LatencyTarget, sweep_worst, worst_pattern % 4,
-                 (worst_pattern / 4) % 4, worst_pattern / 16, sweep_held);
+        $display(
+            "RESULT four %0d-byte frames, %s, 64 idle patterns: %0d over %0d cycles, cut-through latency at most %0d cycles (idle %0d %0d %0d), held frame at most %0d cycles",
+            sizes[k], kb, sweep_over, LatencyTarget, sweep_worst, worst_pattern % 4,
+            (worst_pattern / 4) % 4, worst_pattern / 16, sweep_held);
         env.check(sweep_worst <= LatencyTarget, $sformatf(
                   "four %0d-byte frames, %s, every pattern of 0 to 3 idle cycles: %0d of 64 patterns miss, cut-through latency up to %0d cycles (idle %0d %0d %0d) from last beat to last W beat, target %0d",
                   sizes[k],
@@ -480,8 +489,8 @@ class OrderTests;
       int first = $urandom_range(6, 0);
       string label;
       for (int i = 0; i < busy; i++)
-        add_sequence(env, lanes[(round+1+(first+2*i)%7)%8], LaneCut, $urandom_range(4, 1),
-                     4 * $urandom_range(528, 32), others);
+      add_sequence(env, lanes[(round+1+(first+2*i)%7)%8], LaneCut, $urandom_range(4, 1),
+                   4 * $urandom_range(528, 32), others);
       label = $sformatf(
           "random round %0d, %0d %0d-byte frames %0d past the next offset, %0d other sequences",
           round,

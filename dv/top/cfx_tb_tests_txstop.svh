@@ -322,8 +322,12 @@ class TxStopTests;
     // Frames over the login's RX_SIZE are refused and still load the receive port
     foreach (all[i]) if (all[i].drop == REF_ACCEPT) rx_accepted++;
     if (rx.size() != 0)
-      $display("RESULT tx_rate_256 %s: %0d of %0d received frames accepted", label, rx_accepted,
-               all.size());
+      $display(
+          "RESULT tx_rate_256 %s: %0d of %0d received frames accepted",
+          label,
+          rx_accepted,
+          all.size()
+      );
     if (rx.size() != 0 && rx_frame <= rx[0].login.rx_size())
       env.check(rx_accepted == all.size(), $sformatf(
                 "%s: stimulus: the model accepts %0d of %0d received frames",
@@ -336,9 +340,9 @@ class TxStopTests;
   static task rate_256(Env env);
     Login l;
     Login lr;
-    Xchg  x [$];
-    Xchg  rx[$];
-    Xchg  none[$];
+    Xchg x[$];
+    Xchg rx[$];
+    Xchg none[$];
     TbStats::watchdog = 20_000_000;
     TxTests::begin_test(env, 10, 14, 8);
     TxSink::ready_percent = 100;
@@ -370,8 +374,8 @@ class TxStopTests;
     env.mem.b_latency_max = 100;
     rate_phase(env, x, rx, 0, "256-byte frames, aligned, 32 receive exchanges, responses at 100",
                11, 10);
-    rate_phase(env, x, rx, 13,
-               "256-byte frames, offset 13, 32 receive exchanges, responses at 100", 11, 10);
+    rate_phase(env, x, rx, 13, "256-byte frames, offset 13, 32 receive exchanges, responses at 100",
+               11, 10);
     TxTests::check_registers(env);
   endtask
 
