@@ -168,19 +168,20 @@ every feature and are not repeated in each row.
        ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
        ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
-       ``top_order_latency_stream``, ``top_order_stream_held``
+       ``top_order_latency_held_own``, ``top_order_latency_stream``,
+       ``top_order_stream_held``
      - ``place_rows_race``, ``place_held_ahead``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
        fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
        latency and errors, abort, close, termination, reset, command errors,
        rate, random), ``top_tx_rate_short``, ``top_tx_rate_256``,
-       ``top_tx_rate_512``, ``top_tx_rate_2112``, ``top_tx_rate_mixed``,
-       ``top_tx_rate_exchanges``, ``top_tx_abort_terminate``,
-       ``top_tx_start_open_receive``, the ``top_tx_ahead_`` tests (order,
-       state, SEQ_CNT after a peer's sequence, stops and read errors of a
-       sequence read ahead), the ``top_tx_stop_`` and ``top_min_tx_stop_``
-       sweeps
+       ``top_min_tx_rate_256``, ``top_tx_rate_512``, ``top_tx_rate_2112``,
+       ``top_tx_rate_mixed``, ``top_tx_rate_exchanges``,
+       ``top_tx_abort_terminate``, ``top_tx_start_open_receive``, the
+       ``top_tx_ahead_`` tests (order, state, SEQ_CNT after a peer's
+       sequence, stops and read errors of a sequence read ahead), the
+       ``top_tx_stop_`` and ``top_min_tx_stop_`` sweeps
      - ``tx_*`` (``tx_read_ahead*``, ``tx_start_order`` and
        ``tx_start_contexts`` for the read ahead, ``tx_stop_sweep`` and
        ``tx_stop_retired`` for stops, ``tx_rate*`` for the rate,
@@ -194,15 +195,17 @@ The reference model has a self-test of its own (``top_model_selftest``).
 
 Some of these tests fail today and run as known failures, each listed with
 its reason. The transmit rate falls short of one transfer per cycle in the
-window that counts from the start in ``top_tx_rate_256``, ``top_tx_rate_512``,
-``top_tx_rate_mixed``, ``top_tx_rate_exchanges`` and ``tx_rate_ring``, and in
-``top_tx_rate_short``, whose load needs more read beats than transfers.
-Cut-through frames behind a held ring frame, behind two held frames, behind a
-held frame of another sequence of their own exchange, and in long streams
-behind held frames miss the 40-cycle latency in the ``top_order_latency_``
-tests. The buffer-full case of ``place_held_hazards`` no longer fills the
-buffer. In ``tx_start_contexts`` a command read ahead starts before older
-commands of other exchanges while every sequence context is in use.
+window that counts from the start in ``top_tx_rate_256``,
+``top_min_tx_rate_256``, ``top_tx_rate_512``, ``top_tx_rate_mixed``,
+``top_tx_rate_exchanges`` and ``tx_rate_ring``, and in ``top_tx_rate_short``,
+whose load needs more read beats than transfers. Cut-through frames behind a
+held ring frame, behind two held frames, behind a held frame of another
+sequence of their own exchange, behind the held first frame of their own
+sequence, and in long streams behind held frames miss the 40-cycle latency in
+the ``top_order_latency_`` tests. The buffer-full case of
+``place_held_hazards`` no longer fills the buffer. In ``tx_start_contexts`` a
+command read ahead starts before older commands of other exchanges while
+every sequence context is in use.
 
 1.3 Cover Points
 ----------------
