@@ -157,7 +157,9 @@ every feature and are not repeated in each row.
      - ``top_cmd_precedence``, ``top_close_open``, ``top_timeout_edge``,
        ``top_timeout_abort_close``, ``top_model_p1`` to ``top_model_p5``,
        ``top_r2_late_frame``, ``top_reclaim_window``,
-       ``top_abts_stale_login``, ``top_last_seq_tx_key_sweep``
+       ``top_abts_stale_login``, ``top_last_seq_tx_key_sweep``, and for
+       the next SEQ_CNT after a transmit end ``top_seqcnt_tx_end_stale``,
+       ``top_seqcnt_tx_end_orders`` and their ``top_min_`` forms
      - ``tracker_reference*``, ``lookup_*``
    * - Context accesses
      - ``top_ctx_access``, ``top_r10_ram_access``, and the RAM monitor in
@@ -168,7 +170,9 @@ every feature and are not repeated in each row.
        ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
        ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
-       ``top_order_latency_stream``, ``top_order_stream_held``
+       ``top_order_latency_stream``, ``top_order_stream_held``,
+       ``top_rx_rate_last_seq`` and ``top_min_rx_rate_last_seq`` (receive
+       rate while last-sequence transmit sequences end)
      - ``place_rows_race``, ``place_held_ahead``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
@@ -202,7 +206,13 @@ held frame of another sequence of their own exchange, and in long streams
 behind held frames miss the 40-cycle latency in the ``top_order_latency_``
 tests. The buffer-full case of ``place_held_hazards`` no longer fills the
 buffer. In ``tx_start_contexts`` a command read ahead starts before older
-commands of other exchanges while every sequence context is in use.
+commands of other exchanges while every sequence context is in use. The
+receive rate falls below one transfer per cycle while last-sequence transmit
+sequences end about every 9 cycles in ``top_rx_rate_last_seq`` and
+``top_min_rx_rate_last_seq``. In ``top_seqcnt_tx_end_stale`` and
+``top_min_seqcnt_tx_end_stale`` a refused sequence that opens after a
+transmit end moves the exchange's next SEQ_CNT back at its end, so a later
+frame behind it is delivered instead of dropped as stale.
 
 1.3 Cover Points
 ----------------

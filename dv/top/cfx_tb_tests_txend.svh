@@ -74,8 +74,12 @@ class TxEndTests;
   localparam int RateSenders = 160;
   localparam int RateReceivers = 32;
   localparam int RateBuffer = 256 * 1024;
+  localparam int RatePageShift = 16;
   localparam int RateTrigger = 2000;
-  localparam int RateSpacing = 9;
+  // Commands 6 cycles apart end their sequences about 9 cycles apart. With
+  // commands 7 or more cycles apart the ends wait for the header passes and
+  // the receive rate holds.
+  localparam int RateSpacing = 6;
   localparam int RateCommand = 128;
 
   static task open_senders(Env env, Login l, ref Xchg senders[$]);
@@ -90,6 +94,8 @@ class TxEndTests;
   // Receive sequences queued back to back; after RateTrigger transfers one
   // SEND_SEQUENCE per sender, RateSpacing cycles apart. The transmit window
   // runs from the first transmit transfer to the last TX_DONE written.
+  // Plusargs rate_by_key (frames name their exchange by key) and
+  // rate_spacing=<cycles> change the load for a sweep.
   static task rate_phase(Env env, Xchg senders[$], Xchg receivers[$], int flags, string label);
     Frame   all          [$];
     Frame   more         [$];
@@ -101,12 +107,14 @@ class TxEndTests;
     longint window_start;
     longint window_end;
     longint submit_start;
+    longint submit_end;
     real    window_rate;
     real    total_rate;
 
     for (int round = 0; round < RateRounds; round++) begin
       foreach (receivers[i]) begin
-        env.send_sequence(receivers[i], 4 * frame_bytes, frame_bytes, more, 1, 1, 0);
+        env.send_sequence(receivers[i], 4 * frame_bytes, frame_bytes, more,
+                          !$test$plusargs("rate_by_key"), 1, 0);
         foreach (more[k]) all.push_back(more[k]);
       end
     end
@@ -121,12 +129,15 @@ class TxEndTests;
     submit_start = TbStats::cycle;
     fork
       begin
+        int spacing = RateSpacing;
+        void'($value$plusargs("rate_spacing=%d", spacing));
         foreach (senders[i]) begin
           int tag;
-          while (TbStats::cycle < submit_start + RateSpacing * i) @(negedge env.ctrl.clk);
+          while (TbStats::cycle < submit_start + spacing * i) @(negedge env.ctrl.clk);
           TxTests::send_sequence(env, senders[i], RateCommand, flags, tag);
           tags.push_back(tag);
         end
+        submit_end = TbStats::cycle;
       end
       begin
         while (TxSink::transfers == transfers_base) @(negedge env.ctrl.clk);
@@ -145,9 +156,9 @@ class TxEndTests;
     window_rate = ratio(window_taken, window_offered);
     total_rate  = ratio(TbStats::rx_taken, TbStats::rx_offered);
     $display(
-        "RESULT rx_rate_last_seq %s: transmit window %0.4f (%0d transfers in %0d cycles with s_rx_valid high, %0d cycles from the first transmit transfer to the last TX_DONE), whole traffic %0.4f (%0d in %0d), %0d receive frames, %0d commands over %0d cycles",
+        "RESULT rx_rate_last_seq %s: transmit window %0.4f (%0d transfers in %0d cycles with s_rx_valid high, %0d cycles from the first transmit transfer to the last TX_DONE), whole traffic %0.4f (%0d in %0d), %0d receive frames, %0d commands over %0d cycles, first transmit transfer %0d cycles after the first",
         label, window_rate, window_taken, window_offered, window_end - window_start, total_rate,
-        TbStats::rx_taken, TbStats::rx_offered, all.size(), tags.size(),
+        TbStats::rx_taken, TbStats::rx_offered, all.size(), tags.size(), submit_end - submit_start,
         window_start - submit_start);
     env.check(window_taken == window_offered, $sformatf(
               "%s: receive rate %0.4f while the transmit sequences run (%0d transfers in %0d cycles), target 1",
@@ -202,9 +213,10 @@ class TxEndTests;
     env.install(2, 24'h3C0002, env.param(), receiver);
     for (int i = 0; i < RateReceivers; i++) begin
       Xchg one;
-      TxTests::open_tx(env, receiver, ox_next++, one, POLICY_PROCESS, RateBuffer);
+      TestLib::open_posted(env, receiver, ox_next++, POLICY_PROCESS, RateBuffer, one, RatePageShift);
       receivers.push_back(one);
     end
+    env.wait_quiet();
 
     open_senders(env, sender, senders);
     rate_phase(env, senders, receivers, TxTests::TXF_LAST_SEQ, $sformatf(
