@@ -60,7 +60,9 @@ class TxEndTests;
   static task wait_results(Env env, int tags[$], int limit = 400000);
     longint started = TbStats::cycle;
     foreach (tags[i]) begin
-      while (tb_sb_command_result(tags[i]) < 0) begin
+      while (tb_sb_command_result(
+          tags[i]
+      ) < 0) begin
         @(negedge env.ctrl.clk);
         if (TbStats::cycle - started > limit) return;
       end
@@ -76,9 +78,8 @@ class TxEndTests;
   localparam int RateBuffer = 256 * 1024;
   localparam int RatePageShift = 16;
   localparam int RateTrigger = 2000;
-  // Commands 6 cycles apart end their sequences about 9 cycles apart. With
-  // commands 7 or more cycles apart the ends wait for the header passes and
-  // the receive rate holds.
+  // Commands are posted 6 cycles apart, so that the transmit sequences end
+  // about every 8 cycles once the command intake and reads have filled.
   localparam int RateSpacing = 6;
   localparam int RateCommand = 128;
 
@@ -97,11 +98,12 @@ class TxEndTests;
   // Plusargs rate_by_key (frames name their exchange by key) and
   // rate_spacing=<cycles> change the load for a sweep.
   static task rate_phase(Env env, Xchg senders[$], Xchg receivers[$], int flags, string label);
-    Frame   all          [$];
-    Frame   more         [$];
-    int     tags         [$];
-    int     frame_bytes = env.max_payload < 512 ? env.max_payload : 512;
-    int     transfers_base;
+    Frame   all            [$];
+    Frame   more           [$];
+    int     tags           [$];
+    int     frame_bytes;
+    bit     by_rx_id;
+    longint transfers_base;
     longint window_offered;
     longint window_taken;
     longint window_start;
@@ -111,10 +113,11 @@ class TxEndTests;
     real    window_rate;
     real    total_rate;
 
+    frame_bytes = env.max_payload < 512 ? env.max_payload : 512;
+    by_rx_id = !$test$plusargs("rate_by_key");
     for (int round = 0; round < RateRounds; round++) begin
       foreach (receivers[i]) begin
-        env.send_sequence(receivers[i], 4 * frame_bytes, frame_bytes, more,
-                          !$test$plusargs("rate_by_key"), 1, 0);
+        env.send_sequence(receivers[i], 4 * frame_bytes, frame_bytes, more, by_rx_id, 1, 0);
         foreach (more[k]) all.push_back(more[k]);
       end
     end
@@ -126,7 +129,7 @@ class TxEndTests;
     while (TbStats::rx_taken < RateTrigger) @(negedge env.ctrl.clk);
 
     transfers_base = TxSink::transfers;
-    submit_start = TbStats::cycle;
+    submit_start   = TbStats::cycle;
     fork
       begin
         int spacing = RateSpacing;
@@ -154,9 +157,9 @@ class TxEndTests;
     TbStats::rx_window = 1'b0;
 
     window_rate = ratio(window_taken, window_offered);
-    total_rate  = ratio(TbStats::rx_taken, TbStats::rx_offered);
+    total_rate = ratio(TbStats::rx_taken, TbStats::rx_offered);
     $display(
-        "RESULT rx_rate_last_seq %s: transmit window %0.4f (%0d transfers in %0d cycles with s_rx_valid high, %0d cycles from the first transmit transfer to the last TX_DONE), whole traffic %0.4f (%0d in %0d), %0d receive frames, %0d commands over %0d cycles, first transmit transfer %0d cycles after the first",
+        "RESULT rx_rate_last_seq %s: transmit window %0.4f (%0d transfers in %0d cycles with s_rx_valid high, %0d cycles from the first transmit transfer to the last TX_DONE), whole traffic %0.4f (%0d in %0d), %0d receive frames, %0d commands over %0d cycles, first transmit transfer %0d cycles after the first command",
         label, window_rate, window_taken, window_offered, window_end - window_start, total_rate,
         TbStats::rx_taken, TbStats::rx_offered, all.size(), tags.size(), submit_end - submit_start,
         window_start - submit_start);
@@ -178,8 +181,8 @@ class TxEndTests;
     foreach (tags[i]) TxTests::expect_result(env, tags[i], TxTests::TX_SENT, label, 400000);
     env.wait_quiet(400000);
     foreach (all[i])
-    env.check(all[i].drop == REF_ACCEPT, $sformatf(
-              "%s: the model drops receive frame %0d (%s)", label, i, all[i].describe()));
+      env.check(all[i].drop == REF_ACCEPT, $sformatf(
+                "%s: the model drops receive frame %0d (%s)", label, i, all[i].describe()));
     foreach (tags[i]) begin
       int index = tx_done_of(env, tags[i]);
       bit ended = 1'b0;
@@ -197,9 +200,9 @@ class TxEndTests;
   static task rx_rate_last_seq(Env env);
     Login sender;
     Login receiver;
-    Xchg  senders  [$];
-    Xchg  receivers[$];
-    int   frame_bytes = env.max_payload < 512 ? env.max_payload : 512;
+    Xchg senders[$];
+    Xchg receivers[$];
+    int frame_bytes = env.max_payload < 512 ? env.max_payload : 512;
     TbStats::watchdog = 20_000_000;
     TxTests::begin_test(env);
     TxSink::ready_percent = 100;
@@ -213,7 +216,8 @@ class TxEndTests;
     env.install(2, 24'h3C0002, env.param(), receiver);
     for (int i = 0; i < RateReceivers; i++) begin
       Xchg one;
-      TestLib::open_posted(env, receiver, ox_next++, POLICY_PROCESS, RateBuffer, one, RatePageShift);
+      TestLib::open_posted(env, receiver, ox_next++, POLICY_PROCESS, RateBuffer, one,
+                           RatePageShift);
       receivers.push_back(one);
     end
     env.wait_quiet();
@@ -297,10 +301,10 @@ class TxEndTests;
 
   static task last_frame(Env env, Xchg x, int mark, int reason, string what);
     Frame f = frame(env, x, 2, 4, 4096, LastBytes, 1, 1);
-    int   count_before;
-    int   count_after;
-    int   index;
-    int   written = 0;
+    int count_before;
+    int count_after;
+    int index;
+    int written = 0;
     string reason_name = reason == `CFX_DROP_STALE ? "STALE" : "DISCARD";
     SeqTests::read_drop(env, reason, count_before);
     TestLib::expect_frame(env, f, reason, {what, ": SEQ_ID 2 SEQ_CNT 4"});
@@ -385,13 +389,15 @@ class TxEndTests;
   // The transmit sequence starts before the refused sequence opens and is held
   // at the MAC, so its end falls between the two frames of that sequence.
   static task between_case(Env env, int slot, int policy);
-    Login  l;
-    Xchg   a;
-    Xchg   x;
-    int    tag;
-    int    mark;
-    int    step5 = policy == POLICY_PROCESS ? 0 : -1;
-    string what = {"transmit end between two frames of the refused sequence, ", policy_name(policy)};
+    Login l;
+    Xchg a;
+    Xchg x;
+    int tag;
+    int mark;
+    int step5 = policy == POLICY_PROCESS ? 0 : -1;
+    string what = {
+      "transmit end between two frames of the refused sequence, ", policy_name(policy)
+    };
     stale_setup(env, slot, policy, l, a, x);
     mark = env.host.completions.size();
 
