@@ -283,14 +283,14 @@ zero. The login table is clocked for a query only while
      - in
      - 1
      - a close or abort command is offered to the tracker or has not left its write stage
-   * - ``s_tx_end_ahead``
+   * - ``s_tx_end_valid``, ``s_tx_end_esb``, ``s_tx_end_set``
      - in
-     - 1
-     - a transmit end that can end its exchange is offered to the tracker or has not left its write stage
-   * - ``headers_ahead``
+     - 2, 2 x 12, 2 x 11
+     - transmit ends listed by the tracker (section 3.4): ESB index and tag set of each, one slot each
+   * - ``meet_ahead``
      - out
      - 1
-     - a header pass has been issued and not yet taken by the tracker
+     - registered: in the previous cycle a header pass issued and not yet taken by the tracker could meet a listed end
    * - ``init_done``, ``busy``
      - out
      - 1, 1
@@ -319,14 +319,21 @@ that was offered before a frame's lookup thus comes first in pipeline order,
 even when the tracker stalls and received frames would overtake it at issue.
 
 A transmit end of a sequence sent with ``LAST_SEQ`` (status 0, not a
-``SEND_FRAME``) ends its exchange and deletes the tag at its write stage. No
-header pass, by key or by RX_ID, is issued while such an end is offered to the
-tracker or has not left the write stage (``s_tx_end_ahead``). The tracker in
-turn holds the end at issue while ``headers_ahead`` is high or a frame of its
+``SEND_FRAME``) ends its exchange and deletes the tag at its write stage. The
+tracker lists such an end from the cycle after it is first offered until it
+leaves the write stage, with its ESB index and its tag set, the hash of the
+end's D_ID and OX_ID (``s_tx_end_*``). A header pass can meet a listed end
+when it looks up the end's tag set by key or names the end's ESB index by
+RX_ID, and only such a pass waits at issue. Passes of other sets and other
+RX_IDs go on. The lookup keeps the set and RX_ID of each record between issue
+and the tracker, and ``meet_ahead`` reports, one cycle late, whether any of
+them could meet a listed end. The tracker holds the end at issue in the cycle
+after it is listed, while ``meet_ahead`` is high, and while a frame of its
 exchange is between its header and end passes. A frame is thus looked up and
 handled in the pipeline on the same side of the end: a frame ahead of it is
 handled in the old exchange, and a first-sequence frame behind it misses and
-opens a new exchange.
+opens a new exchange. The late report is safe, because no pass that could
+meet the end is issued once it is listed.
 
 The tracker offers the commit, delete, free and end pass report of one
 operation together and holds its write stage until ``s_update_ready`` takes
@@ -388,9 +395,10 @@ transmit request that has waited 8 cycles moves up to just behind the second
 passes, so it is issued within a bounded time whatever the other sources do.
 An end goes before a start, so a start that the transmit sequencer sends after
 the end of its exchange's previous sequence finds the row that end left. An
-end of a last sequence, and the starts behind it, also wait while header
-passes are on their way from the lookup or a frame of its exchange is between
-its passes (section 3.3). A
+end of a last sequence, and the starts behind it, also wait while a header
+pass on its way from the lookup could meet it or a frame of its exchange is
+between its passes (section 3.3). Two such ends can be listed at a time, and
+a third waits until the oldest has left W. A
 close and an ``ABORT_EXCHANGE`` are each issued as two back-to-back passes,
 and an ABTS header pass that reads its exchange is preceded by one pass of
 the same kind issued in its place. The first pass takes the older open
@@ -877,10 +885,10 @@ command (``cr``), scatter (``sr``) and transmit (``tr``).
      - out
      - 1
      - a close or abort command is at the host port or in E, S, D or W; key lookups wait
-   * - ``m_tx_end_ahead``, ``s_headers_ahead``
-     - out/in
-     - 1, 1
-     - a transmit end of a last sequence is at the transmit port or in E, S, D or W, so header passes wait in the lookup; the lookup has header passes issued and not yet taken, so such an end waits at issue
+   * - ``m_tx_end_valid``, ``m_tx_end_esb``, ``m_tx_end_set``, ``s_meet_ahead``
+     - out/out/out/in
+     - 2, 2 x 12, 2 x 11, 1
+     - listed transmit ends of last sequences, from the cycle after the offer until W, with ESB index and tag set, so header passes that could meet them wait in the lookup; a header pass in the lookup could meet a listed end, so the end not yet issued waits
    * - ``s_host_valid``, ``s_host_ready``, ``s_host_opcode``, ``s_host_rx_id``, ``s_host_tag``, ``s_host_bufd``
      - in
      - 1, 1, 8, 12, 32, ``CFX_BUFD_W``

@@ -93,7 +93,8 @@ every feature and are not repeated in each row.
        ``top_r6_tag_forwarding``, ``top_r9_oxid_reuse``,
        ``top_lookup_stall_delete``
      - ``lookup_*`` (stalled end passes, back-to-back updates, a close
-       before a reopen, a last-sequence transmit end ahead)
+       before a reopen, a last-sequence transmit end ahead, passes of other
+       exchanges beside it)
    * - Sequences
      - ``top_duplicates``, ``top_seqcnt_wrap``, ``top_offset_modes``,
        ``top_random_reverse``, ``top_limits``, ``top_seq_rules``,
@@ -168,7 +169,8 @@ every feature and are not repeated in each row.
        ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
        ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
-       ``top_order_latency_stream``, ``top_order_stream_held``
+       ``top_order_latency_stream``, ``top_order_stream_held``,
+       ``top_rx_rate_tx_last``, ``top_min_rx_rate_tx_last``
      - ``place_rows_race``, ``place_held_ahead``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
@@ -552,10 +554,11 @@ Interface Specification, section 10.2, requires. The transmit unit testbench
 fails a stopped sequence of which more than two frames begin after the stop,
 because only the frames already queued for the MAC may still go out
 (Interface Specification, section 13). The exchange lookup checker asserts
-that no header pass is issued while the sequence tracker has a transmit end
-of a last sequence ahead, and that ``headers_ahead`` is high exactly while a
-header pass is between its issue and the tracker (``a_header_after_tx_end``,
-``a_headers_ahead``, ``a_header_count``).
+that no header pass that could meet a transmit end listed by the sequence
+tracker (its tag set by key, its ESB index by RX_ID) is issued, and that
+``meet_ahead`` is high exactly one cycle after a cycle in which such a pass
+was between its issue and the tracker (``a_header_after_tx_end``,
+``a_meet_ahead``, ``a_header_count``).
 
 The checkers that carry the proved properties are listed below.
 

@@ -239,8 +239,10 @@ module cfx_top #(
   wire [                   15:0] update_end_frame;
   wire                           update_ready;
   wire                           close_ahead;
-  wire                           tx_end_ahead;
-  wire                           headers_ahead;
+  wire [  `CFX_TX_END_SLOTS-1:0] tx_end_valid;
+  wire [  `CFX_TX_END_ESB_W-1:0] tx_end_esb;
+  wire [  `CFX_TX_END_SET_W-1:0] tx_end_set;
+  wire                           meet_ahead;
 
   // ---- Sequence tracker -----------------------------------------------------------
   wire                           host_valid;
@@ -574,8 +576,10 @@ module cfx_top #(
       .s_end_frame    (update_end_frame),
       .s_update_ready (update_ready),
       .s_close_ahead  (close_ahead),
-      .s_tx_end_ahead (tx_end_ahead),
-      .headers_ahead  (headers_ahead),
+      .s_tx_end_valid (tx_end_valid),
+      .s_tx_end_esb   (tx_end_esb),
+      .s_tx_end_set   (tx_end_set),
+      .meet_ahead     (meet_ahead),
       .init_done      (lookup_init_done),
       .busy           (unit_busy[UNIT_LOOKUP])
   );
@@ -620,8 +624,10 @@ module cfx_top #(
       .m_end_frame         (update_end_frame),
       .m_update_ready      (update_ready),
       .m_close_ahead       (close_ahead),
-      .m_tx_end_ahead      (tx_end_ahead),
-      .s_headers_ahead     (headers_ahead),
+      .m_tx_end_valid      (tx_end_valid),
+      .m_tx_end_esb        (tx_end_esb),
+      .m_tx_end_set        (tx_end_set),
+      .s_meet_ahead        (meet_ahead),
       .s_host_valid        (host_valid),
       .s_host_ready        (host_ready),
       .s_host_opcode       (host_opcode),

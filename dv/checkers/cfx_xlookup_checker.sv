@@ -13,29 +13,31 @@ module cfx_xlookup_checker #(
     input logic rst,
 
     // ---- Ports ---------------------------------------------------------------
-    input logic                   s_op_valid,
-    input logic                   s_op_ready,
-    input logic [`CFX_RXOP_W-1:0] s_op_data,
-    input logic [ `CFX_LKL_W-1:0] s_op_login,
-    input logic                   m_op_valid,
-    input logic                   m_op_ready,
-    input logic [`CFX_RXOP_W-1:0] m_op_data,
-    input logic [ `CFX_LKL_W-1:0] m_op_login,
-    input logic [ `CFX_XLU_W-1:0] m_op_lookup,
-    input logic                   s_update_ready,
-    input logic                   s_commit_valid,
-    input logic                   s_commit_keep,
-    input logic                   s_delete_valid,
-    input logic [ `CFX_ESB_W-1:0] s_delete_esb,
-    input logic                   s_free_valid,
-    input logic [ `CFX_ESB_W-1:0] s_free_esb,
-    input logic                   s_end_valid,
-    input logic [           15:0] s_end_frame,
-    input logic                   s_close_ahead,
-    input logic                   s_tx_end_ahead,
-    input logic                   headers_ahead,
-    input logic                   init_done,
-    input logic                   busy,
+    input logic                         s_op_valid,
+    input logic                         s_op_ready,
+    input logic [      `CFX_RXOP_W-1:0] s_op_data,
+    input logic [       `CFX_LKL_W-1:0] s_op_login,
+    input logic                         m_op_valid,
+    input logic                         m_op_ready,
+    input logic [      `CFX_RXOP_W-1:0] m_op_data,
+    input logic [       `CFX_LKL_W-1:0] m_op_login,
+    input logic [       `CFX_XLU_W-1:0] m_op_lookup,
+    input logic                         s_update_ready,
+    input logic                         s_commit_valid,
+    input logic                         s_commit_keep,
+    input logic                         s_delete_valid,
+    input logic [       `CFX_ESB_W-1:0] s_delete_esb,
+    input logic                         s_free_valid,
+    input logic [       `CFX_ESB_W-1:0] s_free_esb,
+    input logic                         s_end_valid,
+    input logic [                 15:0] s_end_frame,
+    input logic                         s_close_ahead,
+    input logic [`CFX_TX_END_SLOTS-1:0] s_tx_end_valid,
+    input logic [`CFX_TX_END_ESB_W-1:0] s_tx_end_esb,
+    input logic [`CFX_TX_END_SET_W-1:0] s_tx_end_set,
+    input logic                         meet_ahead,
+    input logic                         init_done,
+    input logic                         busy,
 
     // ---- Observation points --------------------------------------------------
     input logic                            wait_resolution,
@@ -53,6 +55,7 @@ module cfx_xlookup_checker #(
     input logic [          `CFX_ESB_W-1:0] head_esb,
     input logic                            compare_valid,
     input logic                            compare_header,
+    input logic [         `CFX_RXOP_W-1:0] compare_op,
     input logic [       `CFX_TAG_WAYS-1:0] way_hit,
     input logic [`CFX_TAG_CAM_ENTRIES-1:0] cam_hit,
     input logic [          WB_ENTRIES-1:0] wb_valid,
@@ -141,29 +144,72 @@ module cfx_xlookup_checker #(
   a_key_after_close :
   assert property (@(posedge clk) disable iff (rst) compare_valid |-> !$past(s_close_ahead));
 
-  // ---- Transmit end ahead ------------------------------------------------------
-  // No header pass is issued while a transmit end of a last sequence is ahead,
-  // and headers_ahead is high exactly while a header pass is between its
-  // issue and the tracker. The count holds the passes that have left the
-  // compare stage, so the one in it is added.
-  logic [3:0] header_count;
-  logic       header_out;
+  // ---- Transmit ends ahead ------------------------------------------------------
+  // A header pass meets a listed transmit end when it looks up the end's tag
+  // set by key or names the end's ESB index by RX_ID. No such pass is issued
+  // while the end is listed, and meet_ahead is high one cycle after a cycle
+  // in which such a pass was between its issue and the tracker. The queue
+  // holds the passes that have left the compare stage, so the one in it is
+  // added.
+  localparam int SET_W = EXCH_LOG2 - 1;
+
+  function automatic logic meets_listed(
+      logic [`CFX_RXOP_W-1:0] op, logic [`CFX_TX_END_SLOTS-1:0] valid,
+      logic [`CFX_TX_END_ESB_W-1:0] esb, logic [`CFX_TX_END_SET_W-1:0] set);
+    logic [`CFX_HDR_W-1:0] header;
+    logic [15:0] rx_id;
+    logic [`CFX_TAG_SET_W-1:0] op_set;
+    header = op[`CFX_RXOP_HDR];
+    rx_id  = header[`CFX_HDR_RX_ID];
+    op_set = op[`CFX_RXOP_TAG_SET];
+    for (int slot = 0; slot < `CFX_TX_END_SLOTS; slot++) begin
+      if (!valid[slot]) continue;
+      if (rx_id == `CFX_RX_ID_NONE) begin
+        if (op_set[SET_W-1:0] == set[slot*`CFX_TAG_SET_W+:SET_W]) return 1'b1;
+      end else if (rx_id[EXCH_LOG2-1:0] == esb[slot*`CFX_ESB_W+:EXCH_LOG2]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic [`CFX_RXOP_W-1:0] header_queue  [$];
+  logic                   header_out;
+  logic                   meet_expected;
 
   assign header_out = m_op_fire && m_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
 
+  always_comb begin
+    meet_expected = compare_header &&
+        meets_listed(compare_op, s_tx_end_valid, s_tx_end_esb, s_tx_end_set);
+    foreach (header_queue[i])
+    if (meets_listed(header_queue[i], s_tx_end_valid, s_tx_end_esb, s_tx_end_set))
+      meet_expected = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    if (rst) header_count <= '0;
-    else header_count <= header_count + 4'(compare_header) - 4'(header_out);
+    if (rst) begin
+      header_queue.delete();
+    end else begin
+      if (header_out) void'(header_queue.pop_front());
+      if (compare_header) header_queue.push_back(compare_op);
+    end
   end
 
   a_header_after_tx_end :
-  assert property (@(posedge clk) disable iff (rst) compare_header |-> !$past(s_tx_end_ahead));
+  assert property (@(posedge clk) disable iff (rst) compare_header |-> !meets_listed(
+      compare_op, $past(s_tx_end_valid), $past(s_tx_end_esb), $past(s_tx_end_set)
+  ));
 
-  a_headers_ahead :
-  assert property (@(posedge clk) disable iff (rst) headers_ahead == (header_count + 4'(compare_header) != 0));
+  a_meet_ahead :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) |-> meet_ahead == $past(
+      meet_expected
+  ));
 
   a_header_count :
-  assert property (@(posedge clk) disable iff (rst) header_out |-> header_count != 0);
+  assert property (@(posedge clk) disable iff (rst) header_out |-> header_queue.size() != 0);
 
   // ---- Record order at the input ---------------------------------------------
   // A header pass is followed by the end pass of its frame before any other

@@ -25,13 +25,15 @@ class TxLastTests;
       do begin
         set = ref_dpi_tag_set(int'(l.s_id), int'(ox), env.exch_log2);
         ox++;
-      end while (per_set.exists(set) && per_set[set] >= 3);
+      end while (per_set.exists(
+          set
+      ) && per_set[set] >= 3);
       per_set[set] = per_set.exists(set) ? per_set[set] + 1 : 1;
       env.open_exchange(l, ox - 16'd1, POLICY_PROCESS, one);
       if (buffer_length > 0) begin
         env.post_buffer(one, buffer_length, result, RX_PAGE_SHIFT);
-        env.check(result == 0, $sformatf("POST_BUFFER for OX_ID %04h failed (%0d)", one.ox_id,
-                                         result));
+        env.check(result == 0, $sformatf(
+                  "POST_BUFFER for OX_ID %04h failed (%0d)", one.ox_id, result));
       end
       x.push_back(one);
       if (i % 32 == 31) env.wait_quiet(400000);
@@ -68,7 +70,7 @@ class TxLastTests;
     TbStats::watchdog = 20_000_000;
     TxTests::begin_test(env, 10, 15, 12);
     TxSink::ready_percent = 100;
-    env.mac.keep_history = 1'b0;
+    env.mac.keep_history  = 1'b0;
     env.mem.r_latency_min = 16;
     env.mem.r_latency_max = 16;
     env.mem.b_latency_min = 60;
@@ -81,10 +83,10 @@ class TxLastTests;
 
     // receive load
     for (int round = 0; round < RX_ROUNDS; round++)
-    foreach (rx[i]) begin
-      env.send_sequence(rx[i], RX_FRAMES * frame_bytes, frame_bytes, more, 1, 1, 0);
-      foreach (more[k]) all.push_back(more[k]);
-    end
+      foreach (rx[i]) begin
+        env.send_sequence(rx[i], RX_FRAMES * frame_bytes, frame_bytes, more, 1, 1, 0);
+        foreach (more[k]) all.push_back(more[k]);
+      end
     TbStats::rx_offered = 0;
     TbStats::rx_taken   = 0;
     TbStats::rx_window  = 1'b1;
@@ -128,7 +130,7 @@ class TxLastTests;
               whole_rate
               ));
     foreach (tags[i])
-    TxTests::expect_result(env, tags[i], TxTests::TX_SENT, "SEND_SEQUENCE with LAST_SEQ");
+      TxTests::expect_result(env, tags[i], TxTests::TX_SENT, "SEND_SEQUENCE with LAST_SEQ");
     env.wait_quiet(4000000);
     TxTests::check_registers(env);
     env.check_counters();

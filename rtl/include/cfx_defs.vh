@@ -17,6 +17,9 @@
 `define CFX_LOGIN_SET_W         8
 `define CFX_TAG_WAYS            4
 `define CFX_TAG_CAM_ENTRIES     16
+`define CFX_TX_END_SLOTS        2
+`define CFX_TX_END_ESB_W        (`CFX_TX_END_SLOTS * `CFX_ESB_W)
+`define CFX_TX_END_SET_W        (`CFX_TX_END_SLOTS * `CFX_TAG_SET_W)
 `define CFX_LOGIN_WAYS          4
 `define CFX_LOGIN_CAM_ENTRIES   8
 `define CFX_SCATTER_ENTRIES     8192

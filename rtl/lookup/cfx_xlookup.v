@@ -44,8 +44,15 @@ module cfx_xlookup #(
     input  wire                      s_end_valid,
     input  wire [              15:0] s_end_frame,
     input  wire                      s_close_ahead,
-    input  wire                      s_tx_end_ahead,
-    output wire                      headers_ahead,
+
+    // ---- Transmit ends of last sequences listed by the tracker ---------------
+    input  wire [`CFX_TX_END_SLOTS-1:0] s_tx_end_valid,
+    input  wire [`CFX_TX_END_ESB_W-1:0] s_tx_end_esb,
+    // Set bits above EXCH_LOG2-2 are unused in smaller builds.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`CFX_TX_END_SET_W-1:0] s_tx_end_set,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                         meet_ahead,
 
     output wire init_done,
     output wire busy
@@ -74,6 +81,8 @@ module cfx_xlookup #(
   localparam WRITE_BUFFER_ENTRIES = 8;
   localparam WRITE_BUFFER_HIGH_WATER = 2;
   localparam WRITE_BUFFER_AGE_LIMIT = 8;
+  localparam TX_ENDS = `CFX_TX_END_SLOTS;
+  localparam FLIGHT_W = $clog2(OUT_DEPTH);
 
   // ---- Tag way ---------------------------------------------------------------
   // valid, login slot, login generation, OX_ID and ESB index
@@ -249,6 +258,36 @@ module cfx_xlookup #(
       .busy      (watch_busy)
   );
 
+  // ---- Transmit ends ahead ---------------------------------------------------
+  // A header pass can meet a listed transmit end when it looks up the end's
+  // tag set by key or names the end's ESB index by RX_ID. Only the low bits
+  // are compared, which can only hold a pass that needed no wait.
+  wire [         15:0] input_rx_id;
+  wire                 input_by_key;
+  wire [EXCH_LOG2-1:0] input_index;
+  wire                 input_meets_end;
+
+  function automatic meets_end;
+    input by_key;
+    input [SET_W-1:0] set;
+    input [EXCH_LOG2-1:0] index;
+    integer slot;
+    begin
+      meets_end = 1'b0;
+      for (slot = 0; slot < TX_ENDS; slot = slot + 1) begin
+        if (s_tx_end_valid[slot] &&
+            (by_key ? set == s_tx_end_set[slot*`CFX_TAG_SET_W+:SET_W] :
+                      index == s_tx_end_esb[slot*`CFX_ESB_W+:EXCH_LOG2]))
+          meets_end = 1'b1;
+      end
+    end
+  endfunction
+
+  assign input_rx_id = input_header[`CFX_HDR_RX_ID];
+  assign input_by_key = input_rx_id == `CFX_RX_ID_NONE;
+  assign input_index = input_rx_id[EXCH_LOG2-1:0];
+  assign input_meets_end = meets_end(input_by_key, input_set, input_index);
+
   // ---- Issue -----------------------------------------------------------------
   // A header pass waits while its set has an unresolved open, so it sees the
   // outcome of that open. A key header pass also waits while a close or abort
@@ -259,11 +298,11 @@ module cfx_xlookup #(
   // opening frame's end pass is always ahead of the waiting pass, so the
   // tracker can resolve it.
   //
-  // Every header pass waits while a transmit end that can end its exchange is
-  // offered to the tracker or has not left its write stage. The tracker holds
-  // that end until the header passes already issued here have reached it
-  // (headers_ahead), so a frame is looked up and handled in the pipeline
-  // on the same side of the end.
+  // A header pass that can meet a transmit end listed by the tracker waits
+  // until the end has left the tracker's write stage with its delete. The
+  // tracker holds a listed end until no pass issued here before the listing
+  // and able to meet it is still on its way (meet_ahead), so such a frame is
+  // looked up and handled in the pipeline on the same side of the end.
   reg                    compare_valid_reg;
   reg                    compare_key_reg;
   reg                    compare_alloc_reg;
@@ -296,7 +335,7 @@ module cfx_xlookup #(
   assign alloc_wait = alloc_in_flight || cam_reserved_any || pending_full || !esb_known;
 
   assign issue = input_valid_reg && init_done_reg && out_space &&
-      !(input_deleter && watch_full) && !(input_header_pass && s_tx_end_ahead) &&
+      !(input_deleter && watch_full) && !(input_header_pass && input_meets_end) &&
       (!input_key || (!drain_priority && !pending_set_match && !set_in_flight &&
                    !watch_set_match && !s_close_ahead && !(input_alloc && alloc_wait)));
 
@@ -571,23 +610,63 @@ module cfx_xlookup #(
   assign m_op_lookup = out_data[`CFX_XLU_W-1:0];
 
   // ---- Header passes in flight ------------------------------------------------
-  // Issued here and not yet taken by the tracker, at most OUT_DEPTH
-  reg  [OUT_COUNT_W-1:0] header_flight_reg;
-  wire                   header_issue;
-  wire                   header_out;
+  // One row per record issued here and not yet taken by the tracker, in issue
+  // order, at most OUT_DEPTH. The report is registered, so it lags by a cycle.
+  // That is safe because a pass that can meet a listed end no longer issues,
+  // and the tracker does not read the report in the cycle after a listing.
+  reg     [           FLIGHT_W-1:0] flight_write_reg;
+  reg     [           FLIGHT_W-1:0] flight_read_reg;
+  reg     [          OUT_DEPTH-1:0] flight_header_reg;
+  reg     [          OUT_DEPTH-1:0] flight_key_reg;
+  reg     [    OUT_DEPTH*SET_W-1:0] flight_set_reg;
+  reg     [OUT_DEPTH*EXCH_LOG2-1:0] flight_index_reg;
+  reg                               meet_ahead_reg;
+  wire                              record_out;
+  reg                               flight_meets;
+  integer                           row;
 
-  assign header_issue = issue && input_header_pass;
-  assign header_out   = m_op_valid && m_op_ready && m_op_data[`CFX_RXOP_KIND] == `CFX_OP_HEADER;
+  assign record_out = m_op_valid && m_op_ready;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      header_flight_reg <= {OUT_COUNT_W{1'b0}};
-    end else if (header_issue != header_out) begin
-      header_flight_reg <= header_issue ? header_flight_reg + 1'b1 : header_flight_reg - 1'b1;
+  always @(*) begin
+    flight_meets = 1'b0;
+    for (row = 0; row < OUT_DEPTH; row = row + 1) begin
+      if (flight_header_reg[row] && meets_end(
+              flight_key_reg[row],
+              flight_set_reg[row*SET_W+:SET_W],
+              flight_index_reg[row*EXCH_LOG2+:EXCH_LOG2]
+          ))
+        flight_meets = 1'b1;
     end
   end
 
-  assign headers_ahead = |header_flight_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      flight_write_reg  <= {FLIGHT_W{1'b0}};
+      flight_read_reg   <= {FLIGHT_W{1'b0}};
+      flight_header_reg <= {OUT_DEPTH{1'b0}};
+      meet_ahead_reg    <= 1'b0;
+    end else begin
+      if (record_out) begin
+        flight_read_reg                    <= flight_read_reg + 1'b1;
+        flight_header_reg[flight_read_reg] <= 1'b0;
+      end
+      if (issue) begin
+        flight_write_reg                    <= flight_write_reg + 1'b1;
+        flight_header_reg[flight_write_reg] <= input_header_pass;
+      end
+      meet_ahead_reg <= flight_meets;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      flight_key_reg[flight_write_reg]                        <= input_by_key;
+      flight_set_reg[flight_write_reg*SET_W+:SET_W]           <= input_set;
+      flight_index_reg[flight_write_reg*EXCH_LOG2+:EXCH_LOG2] <= input_index;
+    end
+  end
+
+  assign meet_ahead = meet_ahead_reg;
 
   // ---- CAM -------------------------------------------------------------------
   cfx_xlookup_cam #(

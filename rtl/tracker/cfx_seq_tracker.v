@@ -50,8 +50,10 @@ module cfx_seq_tracker #(
     output wire [                  15:0] m_end_frame,
     input  wire                          m_update_ready,
     output wire                          m_close_ahead,
-    output wire                          m_tx_end_ahead,
-    input  wire                          s_headers_ahead,
+    output wire [ `CFX_TX_END_SLOTS-1:0] m_tx_end_valid,
+    output wire [ `CFX_TX_END_ESB_W-1:0] m_tx_end_esb,
+    output wire [ `CFX_TX_END_SET_W-1:0] m_tx_end_set,
+    input  wire                          s_meet_ahead,
     // host commands
     input  wire                          s_host_valid,
     output wire                          s_host_ready,
@@ -319,24 +321,40 @@ module cfx_seq_tracker #(
                          e_close || s_close || d_close || (w_valid && w_close_reg);
 
   // ---- Transmit end of a last sequence ahead ---------------------------------------------------
-  // Such an end deletes the tag. Header passes wait in the lookup while it is
-  // offered or has not left W, and the end waits until the header passes
-  // issued before it have reached the pipeline and no frame of its exchange
-  // is between its passes. A frame is then handled whole before the end, or
-  // looked up after the delete.
-  reg                   w_tx_last_reg;
-  wire                  e_tx_last;
-  wire                  s_tx_last;
-  wire                  d_tx_last;
-  wire                  tx_last_offered;
-  wire [`CFX_ESB_W-1:0] tx_last_esb;
-  wire                  e_frame_of_tx_last;
-  wire                  s_frame_of_tx_last;
-  wire                  d_frame_of_tx_last;
-  wire                  tx_last_frame_open;
-  wire                  tx_last_hold;
-  wire                  gated_start_valid;
-  wire                  gated_end_valid;
+  // Such an end deletes the tag at W. It is listed to the lookup with its ESB
+  // index and tag set from the cycle after it is first offered until it leaves
+  // W, and header passes that could meet it wait in the lookup meanwhile. The
+  // end waits at issue until no pass that could meet it is still in the
+  // lookup (s_meet_ahead) and no frame of its exchange is between its passes.
+  // A frame is then handled whole before the end, or looked up after the
+  // delete. Ends are listed, issued and retired in order, and the one at the
+  // port is the only listed end not yet issued.
+  localparam TX_ENDS = `CFX_TX_END_SLOTS;
+  localparam TX_END_W = $clog2(TX_ENDS);
+
+  reg  [               TX_ENDS-1:0] tx_end_valid_reg;
+  reg  [    TX_ENDS*`CFX_ESB_W-1:0] tx_end_esb_reg;
+  reg  [TX_ENDS*`CFX_TAG_SET_W-1:0] tx_end_set_reg;
+  reg  [              TX_END_W-1:0] tx_end_list_reg;
+  reg  [              TX_END_W-1:0] tx_end_retire_reg;
+  reg                               tx_wait_valid_reg;
+  reg                               tx_wait_fresh_reg;
+  reg  [            `CFX_ESB_W-1:0] tx_wait_esb_reg;
+  reg                               w_tx_last_reg;
+  wire                              d_tx_last;
+  wire                              tx_last_offered;
+  wire                              tx_last_list;
+  wire                              tx_last_taken;
+  wire                              tx_last_retire;
+  wire [        `CFX_TAG_SET_W-1:0] tx_last_set;
+  wire [      `CFX_LOGIN_SET_W-1:0] tx_last_login_set;
+  wire                              e_frame_of_tx_last;
+  wire                              s_frame_of_tx_last;
+  wire                              d_frame_of_tx_last;
+  wire                              tx_last_frame_open;
+  wire                              tx_last_hold;
+  wire                              gated_start_valid;
+  wire                              gated_end_valid;
 
   function automatic tx_last_op;
     input [OPR_W-1:0] op;
@@ -364,21 +382,72 @@ module cfx_seq_tracker #(
     end
   end
 
-  assign e_tx_last = e_valid_reg && tx_last_op(e_op_reg);
-  assign s_tx_last = s_valid_reg && tx_last_op(s_op_reg);
   assign d_tx_last = d_valid_reg && tx_last_op(d_op_reg);
   assign tx_last_offered = s_end_valid && !s_end_frame_only &&
                            s_end_flags[`CFX_TX_FLAG_LAST_SEQ] && s_end_status == 8'd0;
-  assign m_tx_end_ahead = tx_last_offered || e_tx_last || s_tx_last || d_tx_last ||
-                          (w_valid && w_tx_last_reg);
 
-  assign tx_last_esb = s_end_rx_id[`CFX_ESB_W-1:0];
-  assign e_frame_of_tx_last = e_valid_reg && header_pass_of(e_op_reg, tx_last_esb);
-  assign s_frame_of_tx_last = s_valid_reg && header_pass_of(s_op_reg, tx_last_esb);
-  assign d_frame_of_tx_last = d_valid_reg && header_pass_of(d_op_reg, tx_last_esb);
+  // The end's D_ID and OX_ID are the exchange's S_ID and OX_ID, whose hash
+  // is the set the tag was opened in.
+  cfx_rx_hash #(
+      .EXCH_LOG2 (EXCH_LOG2),
+      .LOGIN_LOG2(LOGIN_LOG2)
+  ) tx_last_hash (
+      .s_id     (s_end_d_id),
+      .ox_id    (s_end_ox_id),
+      .tag_set  (tx_last_set),
+      .login_set(tx_last_login_set)
+  );
+
+  // list, issue and retire; the slot count is a power of two, so the ring
+  // pointers wrap by themselves
+  assign tx_last_list = tx_last_offered && !tx_wait_valid_reg && !tx_end_valid_reg[tx_end_list_reg];
+  assign tx_last_taken = tx_last_offered && s_end_ready;
+  assign tx_last_retire = w_valid && w_tx_last_reg && w_retire;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tx_end_valid_reg  <= {TX_ENDS{1'b0}};
+      tx_end_list_reg   <= {TX_END_W{1'b0}};
+      tx_end_retire_reg <= {TX_END_W{1'b0}};
+      tx_wait_valid_reg <= 1'b0;
+      tx_wait_fresh_reg <= 1'b0;
+    end else begin
+      tx_wait_fresh_reg <= tx_last_list;
+      if (tx_last_retire) begin
+        tx_end_valid_reg[tx_end_retire_reg] <= 1'b0;
+        tx_end_retire_reg <= tx_end_retire_reg + 1'b1;
+      end
+      if (tx_last_list) begin
+        tx_end_valid_reg[tx_end_list_reg] <= 1'b1;
+        tx_end_list_reg <= tx_end_list_reg + 1'b1;
+        tx_wait_valid_reg <= 1'b1;
+      end else if (tx_last_taken) begin
+        tx_wait_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tx_last_list) begin
+      tx_end_esb_reg[tx_end_list_reg*`CFX_ESB_W+:`CFX_ESB_W] <= s_end_rx_id[`CFX_ESB_W-1:0];
+      tx_end_set_reg[tx_end_list_reg*`CFX_TAG_SET_W+:`CFX_TAG_SET_W] <= tx_last_set;
+      tx_wait_esb_reg <= s_end_rx_id[`CFX_ESB_W-1:0];
+    end
+  end
+
+  assign m_tx_end_valid = tx_end_valid_reg;
+  assign m_tx_end_esb = tx_end_esb_reg;
+  assign m_tx_end_set = tx_end_set_reg;
+
+  // The lookup's report is registered, so it is not read in the cycle after
+  // the listing.
+  assign e_frame_of_tx_last = e_valid_reg && header_pass_of(e_op_reg, tx_wait_esb_reg);
+  assign s_frame_of_tx_last = s_valid_reg && header_pass_of(s_op_reg, tx_wait_esb_reg);
+  assign d_frame_of_tx_last = d_valid_reg && header_pass_of(d_op_reg, tx_wait_esb_reg);
   assign tx_last_frame_open = e_frame_of_tx_last || s_frame_of_tx_last || d_frame_of_tx_last ||
-                              (held_valid_reg && held_esb_index == tx_last_esb);
-  assign tx_last_hold = tx_last_offered && (s_headers_ahead || tx_last_frame_open);
+                              (held_valid_reg && held_esb_index == tx_wait_esb_reg);
+  assign tx_last_hold = tx_last_offered && (!tx_wait_valid_reg || tx_wait_fresh_reg ||
+                                            s_meet_ahead || tx_last_frame_open);
 
   // A start waits with the end, which goes first.
   assign gated_start_valid = s_start_valid && !tx_last_hold;

@@ -61,8 +61,10 @@ module tb_cfx_xlookup #(
   logic                         s_end_valid;
   logic [                 15:0] s_end_frame;
   logic                         s_close_ahead;
-  logic                         s_tx_end_ahead;
-  logic                         headers_ahead;
+  logic [`CFX_TX_END_SLOTS-1:0] s_tx_end_valid;
+  logic [`CFX_TX_END_ESB_W-1:0] s_tx_end_esb;
+  logic [`CFX_TX_END_SET_W-1:0] s_tx_end_set;
+  logic                         meet_ahead;
   logic                         init_done;
   logic                         busy;
 
@@ -96,8 +98,10 @@ module tb_cfx_xlookup #(
       .s_end_valid    (s_end_valid),
       .s_end_frame    (s_end_frame),
       .s_close_ahead  (s_close_ahead),
-      .s_tx_end_ahead (s_tx_end_ahead),
-      .headers_ahead  (headers_ahead),
+      .s_tx_end_valid (s_tx_end_valid),
+      .s_tx_end_esb   (s_tx_end_esb),
+      .s_tx_end_set   (s_tx_end_set),
+      .meet_ahead     (meet_ahead),
       .init_done      (init_done),
       .busy           (busy)
   );
@@ -105,7 +109,9 @@ module tb_cfx_xlookup #(
   // A close or a transmit end ahead in the tracker, raised only by their own tests
   initial begin
     s_close_ahead  = 1'b0;
-    s_tx_end_ahead = 1'b0;
+    s_tx_end_valid = '0;
+    s_tx_end_esb   = '0;
+    s_tx_end_set   = '0;
   end
 
   // ---- Knobs -----------------------------------------------------------------
@@ -509,8 +515,10 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .s_end_valid       (s_end_valid),
     .s_end_frame       (s_end_frame),
     .s_close_ahead     (s_close_ahead),
-    .s_tx_end_ahead    (s_tx_end_ahead),
-    .headers_ahead     (headers_ahead),
+    .s_tx_end_valid    (s_tx_end_valid),
+    .s_tx_end_esb      (s_tx_end_esb),
+    .s_tx_end_set      (s_tx_end_set),
+    .meet_ahead        (meet_ahead),
     .init_done         (init_done),
     .busy              (busy),
     .wait_resolution   (wait_resolution),
@@ -528,6 +536,7 @@ bind cfx_xlookup cfx_xlookup_checker #(
     .head_esb          (head_tag[`CFX_ESB_W-1:0]),
     .compare_valid     (compare_valid_reg && compare_key_reg),
     .compare_header    (compare_valid_reg && compare_op_reg[`CFX_RXOP_KIND] == `CFX_OP_HEADER),
+    .compare_op        (compare_op_reg),
     .way_hit           (way_hit),
     .cam_hit           (cam_hit),
     .wb_valid          (write_buffer.valid_reg),

@@ -725,11 +725,32 @@ task automatic test_close_then_reopen();
 endtask
 
 // ---- A transmit end of a last sequence ahead ----------------------------------------
-// The tracker offers a transmit end that can end the exchange while a frame
+// The tracker lists an end in a random slot, with random set bits above the
+// build's set width, and unrelated contents in the other slots.
+task automatic offer_tx_end(int esb, int set);
+  int slot;
+  slot = $urandom_range(`CFX_TX_END_SLOTS - 1);
+  for (int b = 0; b < $bits(s_tx_end_esb); b += 32) s_tx_end_esb[b+:32] = $urandom();
+  for (int b = 0; b < $bits(s_tx_end_set); b += 32) s_tx_end_set[b+:32] = $urandom();
+  s_tx_end_valid = '0;
+  s_tx_end_valid[slot] = 1'b1;
+  s_tx_end_esb[slot*`CFX_ESB_W+:`CFX_ESB_W] = 12'(esb);
+  s_tx_end_set[slot*`CFX_TAG_SET_W+:`CFX_TAG_SET_W] = 11'(set) | (11'($urandom()) & ~11'(SETS - 1));
+endtask
+
+task automatic clear_tx_end();
+  s_tx_end_valid = '0;
+endtask
+
+function automatic bit meet_reported();
+  return meet_ahead;
+endfunction
+
+// The tracker lists a transmit end that can end the exchange while a frame
 // of its key is still on its way to the tracker. That frame stays reported
-// in flight until the tracker takes it, no header pass leaves while the end
-// is ahead, and a first-sequence frame of the key behind the end opens a new
-// exchange once the end has deleted the tag.
+// in flight until the tracker takes it, no header pass of the exchange leaves
+// while the end is listed, and a first-sequence frame of the key behind the
+// end opens a new exchange once the end has deleted the tag.
 task automatic test_tx_end_ahead();
   int stalls[$];
   stalls = '{0, 6, 40};
@@ -758,18 +779,17 @@ task automatic test_tx_end_ahead();
     before_end = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
     while (send_queue.size() != 0 || s_op_valid) @(posedge clk);
     wait_cycles(4);
-    if (!headers_ahead) fail("transmit end ahead: a header pass not yet taken is not reported");
 
     @(negedge clk);
-    s_tx_end_ahead = 1'b1;
+    offer_tx_end(esb, set);
     reopen   = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
     by_rx_id = push_frame(s_id, ox_id, 16'(esb), 1'b0, CLASS_CONTEXT);
-    wait_cycles(stalls[i]);
-    if (!headers_ahead) fail("transmit end ahead: a header pass not yet taken is not reported");
+    wait_cycles(stalls[i] + 2);
+    if (!meet_reported()) fail("transmit end ahead: a header pass not yet taken is not reported");
     ready_percent = 100;
     while (!header_result.exists(before_end)) @(posedge clk);
     wait_cycles(stalls[i] + 8);
-    if (headers_ahead) fail("transmit end ahead: headers reported ahead with none in flight");
+    if (meet_reported()) fail("transmit end ahead: headers reported ahead with none in flight");
     if (header_result.exists(reopen) || header_result.exists(by_rx_id))
       fail("transmit end ahead: a header pass left while the end was ahead");
 
@@ -777,12 +797,116 @@ task automatic test_tx_end_ahead();
     script.push_back(delete_item(esb_set[esb], esb_place[esb], esb_in_cam[esb], esb));
     while (script.size() != 0 || update_held) @(posedge clk);
     @(negedge clk);
-    s_tx_end_ahead = 1'b0;
+    clear_tx_end();
     wait_quiet("transmit end ahead");
     expect_result("transmit end ahead", before_end, XLU_HIT, DROP_NONE);
     expect_result("transmit end ahead", reopen, XLU_OPEN, DROP_NONE);
     expect_result("transmit end ahead", by_rx_id, XLU_BY_RX_ID, DROP_NONE);
   end
+endtask
+
+// ---- A transmit end ahead and passes of other exchanges ----------------------------
+// Header passes that cannot meet a transmit end ahead (another tag set by key,
+// another RX_ID) neither wait at issue nor count as in flight against it.
+// Passes of its tag set or its RX_ID wait until the end has deleted the tag.
+task automatic test_tx_end_other();
+  int        set;
+  int        other_set;
+  int        third_set;
+  int        opened;
+  int        other;
+  int        esb;
+  int        other_esb;
+  int        other_key;
+  int        before_end;
+  int        other_by_rx_id;
+  int        other_open;
+  int        same_key;
+  int        same_set;
+  int        same_rx_id;
+  int        waited;
+  bit [23:0] s_id;
+  bit [23:0] neighbour_s_id;
+  bit [15:0] ox_id;
+  bit [15:0] other_ox;
+  bit [15:0] third_ox;
+  bit [15:0] neighbour_ox;
+  valid_percent = 100;
+  fresh_start();
+  ready_percent = 100;
+  set_tracker(100, 0, 0, 0);
+  set            = $urandom_range(SETS - 1);
+  other_set      = (set + 1 + $urandom_range(SETS / 2 - 2)) % SETS;
+  third_set      = (set + SETS / 2 + $urandom_range(SETS / 2 - 2)) % SETS;
+  s_id           = s_id_of(0);
+  neighbour_s_id = s_id_of(1);
+  ox_id          = fresh_ox(s_id, set);
+  other_ox       = fresh_ox(s_id, other_set);
+  third_ox       = fresh_ox(s_id, third_set);
+  neighbour_ox   = fresh_ox(neighbour_s_id, set);
+  opened         = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+  other          = push_frame(s_id, other_ox, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+  wait_quiet("transmit end and other exchanges");
+  esb       = int'(esb_of(opened));
+  other_esb = int'(esb_of(other));
+
+  // in flight when the end comes: a pass of another set, then one of its RX_ID
+  ready_percent = 0;
+  other_key = push_frame(s_id, other_ox, RX_ID_NONE, 1'b0, CLASS_CONTEXT);
+  while (send_queue.size() != 0 || s_op_valid) @(posedge clk);
+  wait_cycles(2);
+  @(negedge clk);
+  offer_tx_end(esb, set);
+  wait_cycles(3);
+  if (meet_reported())
+    fail("transmit end and other exchanges: a pass of another tag set is counted against the end");
+  @(negedge clk);
+  clear_tx_end();
+  before_end = push_frame(s_id, ox_id, 16'(esb), 1'b0, CLASS_CONTEXT);
+  while (send_queue.size() != 0 || s_op_valid) @(posedge clk);
+  wait_cycles(2);
+  @(negedge clk);
+  offer_tx_end(esb, set);
+  wait_cycles(3);
+  if (!meet_reported())
+    fail("transmit end and other exchanges: a pass of the end's RX_ID in flight is not reported");
+  ready_percent = 100;
+  while (!header_result.exists(before_end)) @(posedge clk);
+  wait_cycles(3);
+  if (meet_reported())
+    fail("transmit end and other exchanges: reported in flight after the last such pass left");
+
+  // passes of other exchanges leave while the end is ahead
+  other_by_rx_id = push_frame(s_id, other_ox, 16'(other_esb), 1'b0, CLASS_CONTEXT);
+  other_open     = push_frame(s_id, third_ox, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+  waited         = 0;
+  while (!header_result.exists(other_open) && waited < 40) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!header_result.exists(other_by_rx_id) || !header_result.exists(other_open))
+    fail("transmit end and other exchanges: a pass of another exchange waited behind the end");
+
+  // passes of its key, its tag set and its RX_ID wait for the delete
+  same_key   = push_frame(s_id, ox_id, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+  same_set   = push_frame(neighbour_s_id, neighbour_ox, RX_ID_NONE, 1'b1, CLASS_CONTEXT);
+  same_rx_id = push_frame(s_id, ox_id, 16'(esb), 1'b0, CLASS_CONTEXT);
+  wait_cycles(40);
+  if (header_result.exists(same_key) || header_result.exists(same_set) ||
+      header_result.exists(same_rx_id))
+    fail("transmit end and other exchanges: a pass that can meet the end left before it");
+  script.push_back(delete_item(esb_set[esb], esb_place[esb], esb_in_cam[esb], esb));
+  while (script.size() != 0 || update_held) @(posedge clk);
+  @(negedge clk);
+  clear_tx_end();
+  wait_quiet("transmit end and other exchanges");
+  expect_result("transmit end and other exchanges", other_key, XLU_HIT, DROP_NONE);
+  expect_result("transmit end and other exchanges", before_end, XLU_BY_RX_ID, DROP_NONE);
+  expect_result("transmit end and other exchanges", other_by_rx_id, XLU_BY_RX_ID, DROP_NONE);
+  expect_result("transmit end and other exchanges", other_open, XLU_OPEN, DROP_NONE);
+  expect_result("transmit end and other exchanges", same_key, XLU_OPEN, DROP_NONE);
+  expect_result("transmit end and other exchanges", same_set, XLU_OPEN, DROP_NONE);
+  expect_result("transmit end and other exchanges", same_rx_id, XLU_BY_RX_ID, DROP_NONE);
 endtask
 
 // ---- Updates offered back to back ---------------------------------------------------
@@ -1089,6 +1213,7 @@ initial begin
     test_stalled_end();
     test_close_then_reopen();
     test_tx_end_ahead();
+    test_tx_end_other();
     test_back_to_back();
     test_storm(4000);
     storm_percent = 80;
@@ -1098,6 +1223,7 @@ initial begin
   if (test == "stalled_end") test_stalled_end();
   if (test == "close_then_reopen") test_close_then_reopen();
   if (test == "tx_end_ahead") test_tx_end_ahead();
+  if (test == "tx_end_other") test_tx_end_other();
   if (test == "back_to_back") test_back_to_back();
   if (test == "all" || test == "random") begin
     fresh_start();

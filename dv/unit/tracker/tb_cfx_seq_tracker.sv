@@ -126,6 +126,10 @@ module tb_cfx_seq_tracker
   logic  [                  15:0] s_end_ox_id;
   logic  [                  23:0] s_end_d_id;
   logic  [       `CFX_SLOT_W-1:0] s_end_login_slot;
+  logic  [ `CFX_TX_END_SLOTS-1:0] m_tx_end_valid;
+  logic  [ `CFX_TX_END_ESB_W-1:0] m_tx_end_esb;
+  logic  [ `CFX_TX_END_SET_W-1:0] m_tx_end_set;
+  logic                           s_meet_ahead = 1'b0;
 logic                           busy;
   logic                           init_done;
 
@@ -168,9 +172,11 @@ logic                           busy;
       .m_end_frame        (),
       .m_update_ready     (1'b1),
       .m_close_ahead      (),
-      .m_tx_end_ahead     (),
+      .m_tx_end_valid     (m_tx_end_valid),
+      .m_tx_end_esb       (m_tx_end_esb),
+      .m_tx_end_set       (m_tx_end_set),
       .m_arm_now          (),
-      .s_headers_ahead    (1'b0),
+      .s_meet_ahead       (s_meet_ahead),
       .s_host_valid       (s_host_valid),
       .s_host_ready       (s_host_ready),
       .s_host_opcode      (s_host_opcode),

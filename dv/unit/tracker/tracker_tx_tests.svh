@@ -452,6 +452,57 @@ task automatic test_tx_end();
   end_test();
 endtask
 
+// ---- Listing of a last-sequence end ---------------------------------------------------------
+// An end with LAST_SEQ and status 0 is listed to the lookup with its ESB index
+// and tag set until it leaves W, and waits at issue while the lookup reports
+// a header pass that could meet it. Other ends are neither listed nor held.
+function automatic int listed_slot(int esb, int set);
+  for (int slot = 0; slot < `CFX_TX_END_SLOTS; slot++)
+  if (m_tx_end_valid[slot] && int'(m_tx_end_esb[slot*`CFX_ESB_W+:`CFX_ESB_W]) == esb &&
+      int'(m_tx_end_set[slot*`CFX_TAG_SET_W+:`CFX_TAG_SET_W]) == set)
+    return slot;
+  return -1;
+endfunction
+
+task automatic test_tx_end_listed();
+  int esb;
+  int set;
+  begin_test("transmit end listed to the lookup");
+  install_login(SLOT_A, SID_A, make_param());
+  open_tx_exchange(esb, 16'h3B00, 1'b1);
+  set = ref_dpi_tag_set(int'(SID_A), 'h3B00, EXCH_LOG2);
+
+  // an end without LAST_SEQ goes by
+  s_meet_ahead = 1'b1;
+  tx_start(esb, 32'hB101);
+  wait_idle();
+  expect_answer(1'b1, 1, 0);
+  tx_end(esb, 32'hB101, 0, 0, 1, 0, 0, 100, 16'h3B00);
+  wait_idle();
+  expect_done(esb, 32'hB101, 0, 1, 0, 0, 100, 16'h3B00, F_SEQ_ID_VALID);
+  checks++;
+  if (m_tx_end_valid != '0) fail("an end without LAST_SEQ is listed");
+
+  // a last sequence waits while a pass that could meet it is reported
+  tx_start(esb, 32'hB102);
+  wait_idle();
+  expect_answer(1'b1, 2, 0);
+  tx_end(esb, 32'hB102, 0, TX_LAST_SEQ, 2, 0, 0, 100, 16'h3B00);
+  repeat (40) @(posedge clk);
+  checks++;
+  if (!s_end_valid || listed_slot(esb, set) < 0)
+    fail($sformatf("a last-sequence end is taken or not listed (ESB %0d, set %0d)", esb, set));
+  s_meet_ahead = 1'b0;
+  wait_idle();
+  expect_done(esb, 32'hB102, 0, 2, 0, 0, 100, 16'h3B00, F_SEQ_ID_VALID | F_LAST_SEQ | F_ENDED);
+  expect_delete(esb);
+  checks++;
+  if (m_tx_end_valid != '0) fail("a last-sequence end stays listed after W");
+  close_exchange(esb, 1'b1);
+  expect_tx_quiet();
+  end_test();
+endtask
+
 // ---- SEQ_CNT in both modes ------------------------------------------------------------------
 task automatic test_tx_seq_cnt();
   int esb;
@@ -764,6 +815,7 @@ endtask
 task automatic run_tx_tests();
   test_tx_start();
   test_tx_end();
+  test_tx_end_listed();
   test_tx_seq_cnt();
   test_tx_seq_cnt_behind();
   test_tx_wait();
