@@ -12,6 +12,7 @@ class TxLastTests;
   localparam int RX_PAGE_SHIFT = 16;
   localparam int TX_LENGTH = 128;
   localparam int TAKEN_BEFORE = 2000;
+  localparam int END_MARGIN = 32;
   localparam real RATE_TARGET = 0.99;
 
   // Exchanges of one login, at most three to a tag set
@@ -48,8 +49,9 @@ class TxLastTests;
   // ---- Receive rate while last sequences end their exchanges ---------------------------
   // Back-to-back 4-frame sequences on login B's exchanges, and once 2,000
   // receive transfers are taken, one SEND_SEQUENCE with LAST_SEQ on each of
-  // login A's exchanges. The window runs from the first command to the last
-  // TX_DONE.
+  // login A's exchanges, one command after another. The window runs from the
+  // first command to 32 cycles after the last transmit frame, which leaves
+  // time for the last end to pass the tracker.
   static task rx_rate(Env env);
     Login a;
     Login b;
@@ -64,6 +66,9 @@ class TxLastTests;
     int taken_at;
     int done;
     longint opened_cycle;
+    longint posted_cycle;
+    longint window_cycles;
+    int sent_before;
     real window_rate;
     real whole_rate;
 
@@ -94,6 +99,7 @@ class TxLastTests;
     while (TbStats::rx_taken < TAKEN_BEFORE) @(negedge env.ctrl.clk);
 
     // last sequences
+    sent_before  = TxSink::frames;
     offered_at   = TbStats::rx_offered;
     taken_at     = TbStats::rx_taken;
     opened_cycle = TbStats::cycle;
@@ -103,17 +109,34 @@ class TxLastTests;
                              TxTests::RCTL_RESPONSE);
       tags.push_back(tag);
     end
+    posted_cycle = TbStats::cycle;
+    while (TxSink::frames < sent_before + TX_EXCHANGES) begin
+      @(negedge env.ctrl.clk);
+      if (TbStats::cycle - opened_cycle > 400000) env.fatal("transmit frames missing");
+    end
+    repeat (END_MARGIN) @(negedge env.ctrl.clk);
+    window_rate   = ratio(TbStats::rx_taken - taken_at, TbStats::rx_offered - offered_at);
+    window_cycles = TbStats::cycle - opened_cycle;
+    if (TxSink::log.size() != 0)
+      $display(
+          "RESULT rx_rate_tx_last: commands posted in %0d cycles, %0d transmit frames from cycle %0d to %0d after the first command",
+          posted_cycle - opened_cycle,
+          TxSink::log.size(),
+          TxSink::log[0].header_cycle - opened_cycle,
+          TxSink::log[TxSink::log.size()-1].last_cycle - opened_cycle
+      );
+    $display(
+        "RESULT rx_rate_tx_last: while %0d last sequences end, receive %0.4f (%0d of %0d cycles with s_rx_valid high), %0d cycles",
+        tags.size(), window_rate, TbStats::rx_taken - taken_at, TbStats::rx_offered - offered_at,
+        window_cycles);
     do begin
       @(negedge env.ctrl.clk);
       done = 0;
       foreach (tags[i]) if (tb_sb_command_result(tags[i]) >= 0) done++;
       if (TbStats::cycle - opened_cycle > 400000) env.fatal("TX_DONE entries missing");
     end while (done < tags.size());
-    window_rate = ratio(TbStats::rx_taken - taken_at, TbStats::rx_offered - offered_at);
-    $display(
-        "RESULT rx_rate_tx_last: while %0d last sequences end, receive %0.4f (%0d of %0d cycles with s_rx_valid high), %0d cycles",
-        tags.size(), window_rate, TbStats::rx_taken - taken_at, TbStats::rx_offered - offered_at,
-        TbStats::cycle - opened_cycle);
+    $display("RESULT rx_rate_tx_last: last TX_DONE %0d cycles after the first command",
+             TbStats::cycle - opened_cycle);
 
     env.wait_done(all[all.size()-1], 8000000);
     TbStats::rx_window = 1'b0;
