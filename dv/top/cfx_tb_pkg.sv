@@ -249,5 +249,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_order.svh"
   `include "cfx_tb_tests_discard.svh"
   `include "cfx_tb_tests_txend.svh"
+  `include "cfx_tb_tests_txlast.svh"
 
 endpackage
