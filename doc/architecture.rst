@@ -472,6 +472,17 @@ entries of a sequence that a frame ends go out ahead of that frame's verdict,
 so that a write error on the frame's own payload is charged to its own
 sequence.
 
+In continuously increasing mode an open sequence holds the exchange's next
+SEQ_CNT in its SSB, because a middle frame writes only the SSB. Its end, and
+its timeout, copy the value to the ESB without comparing it with the ESB's
+older copy, so a chain of gaps longer than half the counter range is
+followed. A sequence that opens behind the ESB's value (a later frame of the
+refused SEQ_ID) or that is open when a transmit sequence ends has its place
+marked (``CFX_SQ_BEHIND``, the high cause bit of an open place). The end or
+timeout of a marked sequence moves the ESB's value only to a SEQ_CNT ahead of
+it. A frame that opens a sequence and ends another takes the ended one's
+value into the ESB.
+
 Transmit operations read the ESB at E, read no SSB and decide at D. They
 travel in the operation record with their request fields in the bits of the
 frame header, which no other field of a transmit operation uses. The ESB
@@ -508,7 +519,7 @@ operations make for them are listed below.
    * - transmit start
      - refused with ``COMMAND_ERROR`` when the index is out of range or the ESB is not valid (``RX_ID``), the exchange is terminated (``TERMINATED``), it is not open or ``TX_ACTIVE`` is set (``STATE``), or ``TX_INITIATIVE`` is clear (``INITIATIVE``); otherwise sets ``TX_ACTIVE``, advances ``TX_SEQ_ID`` and answers with it, the first SEQ_CNT (0, or ``NEXT_SEQ_CNT`` in continuously increasing mode), the OX_ID, the peer, ``RX_SIZE``, the login slot and its concurrent-sequence limit. A refusal for ``RX_ID`` carries only RX_ID, tag and opcode
    * - transmit end of a sequence
-     - clears ``TX_ACTIVE``; with status 0, clears ``TX_INITIATIVE`` when ``SEQ_INIT`` was asked and ends an open exchange when ``LAST_SEQ`` was asked (state ENDED, tag deleted); sets ``NEXT_SEQ_CNT`` to the last SEQ_CNT plus one in continuously increasing mode; writes ``TX_DONE``; when ``TX_WAIT`` is set, clears it and writes the waiting ``ABORTED`` or ``TERMINATED`` after ``TX_DONE``
+     - clears ``TX_ACTIVE``; with status 0, clears ``TX_INITIATIVE`` when ``SEQ_INIT`` was asked and ends an open exchange when ``LAST_SEQ`` was asked (state ENDED, tag deleted); sets ``NEXT_SEQ_CNT`` to the last SEQ_CNT plus one in continuously increasing mode and marks an open received sequence (``CFX_SQ_BEHIND``); writes ``TX_DONE``; when ``TX_WAIT`` is set, clears it and writes the waiting ``ABORTED`` or ``TERMINATED`` after ``TX_DONE``
    * - transmit end of a ``SEND_FRAME``
      - reads no ESB and writes ``TX_DONE`` from the request
    * - end pass that completes a sequence

@@ -818,7 +818,10 @@ therefore moves it even while another sequence of the exchange is open, and a
 later frame of another SEQ_ID behind it is stale. Frames dropped because their
 exchange is discarding, aborting or ended are not counted, so under Discard
 Exchange the value stays at the frames counted until the exchange was
-discarded.
+discarded. A counted frame whose SEQ_CNT is not ahead of the highest value
+leaves the value, and so does the end of that frame's sequence. The end of a
+transmit sequence sets the value (section 13), and received frames move it
+only forward from there.
 
 An exchange also keeps one refused SEQ_ID (section 8.1). A later frame of that
 SEQ_ID without the start flag belongs to the refused sequence. It is never

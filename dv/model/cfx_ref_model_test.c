@@ -1740,6 +1740,139 @@ static void test_tx_start_open(void) {
   EXPECT(W_NEW, W_DELIV(0), W_DONE, W_ERR(REF_CMDERR_INITIATIVE));
 }
 
+/* ---- Exchange's next SEQ_CNT against frames behind it ------------------- */
+static void use_exchange(uint16_t ox_id, uint16_t rx_id, int policy) {
+  cur_ox = ox_id;
+  cur_rx = rx_id;
+  cur_policy = policy;
+}
+
+/* The login has room for one sequence, so the second exchange's sequence 1
+ * is refused. A transmit end sets the next SEQ_CNT to 5 before the refused
+ * sequence opens with its later frames 2 and 3, so a new sequence at 4 is
+ * stale and one at 5 reports no gap. */
+static void next_cnt_tx_end(int policy) {
+  int x;
+  int discard = policy == DISCARD_SEQ;
+  begin(discard ? "refused sequence behind a transmit end, Discard Sequence"
+                : "refused sequence behind a transmit end, Process");
+  setup_login(1, 2, 0, 1, 0);
+  open_exchange(0x400, 11, PROCESS);
+  post(11, 0);
+  x = open_exchange(0x401, 12, policy);
+  post(12, 2);
+  skip_entries(6);
+  use_exchange(0x400, 11, PROCESS);
+  CHECK(fx(2, 1, 0, 1, 0, 64) == REF_ACCEPT);
+  use_exchange(0x401, 12, policy);
+  CHECK(fx(1, 1, 0, 1, 0, 64) == REF_DROP_LIMIT);
+  ref_exch_tx_end(x, 5, 0);
+  use_exchange(0x400, 11, PROCESS);
+  CHECK(fx(2, 2, ES, 0, 64, 64) == REF_ACCEPT);
+  use_exchange(0x401, 12, policy);
+  CHECK(fx(1, 2, 0, 0, 0, 64) == (discard ? REF_DROP_DISCARD : REF_ACCEPT));
+  CHECK(fx(1, 3, ES, 0, 64, 64) == (discard ? REF_DROP_DISCARD : REF_ACCEPT));
+  CHECK(fx(2, 4, ES, 1, 128, 64) == REF_DROP_STALE);
+  CHECK(fx(3, 5, ES, 1, 128, 64) == REF_ACCEPT);
+  if (discard)
+    EXPECT(W_LIMIT(1), W_DELIV(2), W_DISC(1),
+           {REF_CPL_SEQ_DELIVERED, ANY, 3, 5, 5, 0, REF_FLAG_LOSS});
+  else
+    EXPECT(W_LIMIT(1), W_DELIV(2),
+           {REF_CPL_SEQ_DELIVERED, ANY, 1, ANY, 3, REF_FLAG_LOSS, 0},
+           {REF_CPL_SEQ_DELIVERED, ANY, 3, 5, 5, 0, REF_FLAG_LOSS});
+}
+
+/* Sequence 3 holds the next SEQ_CNT at 5 when a later frame of the refused
+ * sequence 2 at SEQ_CNT 2 ends it. Sequence 2 runs behind that value. */
+static void next_cnt_charge(int policy) {
+  int discard = policy == DISCARD_SEQ;
+  begin(discard ? "refused sequence behind a charged one, Discard Sequence"
+                : "refused sequence behind a charged one, Process");
+  setup_login(1, 2, 0, 1, 0);
+  open_exchange(0x410, 13, PROCESS);
+  post(13, 0);
+  open_exchange(0x411, 14, policy);
+  post(14, 2);
+  skip_entries(6);
+  use_exchange(0x410, 13, PROCESS);
+  CHECK(fx(2, 1, 0, 1, 0, 64) == REF_ACCEPT);
+  use_exchange(0x411, 14, policy);
+  CHECK(fx(2, 1, 0, 1, 0, 64) == REF_DROP_LIMIT);
+  use_exchange(0x410, 13, PROCESS);
+  CHECK(fx(2, 2, ES, 0, 64, 64) == REF_ACCEPT);
+  use_exchange(0x411, 14, policy);
+  CHECK(fx(3, 2, 0, 1, 0, 64) == REF_ACCEPT);
+  CHECK(fx(3, 3, 0, 0, 64, 64) == REF_ACCEPT);
+  CHECK(fx(3, 4, 0, 0, 128, 64) == REF_ACCEPT);
+  CHECK(fx(2, 2, 0, 0, 192, 64) ==
+        (discard ? REF_DROP_DISCARD : REF_ACCEPT));
+  CHECK(fx(2, 3, ES, 0, 256, 64) ==
+        (discard ? REF_DROP_DISCARD : REF_ACCEPT));
+  CHECK(fx(4, 4, ES, 1, 320, 64) == REF_DROP_STALE);
+  CHECK(fx(4, 5, ES, 1, 320, 64) == REF_ACCEPT);
+  if (discard)
+    EXPECT(W_LIMIT(2), W_DELIV(2), W_LOSS(REF_LOSS_GAP, 3, 5, 4), W_DISC(3),
+           W_DISC(2), {REF_CPL_SEQ_DELIVERED, ANY, 4, 5, 5, 0, REF_FLAG_LOSS});
+  else
+    EXPECT(W_LIMIT(2), W_DELIV(2), W_LOSS(REF_LOSS_GAP, 3, 5, 4),
+           {REF_CPL_SEQ_DELIVERED, ANY, 3, 2, 4, REF_FLAG_LOSS, 0},
+           {REF_CPL_SEQ_DELIVERED, ANY, 2, ANY, 3, REF_FLAG_LOSS, 0},
+           {REF_CPL_SEQ_DELIVERED, ANY, 4, 5, 5, 0, REF_FLAG_LOSS});
+}
+
+/* A transmit end sets the next SEQ_CNT to 13 while sequence 2 is open at 2.
+ * Gaps carry sequence 2 past 13 and on for more than half the range. */
+static void next_cnt_tx_end_open(void) {
+  int x;
+  ref_exch_view_t view;
+  begin("received sequence passes a transmit end");
+  setup(0, 1);
+  x = open_exchange(0x420, 15, PROCESS);
+  post(15, 0);
+  skip_entries(3);
+  CHECK(fx(2, 1, 0, 1, 0, 64) == REF_ACCEPT);
+  ref_exch_tx_end(x, 13, 0);
+  CHECK(fx(2, 20000, 0, 0, 64, 64) == REF_ACCEPT);
+  CHECK(fx(2, 40000, 0, 0, 128, 64) == REF_ACCEPT);
+  CHECK(fx(2, 40001, ES, 0, 192, 64) == REF_ACCEPT);
+  CHECK(ref_exch_view(x, &view) == 0 && view.next_cnt == 40002);
+  CHECK(fx(3, 40001, ES, 1, 256, 64) == REF_DROP_STALE);
+  CHECK(fx(3, 40002, ES, 1, 256, 64) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 2, 19999),
+         W_LOSS(REF_LOSS_GAP, 2, 20001, 39999),
+         {REF_CPL_SEQ_DELIVERED, ANY, 2, 1, 40001, REF_FLAG_LOSS, 0},
+         {REF_CPL_SEQ_DELIVERED, ANY, 3, 40002, 40002, 0, REF_FLAG_LOSS});
+}
+
+/* Gaps carry an open sequence over more than half the counter range, and a
+ * flagged frame at its next SEQ_CNT ends it and opens. */
+static void next_cnt_chain_open(void) {
+  begin("new sequence after a chain of gaps");
+  setup(0, 1);
+  open_exchange(0x430, 16, PROCESS);
+  post(16, 0);
+  skip_entries(3);
+  CHECK(fx(2, 1, 0, 1, 0, 64) == REF_ACCEPT);
+  CHECK(fx(2, 20001, 0, 0, 64, 64) == REF_ACCEPT);
+  CHECK(fx(2, 40001, 0, 0, 128, 64) == REF_ACCEPT);
+  CHECK(fx(3, 40002, ES, 1, 192, 64) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 2, 20000),
+         W_LOSS(REF_LOSS_GAP, 2, 20002, 40000),
+         W_LOSS(REF_LOSS_GAP, 2, 40002, 40001),
+         {REF_CPL_SEQ_DELIVERED, ANY, 2, 1, 40001, REF_FLAG_LOSS, 0},
+         {REF_CPL_SEQ_DELIVERED, ANY, 3, 40002, 40002, 0, REF_FLAG_LOSS});
+}
+
+static void test_next_cnt_behind(void) {
+  next_cnt_tx_end(PROCESS);
+  next_cnt_tx_end(DISCARD_SEQ);
+  next_cnt_charge(PROCESS);
+  next_cnt_charge(DISCARD_SEQ);
+  next_cnt_tx_end_open();
+  next_cnt_chain_open();
+}
+
 #ifdef __cplusplus
 extern "C" int ref_model_self_test(void);
 #endif
@@ -1789,6 +1922,7 @@ int ref_model_self_test(void) {
   test_park_second_loss();
   test_park_rules();
   test_tx_start_open();
+  test_next_cnt_behind();
   if (errors) printf("cfx_ref_model_test: %d failed checks\n", errors);
   return errors;
 }

@@ -248,5 +248,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_txrate.svh"
   `include "cfx_tb_tests_order.svh"
   `include "cfx_tb_tests_discard.svh"
+  `include "cfx_tb_tests_seqcnt.svh"
 
 endpackage

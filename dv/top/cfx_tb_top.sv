@@ -275,6 +275,7 @@ module cfx_tb_top #(
     if (!extra) TxRateTests::run(env, test_name, extra);
     if (!extra) OrderTests::run(env, test_name, extra);
     if (!extra) DiscardTests::run(env, test_name, extra);
+    if (!extra) SeqcntTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end

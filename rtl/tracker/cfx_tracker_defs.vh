@@ -99,8 +99,10 @@
 `define CFX_SQ_CAUSE            37:36
 // An open slot has no next SEQ_CNT, so its wheel slot shares those bits.
 `define CFX_SQ_WHEEL            25:20
-// An open slot has no cause either; its park bit shares the low cause bit.
+// An open slot has no cause either; its park bit shares the low cause bit,
+// and the high one marks a sequence that was behind the ESB's next SEQ_CNT.
 `define CFX_SQ_PARKED           36
+`define CFX_SQ_BEHIND           37
 
 // ---- Sequence status block ----------------------------------------------------
 `define CFX_SSB_VALID           0

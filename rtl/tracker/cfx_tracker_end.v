@@ -96,7 +96,11 @@ module cfx_tracker_end (
   reg [   `CFX_PLOP_W-1:0] verdict;
   reg [              15:0] charge_first;
   reg [              15:0] charge_last;
-  reg                      next_kept;
+  reg [     `CFX_SQ_W-1:0] own_record;
+  reg [     `CFX_SQ_W-1:0] charged_record;
+  reg                      charged_holds;
+  reg [              15:0] prior_next;
+  reg                      behind_next;
 
   // ---- Entries and releases on the working state ---------------------------------
   `include "cfx_tracker_actions.vh"
@@ -202,13 +206,24 @@ module cfx_tracker_end (
     set_base(esb, held_plan[`CFX_PLAN_ESB]);
     data_length = op_length - {10'd0, flags[`CFX_FLAG_FILL]};
 
-    // A transmit end or a refused frame can move the next SEQ_CNT past an open
-    // received sequence, and a later frame of it behind that value leaves it.
-    // The sequence's first SEQ_CNT tells such a value from an older one. Both
+    // ---- exchange's next SEQ_CNT before the frame
+    // An open sequence holds the value in its SSB. One that opened behind the
+    // ESB's value, or was open at a transmit end, has its slot marked, and
+    // the later of the two values counts. A frame of an unmarked sequence is
+    // never behind the value, so its end sets the value without a compare and
+    // follows a chain of gaps longer than half the counter range. The
     // compares read held registers only, so they stay off the decision path.
-    next_kept = held_esb[`CFX_ESB_SEQCNT_CI] && behind(seq_cnt, held_esb[`CFX_ESB_NEXT_SEQ_CNT]) &&
-        (held_plan[`CFX_PLAN_NEW_SEQ] ||
-         ahead(held_esb[`CFX_ESB_NEXT_SEQ_CNT], held_ssb[`CFX_SSB_FIRST]));
+    own_record = held_plan[`CFX_PLAN_SLOT] ? held_esb[`CFX_ESB_SLOT1] : held_esb[`CFX_ESB_SLOT0];
+    charged_record = held_plan[`CFX_PLAN_CHARGE_SLOT] ? held_esb[`CFX_ESB_SLOT1] :
+                                                       held_esb[`CFX_ESB_SLOT0];
+    charged_holds = held_plan[`CFX_PLAN_NEW_SEQ] && held_plan[`CFX_PLAN_CHARGE] &&
+                    (!charged_record[`CFX_SQ_BEHIND] ||
+                     ahead(held_ssb[`CFX_SSB_EXPECTED], held_esb[`CFX_ESB_NEXT_SEQ_CNT]));
+    prior_next = charged_holds ? held_ssb[`CFX_SSB_EXPECTED] : held_esb[`CFX_ESB_NEXT_SEQ_CNT];
+    behind_next = held_esb[`CFX_ESB_SEQCNT_CI] && !held_plan[`CFX_PLAN_OPENS] &&
+                  (held_plan[`CFX_PLAN_NEW_SEQ] || own_record[`CFX_SQ_BEHIND]) &&
+                  (charged_holds ? behind(seq_cnt, held_ssb[`CFX_SSB_EXPECTED]) :
+                                   behind(seq_cnt, held_esb[`CFX_ESB_NEXT_SEQ_CNT]));
 
     // An ABTS names an exchange when its lookup found one that is still
     // there at the end pass; otherwise it only goes to the ring.
@@ -437,7 +452,7 @@ module cfx_tracker_end (
                 esb[`CFX_ESB_SLOT1] = ended_slot(seq_id, seq_cnt + 16'd1, `CFX_END_DISCARD);
               else esb[`CFX_ESB_SLOT0] = ended_slot(seq_id, seq_cnt + 16'd1, `CFX_END_DISCARD);
               esb[`CFX_ESB_RECENT] = held_plan[`CFX_PLAN_SLOT];
-              if (esb[`CFX_ESB_SEQCNT_CI] && !next_kept)
+              if (esb[`CFX_ESB_SEQCNT_CI] && !behind_next)
                 esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
               if (flags[`CFX_FLAG_LAST_SEQ]) begin
                 esb[`CFX_ESB_STATE] = `CFX_XS_ENDED;
@@ -621,7 +636,7 @@ module cfx_tracker_end (
                     seq_id, seq_cnt + 16'd1, seq_discarded ? `CFX_END_DISCARD : `CFX_END_COMPLETE
                   );
                 esb[`CFX_ESB_RECENT] = held_plan[`CFX_PLAN_SLOT];
-                if (!next_kept) esb[`CFX_ESB_NEXT_SEQ_CNT] = seq_cnt + 16'd1;
+                esb[`CFX_ESB_NEXT_SEQ_CNT] = behind_next ? prior_next : seq_cnt + 16'd1;
                 if (flags[`CFX_FLAG_REL_OFF]) esb[`CFX_ESB_NEXT_OFFSET] = ssb[`CFX_SSB_OFFSET];
                 // only an accepted end frame passes the initiative
                 if (flags[`CFX_FLAG_SEQ_INIT] && write) esb[`CFX_ESB_TX_INITIATIVE] = 1'b1;
@@ -640,6 +655,10 @@ module cfx_tracker_end (
                 opened[`CFX_SQ_SSB] = held_plan[`CFX_PLAN_SSB];
                 opened[`CFX_SQ_WHEEL] = arm_slot;
                 opened[`CFX_SQ_PARKED] = held_plan[`CFX_PLAN_PARK];
+                opened[`CFX_SQ_BEHIND] = behind_next;
+                // the charged sequence hands its value to the ESB
+                if (esb[`CFX_ESB_SEQCNT_CI] && held_plan[`CFX_PLAN_CHARGE])
+                  esb[`CFX_ESB_NEXT_SEQ_CNT] = prior_next;
                 if (held_plan[`CFX_PLAN_SLOT]) esb[`CFX_ESB_SLOT1] = opened;
                 else esb[`CFX_ESB_SLOT0] = opened;
                 esb[`CFX_ESB_OLDER] = other_open ? !held_plan[`CFX_PLAN_SLOT] : held_plan[`CFX_PLAN_SLOT];

@@ -274,5 +274,6 @@ function automatic void fail(string message);
   `include "tracker_park_tests.svh"
   `include "tracker_tx_tests.svh"
   `include "tracker_report_tests.svh"
+  `include "tracker_seqcnt_tests.svh"
 
 endmodule
