@@ -473,15 +473,16 @@ so that a write error on the frame's own payload is charged to its own
 sequence.
 
 In continuously increasing mode an open sequence holds the exchange's next
-SEQ_CNT in its SSB, because a middle frame writes only the SSB. Its end, and
-its timeout, copy the value to the ESB without comparing it with the ESB's
-older copy, so a chain of gaps longer than half the counter range is
+SEQ_CNT in its SSB, because a middle frame writes only the SSB. The header
+pass of a frame of another SEQ_ID takes the value from the SSB, and the
+sequence's end and timeout copy it to the ESB, without comparing it with the
+ESB's older copy, so a chain of gaps longer than half the counter range is
 followed. A sequence that opens behind the ESB's value (a later frame of the
 refused SEQ_ID) or that is open when a transmit sequence ends has its place
-marked (``CFX_SQ_BEHIND``, the high cause bit of an open place). The end or
-timeout of a marked sequence moves the ESB's value only to a SEQ_CNT ahead of
-it. A frame that opens a sequence and ends another takes the ended one's
-value into the ESB.
+marked (``CFX_SQ_BEHIND``, the high cause bit of an open place). For a marked
+sequence the header pass takes the later of the two values, and its end or
+timeout moves the ESB's value only to a SEQ_CNT ahead of it. A frame that
+opens a sequence and ends another takes the ended one's value into the ESB.
 
 Transmit operations read the ESB at E, read no SSB and decide at D. They
 travel in the operation record with their request fields in the bits of the

@@ -99,10 +99,11 @@ every feature and are not repeated in each row.
        ``top_random_reverse``, ``top_limits``, ``top_seq_rules``,
        ``top_c5_first_frame_offset``, ``top_ci_first_missing_limit``,
        ``top_initiative_rejected_end``, ``top_model_s1`` to
-       ``top_model_s12``, the ``top_park_`` tests
+       ``top_model_s12``, the ``top_park_`` tests,
+       ``top_seqcnt_charge_stale``
      - ``tracker_directed``, ``tracker_wrap``, ``tracker_random*``,
        ``tracker_reference*``, ``tracker_full``, ``tracker_park``,
-       ``tracker_report``
+       ``tracker_report``, ``tracker_seqcnt``
    * - Error policy and delivery
      - ``top_policy_refused``, ``top_loss_process``,
        ``top_loss_discard_seq``, ``top_loss_discard_exch``,

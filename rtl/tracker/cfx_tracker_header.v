@@ -58,6 +58,7 @@ module cfx_tracker_header #(
   reg                       found_slot;
   reg                       ended_match;
   reg                       youngest;
+  reg  [     `CFX_SQ_W-1:0] youngest_record;
   reg                       opens_exchange;
   reg  [               1:0] open_count;
   reg                       limited;
@@ -96,6 +97,7 @@ module cfx_tracker_header #(
     found_slot = 1'b0;
     ended_match = 1'b0;
     youngest = 1'b0;
+    youngest_record = {`CFX_SQ_W{1'b0}};
     opens_exchange = 1'b0;
     open_count = 2'd0;
     limited = 1'b0;
@@ -205,12 +207,13 @@ module cfx_tracker_header #(
                     (slot1[`CFX_SQ_ENDED] && slot1[`CFX_SQ_ID] == seq_id);
       open_count = {1'b0, slot0[`CFX_SQ_OPEN]} + {1'b0, slot1[`CFX_SQ_OPEN]} +
                    {1'b0, esb[`CFX_ESB_HELD_VALID]};
-      // The exchange's next SEQ_CNT: an open sequence holds it in its SSB,
-      // unless a refused frame has moved the ESB's copy past it.
+      // The exchange's next SEQ_CNT: an open sequence holds it in its SSB.
+      // For one marked behind, the later of the SSB's and the ESB's value.
+      youngest_record = youngest ? slot1 : slot0;
       if (!esb[`CFX_ESB_SEQCNT_CI]) next_seq_cnt = 16'd0;
-      else if (any_open && has_ssb && !found && !ahead(
+      else if (any_open && has_ssb && !found && !(youngest_record[`CFX_SQ_BEHIND] && ahead(
               esb[`CFX_ESB_NEXT_SEQ_CNT], ssb_row[`CFX_SSB_EXPECTED]
-          ))
+          )))
         next_seq_cnt = ssb_row[`CFX_SSB_EXPECTED];
       else next_seq_cnt = esb[`CFX_ESB_NEXT_SEQ_CNT];
       refused_match = !op_flags[`CFX_FLAG_SOF_INIT] && esb[`CFX_ESB_REFUSED_VALID] &&

@@ -317,4 +317,5 @@ task automatic run_seqcnt_tests();
   test_seqcnt_charge_refused(`CFX_POLICY_DISCARD_SEQ);
   test_seqcnt_tx_end_open();
   test_seqcnt_timeout_chain();
+  test_seqcnt_chain_open();
 endtask

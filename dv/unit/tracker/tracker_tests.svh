@@ -2053,7 +2053,6 @@ initial begin
     $display("  longest wait of a transmit request: %0d cycles", tx_wait_max);
   end
   if (only == "all" || only == "seqcnt") run_seqcnt_tests();
-  if (only == "all" || only == "seqcnt_chain") test_seqcnt_chain_open();
   if (only == "all" || only == "wrap") begin
     test_seqcnt_wrap();
     test_highest_wrap();

@@ -18,7 +18,7 @@ tracker_full_FLAGS   := -Idv/unit/tracker -GEXCH_LOG2=12 -GLOGIN_LOG2=9
 
 TESTS += tracker_directed tracker_timer tracker_wrap tracker_random tracker_random_seed2 tracker_reference \
          tracker_reference_seed3 tracker_full tracker_park tracker_transmit tracker_report \
-         tracker_seqcnt tracker_seqcnt_chain
+         tracker_seqcnt
 
 tracker_directed_MODEL := tracker
 tracker_directed_ARGS  := +test=directed
@@ -40,14 +40,10 @@ tracker_wrap_ARGS  := +test=wrap
 tracker_report_MODEL := tracker
 tracker_report_ARGS  := +test=report
 
-# The exchange's next SEQ_CNT after transmit ends, charges and refused
-# sequences that open behind it
+# The exchange's next SEQ_CNT after transmit ends, charges, refused
+# sequences that open behind it and chains of gaps
 tracker_seqcnt_MODEL := tracker
 tracker_seqcnt_ARGS  := +test=seqcnt
-
-# A new sequence while one that ran more than half the counter range is open
-tracker_seqcnt_chain_MODEL := tracker
-tracker_seqcnt_chain_ARGS  := +test=seqcnt_chain
 
 # Transmit start, end and stop decisions
 tracker_transmit_MODEL := tracker

@@ -406,11 +406,14 @@ their reasons.
     test, mutant and proof, an idle 8-core machine is estimated at 17 to 22
     minutes; the builds of the Verilator models take about 3,700 CPU seconds
     of it. The run was not measured on an idle machine.
-26. In continuously increasing mode a received sequence's end moves the
-    exchange's next SEQ_CNT only forward. A transmitted sequence that ends
-    while a received sequence is open (a peer protocol error), followed by
-    gaps of more than half the SEQ_CNT range in that received sequence, can
-    misjudge the direction of the wrapped compare. No test reaches it.
+26. In continuously increasing mode a received sequence that opened behind
+    the exchange's next SEQ_CNT (a later frame of the refused SEQ_ID), or
+    that was open when a transmitted sequence ended (a peer protocol error),
+    is compared with the next SEQ_CNT in the wrapped sense when it ends,
+    times out or meets a frame of another SEQ_ID. Such a sequence that
+    passes the value and then runs on through gaps for more than half the
+    SEQ_CNT range can misjudge the direction of the compare. No test reaches
+    it.
 27. Where a transmit start and a stop meet at the end of the sequence before
     (section 13 leaves the order to the pipeline), the transmit reference
     model follows the order the block shows. A close in that window is not
