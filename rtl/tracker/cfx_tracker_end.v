@@ -223,7 +223,7 @@ module cfx_tracker_end (
     behind_next = held_esb[`CFX_ESB_SEQCNT_CI] && !held_plan[`CFX_PLAN_OPENS] &&
                   (held_plan[`CFX_PLAN_NEW_SEQ] || own_record[`CFX_SQ_BEHIND]) &&
                   (charged_holds ? behind(seq_cnt, held_ssb[`CFX_SSB_EXPECTED]) :
-                                   behind(seq_cnt, held_esb[`CFX_ESB_NEXT_SEQ_CNT]));
+        behind(seq_cnt, held_esb[`CFX_ESB_NEXT_SEQ_CNT]));
 
     // An ABTS names an exchange when its lookup found one that is still
     // there at the end pass; otherwise it only goes to the ring.
