@@ -277,6 +277,7 @@ module cfx_tb_top #(
     if (!extra) DiscardTests::run(env, test_name, extra);
     if (!extra) TxEndTests::run(env, test_name, extra);
     if (!extra) TxLastTests::run(env, test_name, extra);
+    if (!extra) SeqcntTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end
