@@ -472,7 +472,8 @@ task automatic test_tx_end_listed();
   open_tx_exchange(esb, 16'h3B00, 1'b1);
   set = ref_dpi_tag_set(int'(SID_A), 'h3B00, EXCH_LOG2);
 
-  // an end without LAST_SEQ goes by
+  // an end without LAST_SEQ goes by; the report changes between clock edges
+  @(negedge clk);
   s_meet_ahead = 1'b1;
   tx_start(esb, 32'hB101);
   wait_idle();
@@ -492,6 +493,7 @@ task automatic test_tx_end_listed();
   checks++;
   if (!s_end_valid || listed_slot(esb, set) < 0)
     fail($sformatf("a last-sequence end is taken or not listed (ESB %0d, set %0d)", esb, set));
+  @(negedge clk);
   s_meet_ahead = 1'b0;
   wait_idle();
   expect_done(esb, 32'hB102, 0, 2, 0, 0, 100, 16'h3B00, F_SEQ_ID_VALID | F_LAST_SEQ | F_ENDED);
