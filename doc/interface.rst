@@ -1337,7 +1337,10 @@ written after every earlier command's entry.
 
 The engine reads ahead of execution. Up to 64 entries are in flight or
 buffered, besides the entry being executed and the next one, which waits for
-it. Entries are read in bursts of one to eight whole entries, and several
+it. Transmit commands that the transmit sequencer holds count against the 64,
+down to a floor of 16 entries, so the entries behind a burst of transmit
+commands are read as the commands leave the sequencer and not among the
+first payload reads. Entries are read in bursts of one to eight whole entries, and several
 bursts can be outstanding. A burst holds only entries that ``CMD_PRODUCER``
 has posted, ends at the last entry of the ring at the latest and never
 crosses a 512-byte boundary of host memory. ``CMD_CONSUMER`` advances when an
@@ -1415,7 +1418,7 @@ is at or above the exchange count and with ``RANGE`` when L is 0 or above
 ``MAX_PAYLOAD``. These errors are written in ring order. A command that passes
 goes to the transmit sequencer, which holds up to 32 commands. When it is
 full, the execution of commands stalls until a command leaves it, and reading
-goes on until the 64 entries of section 11.1 are buffered.
+goes on until the entries of section 11.1 are buffered.
 
 The sequencer has 16 slots, and a slot holds one active sequence or frame. A
 sequence gives its slot back once the payload reads of all its frames are
