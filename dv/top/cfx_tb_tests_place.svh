@@ -389,6 +389,59 @@ class PlaceTests;
     env.check_counters();
   endtask
 
+  // A sequence whose first frame lies 4,096 bytes past the exchange's next
+  // offset, so it is held and the three frames behind it cut through, on one
+  // of eight exchanges, with the frames 0 to 3 idle cycles apart
+  static task latency_held_far(Env env);
+    Login l;
+    Xchg  lanes[$];
+    int   sizes[2] = '{2088, 1528};
+    env.start();
+    env.mem.b_latency_min = 20;
+    env.mem.b_latency_max = 128;
+    env.install(1, 24'h5B0003, env.param(), l);
+    for (int i = 0; i < 8; i++) begin
+      Xchg x;
+      TestLib::open_posted(env, l, 16'h0300 + 16'(i), POLICY_PROCESS, 1 << 18, x, 16);
+      lanes.push_back(x);
+    end
+    env.wait_quiet();
+    foreach (sizes[size]) begin
+      for (int gap = 0; gap <= 3; gap++) begin
+        Xchg  x = lanes[4 * size + gap];
+        Frame frames[$];
+        x.next_offset += 4096;
+        TbStats::clear_latency();
+        env.send_sequence(x, 4 * sizes[size], sizes[size], frames, 1, 1, 0);
+        foreach (frames[i]) begin
+          if (i > 0) frames[i].idle_before = gap;
+          env.send(frames[i]);
+        end
+        env.wait_quiet();
+        env.check(frames[0].cut_through == 0, "the model writes the first frame as it arrives");
+        foreach (frames[i]) begin
+          longint latency = latency_of(env, frames[i]);
+          $display("RESULT held far first frame, %0d-byte frames %0d idle cycles apart: frame %0d of 4, %s, latency %0d cycles",
+                   sizes[size], gap, i + 1, frames[i].cut_through ? "cut-through" : "held",
+                   latency);
+          if (i == 0) continue;
+          env.check(frames[i].cut_through != 0, $sformatf(
+                    "the model holds frame %0d of the sequence (%s)", i + 1, frames[i].describe()));
+          env.check(latency >= 0, $sformatf("frame %0d of the sequence: no last W beat measured",
+                                            i + 1));
+          env.check(latency <= 40, $sformatf(
+                    "%0d-byte frames %0d idle cycles apart: frame %0d behind a held first frame: latency %0d cycles from last beat to last W beat, target 40",
+                    sizes[size],
+                    gap,
+                    i + 1,
+                    latency
+                    ));
+        end
+      end
+    end
+    env.check_counters();
+  endtask
+
   // Sequences of two frames back to back, 548 to 576 and 644 to 672 bytes,
   // one sequence at a time, at several write-response latencies
   static task latency_sizes(Env env);
@@ -561,6 +614,7 @@ class PlaceTests;
       "quiesce_terminate": quiesce_terminate(env);
       "quiesce_held": quiesce_held(env);
       "latency_held_first": latency_held_first(env);
+      "latency_held_far": latency_held_far(env);
       "latency_sizes": latency_sizes(env);
       "rate_timeouts": rate_timeouts(env);
       default: found = 1'b0;

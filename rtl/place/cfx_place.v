@@ -567,7 +567,10 @@ module cfx_place #(
       .busy               (writer_busy)
   );
 
-  assign channel_idle = !m_dw_w_valid && !ring_w_valid;
+  // Only a cycle with no burst anywhere on the write path is free for a held
+  // frame. A cycle lost to a row fetch again after a change of slot is not,
+  // or each held burst would earn the credits of the next.
+  assign channel_idle = !m_dw_w_valid && !ring_w_valid && !command_busy && !writer_busy;
 
   // ---- Unsolicited slots -----------------------------------------------------
   wire               slot_pending;
