@@ -1448,6 +1448,55 @@ class OrderTests;
     env.close_exchange(x);
   endtask
 
+  // The first frame of sequence 2 is held while sequence 1 is open and
+  // reaches shift bytes into the next frame of sequence 1, which then cuts
+  // through with one more frame behind it. Both sequences are accepted, so
+  // every shared byte must hold the frame that arrived later.
+  static task overlap_accepted_case(Env env, Login l, int shift, bit [15:0] ox_id);
+    Xchg x;
+    Frame first[$];
+    Frame second[$];
+    Frame held;
+    int wrong = 0;
+    int shared = 0;
+    string what = $sformatf("held frame of sequence 2 from %0d bytes into the next frame of sequence 1",
+                            shift);
+    open_lane(env, l, ox_id, POLICY_PROCESS, 1, x);
+    env.wait_quiet();
+    build_sequence(env, x, 3, env.max_payload, 0, first);
+    x.next_offset = first[1].parameter_ + shift;
+    build_sequence(env, x, 1, env.max_payload, 0, second);
+    held = second[0];
+    env.send(first[0]);
+    env.wait_quiet();
+    env.send(held);
+    env.send(first[1]);
+    env.send(first[2]);
+    env.wait_quiet();
+    expect_held(env, held, {what, ": first frame of sequence 2"});
+    for (int i = 1; i < 3; i++)
+      expect_cut(env, first[i], $sformatf("%s: frame %0d of sequence 1", what, i + 1));
+    foreach (held.payload[k]) begin
+      longint offset = held.parameter_ + k;
+      int expected = int'(held.payload[k]);
+      for (int i = 1; i < 3; i++) begin
+        longint at = offset - first[i].parameter_;
+        if (at >= 0 && at < first[i].payload.size()) begin
+          expected = int'(first[i].payload[at]);
+          shared++;
+        end
+      end
+      if (tb_mem_host_read(host_address(x, offset)) != expected) wrong++;
+    end
+    env.check(shared > 0, {what, ": stimulus: no byte shared with a later frame"});
+    env.check(wrong == 0, $sformatf(
+              "%s: %0d of the held frame's %0d bytes do not hold the frame that arrived last",
+              what, wrong, held.payload.size()));
+    $display("RESULT %s: %0d bytes shared with later frames, %0d bytes not from the last frame",
+             what, shared, wrong);
+    env.close_exchange(x);
+  endtask
+
   static task overlap(Env env);
     Login l;
     env.start();
@@ -1459,6 +1508,9 @@ class OrderTests;
     overlap_case(env, l, POLICY_DISCARD_SEQ, 1'b1, 16'h0A04);
     overlap_case(env, l, POLICY_DISCARD_EXCH, 1'b1, 16'h0A06);
     short_rejected(env, l, 16'h0A08);
+    overlap_accepted_case(env, l, 0, 16'h0A0A);
+    overlap_accepted_case(env, l, env.max_payload - 32, 16'h0A0C);
+    overlap_accepted_case(env, l, 32 - env.max_payload, 16'h0A0E);
     check_bursts(env, "overlap");
     env.check_counters();
   endtask

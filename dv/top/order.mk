@@ -8,8 +8,9 @@
 # on three seeds, with AXI backpressure and on a stalled completion ring),
 # WRITE_ERROR of held and cut-through bursts, a close, abort or termination
 # of an exchange with a held frame, long streams behind held frames, ring
-# slots among data frames, and a rejected cut-through frame over the bytes
-# of an accepted held frame
+# slots among data frames, a rejected cut-through frame over the bytes of an
+# accepted held frame, and accepted frames of two sequences of one exchange
+# over the same bytes
 ORDER_TESTS := order_latency_held_other order_latency_held_two order_latency_stream \
                order_completions order_completions_random order_write_error \
                order_stop_held order_stream_held order_ring_mix order_overlap

@@ -171,6 +171,8 @@ module cfx_place #(
   wire [ `CFX_PAGE_NUMBER_W-1:0] context_page1;
   wire                           context_cross;
   wire [             BYTE_W-1:0] context_first_bytes;
+  wire [         `CFX_OFFSET_W:0] context_start;
+  wire [         `CFX_OFFSET_W:0] context_end;
 
   wire                           scatter_write_valid;
   wire                           scatter_write_ready;
@@ -219,6 +221,8 @@ module cfx_place #(
       .m_context_page1      (context_page1),
       .m_context_cross      (context_cross),
       .m_context_first_bytes(context_first_bytes),
+      .m_context_start      (context_start),
+      .m_context_end        (context_end),
       .load_valid           (scatter_write_valid),
       .load_ready           (scatter_write_ready),
       .load_even_enable     (scatter_even_enable),
@@ -286,6 +290,7 @@ module cfx_place #(
   wire                           plan_aw_valid;
   wire                           plan_aw_ready;
   wire                           plan_aw_ring;
+  wire                           plan_aw_last;
   wire [        `CFX_ADDR_W-1:0] plan_aw_addr;
   wire [                    3:0] plan_aw_len;
   wire                           fetch_valid;
@@ -319,7 +324,7 @@ module cfx_place #(
   wire [                   15:0] slot_rx_id;
   wire [       `CFX_FLAGS_W-1:0] slot_flags;
   wire [       `CFX_CLASS_W-1:0] slot_class;
-  wire [                    2:0] slot_bursts;
+  wire                           slot_payload;
   wire                           kill_valid;
   wire [`CFX_FRAME_NUMBER_W-1:0] kill_frame;
   wire [            INDEX_W-1:0] frames_completed;
@@ -351,6 +356,8 @@ module cfx_place #(
       .s_context_page1      (context_page1),
       .s_context_cross      (context_cross),
       .s_context_first_bytes(context_first_bytes),
+      .s_context_start      (context_start),
+      .s_context_end        (context_end),
       .s_verdict_valid      (verdict_valid),
       .s_verdict_ready      (verdict_ready),
       .s_verdict_write      (verdict_write),
@@ -394,7 +401,7 @@ module cfx_place #(
       .m_ring_rx_id         (slot_rx_id),
       .m_ring_flags         (slot_flags),
       .m_ring_class         (slot_class),
-      .m_ring_bursts        (slot_bursts),
+      .m_ring_payload       (slot_payload),
       .m_ring_frame         (slot_frame_in),
       .kill_valid           (kill_valid),
       .kill_frame           (kill_frame),
@@ -436,6 +443,7 @@ module cfx_place #(
       .m_aw_valid(plan_aw_valid),
       .m_aw_ready(plan_aw_ready),
       .m_aw_ring(plan_aw_ring),
+      .m_aw_last(plan_aw_last),
       .m_aw_addr(plan_aw_addr),
       .m_aw_len(plan_aw_len),
       .m_fetch_valid(fetch_valid),
@@ -471,6 +479,7 @@ module cfx_place #(
   wire                   ring_aw_ready;
   wire [`CFX_ADDR_W-1:0] ring_aw_addr;
   wire [            3:0] ring_aw_len;
+  wire                   ring_aw_last;
   wire                   ring_aw_accepted;
   wire                   data_w_done;
   wire                   ring_w_done;
@@ -492,6 +501,7 @@ module cfx_place #(
       .s_aw_valid      (plan_aw_valid),
       .s_aw_ready      (plan_aw_ready),
       .s_aw_ring       (plan_aw_ring),
+      .s_aw_last       (plan_aw_last),
       .s_aw_addr       (plan_aw_addr),
       .s_aw_len        (plan_aw_len),
       .m_dw_aw_valid   (m_dw_aw_valid),
@@ -503,6 +513,7 @@ module cfx_place #(
       .m_ring_aw_ready (ring_aw_ready),
       .m_ring_aw_addr  (ring_aw_addr),
       .m_ring_aw_len   (ring_aw_len),
+      .m_ring_aw_last  (ring_aw_last),
       .ring_aw_accepted(ring_aw_accepted),
       .data_w_done     (data_w_done),
       .ring_w_done     (ring_w_done),
@@ -591,12 +602,13 @@ module cfx_place #(
       .s_slot_rx_id       (slot_rx_id),
       .s_slot_flags       (slot_flags),
       .s_slot_class       (slot_class),
-      .s_slot_bursts      (slot_bursts),
+      .s_slot_payload     (slot_payload),
       .s_slot_frame       (slot_frame_in),
       .s_aw_valid         (ring_aw_valid),
       .s_aw_ready         (ring_aw_ready),
       .s_aw_addr          (ring_aw_addr),
       .s_aw_len           (ring_aw_len),
+      .s_aw_last          (ring_aw_last),
       .payload_aw_accepted(ring_aw_accepted),
       .s_w_valid          (ring_w_valid),
       .s_w_ready          (ring_w_ready),

@@ -37,6 +37,8 @@ module cfx_place_addr #(
     output wire [ `CFX_PAGE_NUMBER_W-1:0] m_context_page1,
     output wire                           m_context_cross,
     output wire [           `CFX_LEN_W:0] m_context_first_bytes,
+    output wire [        `CFX_OFFSET_W:0] m_context_start,
+    output wire [        `CFX_OFFSET_W:0] m_context_end,
 
     // ---- Scatter writes from the page list loader --------------------------
     input  wire                          load_valid,
@@ -79,7 +81,9 @@ module cfx_place_addr #(
   localparam CONTEXT_PAGE1_LO = CONTEXT_ADDR_LO + `CFX_ADDR_W;
   localparam CONTEXT_CROSS = CONTEXT_PAGE1_LO + PAGE_W;
   localparam CONTEXT_FIRST_LO = CONTEXT_CROSS + 1;
-  localparam CONTEXT_W = CONTEXT_FIRST_LO + BYTE_W;
+  localparam CONTEXT_START_LO = CONTEXT_FIRST_LO + BYTE_W;
+  localparam CONTEXT_END_LO = CONTEXT_START_LO + POS_W;
+  localparam CONTEXT_W = CONTEXT_END_LO + POS_W;
 
   // ---- Admission -------------------------------------------------------------
   // Stages after the scatter read never stall, so a frame enters only when
@@ -161,6 +165,8 @@ module cfx_place_addr #(
   reg  [                    1:0] s3_fill_reg;
   reg  [`CFX_FRAME_NUMBER_W-1:0] s3_number_reg;
   reg  [      `CFX_HANDLE_W-1:0] s3_handle_reg;
+  reg  [              POS_W-1:0] s3_start_reg;
+  reg  [              POS_W-1:0] s3_end_reg;
 
   reg  [        `CFX_DEST_W-1:0] s4_dest_reg;
   reg                            s4_mode_reg;
@@ -172,6 +178,8 @@ module cfx_place_addr #(
   reg  [                    1:0] s4_fill_reg;
   reg  [`CFX_FRAME_NUMBER_W-1:0] s4_number_reg;
   reg  [      `CFX_HANDLE_W-1:0] s4_handle_reg;
+  reg  [              POS_W-1:0] s4_start_reg;
+  reg  [              POS_W-1:0] s4_end_reg;
 
   reg  [        `CFX_DEST_W-1:0] s5_dest_reg;
   reg                            s5_mode_reg;
@@ -185,6 +193,8 @@ module cfx_place_addr #(
   reg  [                    1:0] s5_fill_reg;
   reg  [`CFX_FRAME_NUMBER_W-1:0] s5_number_reg;
   reg  [      `CFX_HANDLE_W-1:0] s5_handle_reg;
+  reg  [              POS_W-1:0] s5_start_reg;
+  reg  [              POS_W-1:0] s5_end_reg;
 
   // ---- Stage 2: position ---------------------------------------------------
   // The limit was capped at MAX_PAYLOAD on entry, so a frame spans at most
@@ -325,6 +335,8 @@ module cfx_place_addr #(
     s3_fill_reg         <= s2_fill_reg;
     s3_number_reg       <= s2_number_reg;
     s3_handle_reg       <= s2_handle_reg;
+    s3_start_reg        <= s2_position_reg;
+    s3_end_reg          <= s2_position_reg + {{(POS_W - BYTE_W) {1'b0}}, s2_limit_reg};
 
     s4_dest_reg         <= s3_dest_reg;
     s4_mode_reg         <= s3_mode_reg;
@@ -336,6 +348,8 @@ module cfx_place_addr #(
     s4_fill_reg         <= s3_fill_reg;
     s4_number_reg       <= s3_number_reg;
     s4_handle_reg       <= s3_handle_reg;
+    s4_start_reg        <= s3_start_reg;
+    s4_end_reg          <= s3_end_reg;
 
     s5_dest_reg         <= s4_dest_reg;
     s5_mode_reg         <= s4_mode_reg;
@@ -349,6 +363,8 @@ module cfx_place_addr #(
     s5_fill_reg         <= s4_fill_reg;
     s5_number_reg       <= s4_number_reg;
     s5_handle_reg       <= s4_handle_reg;
+    s5_start_reg        <= s4_start_reg;
+    s5_end_reg          <= s4_end_reg;
   end
 
   // ---- Context FIFO ----------------------------------------------------------
@@ -368,6 +384,8 @@ module cfx_place_addr #(
   assign context_in[CONTEXT_PAGE1_LO+:PAGE_W]               = s5_page1_reg;
   assign context_in[CONTEXT_CROSS]                          = s5_cross_reg;
   assign context_in[CONTEXT_FIRST_LO+:BYTE_W]               = s5_first_bytes_reg;
+  assign context_in[CONTEXT_START_LO+:POS_W]                = s5_start_reg;
+  assign context_in[CONTEXT_END_LO+:POS_W]                  = s5_end_reg;
 
   cfx_fifo #(
       .DEPTH(CONTEXT_DEPTH),
@@ -397,6 +415,8 @@ module cfx_place_addr #(
   assign m_context_page1       = context_out[CONTEXT_PAGE1_LO+:PAGE_W];
   assign m_context_cross       = context_out[CONTEXT_CROSS];
   assign m_context_first_bytes = context_out[CONTEXT_FIRST_LO+:BYTE_W];
+  assign m_context_start       = context_out[CONTEXT_START_LO+:POS_W];
+  assign m_context_end         = context_out[CONTEXT_END_LO+:POS_W];
 
   assign busy                  = (occupancy_reg != {OCCUPANCY_W{1'b0}});
 

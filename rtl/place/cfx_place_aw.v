@@ -13,6 +13,7 @@ module cfx_place_aw #(
     input  wire                   s_aw_valid,
     output wire                   s_aw_ready,
     input  wire                   s_aw_ring,
+    input  wire                   s_aw_last,
     input  wire [`CFX_ADDR_W-1:0] s_aw_addr,
     input  wire [            3:0] s_aw_len,
 
@@ -28,6 +29,7 @@ module cfx_place_aw #(
     input  wire                   m_ring_aw_ready,
     output wire [`CFX_ADDR_W-1:0] m_ring_aw_addr,
     output wire [            3:0] m_ring_aw_len,
+    output wire                   m_ring_aw_last,
     input  wire                   ring_aw_accepted,
 
     // ---- Write data progress -----------------------------------------------
@@ -85,6 +87,7 @@ module cfx_place_aw #(
   assign m_ring_aw_valid = ring_offer;
   assign m_ring_aw_addr = s_aw_addr;
   assign m_ring_aw_len = s_aw_len;
+  assign m_ring_aw_last = s_aw_last;
 
   assign aw_accepted = data_accept || ring_aw_accepted;
 

@@ -34,6 +34,7 @@ module cfx_place_command #(
     output wire                   m_aw_valid,
     input  wire                   m_aw_ready,
     output wire                   m_aw_ring,
+    output wire                   m_aw_last,
     output wire [`CFX_ADDR_W-1:0] m_aw_addr,
     output wire [            3:0] m_aw_len,
 
@@ -152,7 +153,7 @@ module cfx_place_command #(
   assign stage_need_high = {{BEAT_PAD{1'b0}}, stage_last_byte[BYTE_W-1:BEAT_BYTES_LOG2]};
 
   // ---- Output queues ---------------------------------------------------------
-  localparam AW_W = 1 + `CFX_ADDR_W - BEAT_BYTES_LOG2 + 4;
+  localparam AW_W = 2 + `CFX_ADDR_W - BEAT_BYTES_LOG2 + 4;
   localparam FETCH_W = `CFX_HANDLE_W + COUNT_W + 1 + `CFX_HANDLE_W;
   localparam BEAT_W = 1 + 4 + COUNT_W + 3 * LANE_W + 2 * COUNT_W + `CFX_FRAME_NUMBER_W + 1 + COUNT_W;
 
@@ -168,6 +169,7 @@ module cfx_place_command #(
 
   assign aw_in = {
     stage_ring_reg,
+    stage_complete_reg,
     stage_addr_high_reg,
     stage_addr_low_reg[PAGE_OFFSET_W-1:BEAT_BYTES_LOG2],
     stage_span[BEAT_BYTES_LOG2+3:BEAT_BYTES_LOG2]
@@ -253,7 +255,7 @@ module cfx_place_command #(
       .count  (beat_count)
   );
 
-  assign {m_aw_ring, m_aw_addr[`CFX_ADDR_W-1:BEAT_BYTES_LOG2], m_aw_len} = aw_out;
+  assign {m_aw_ring, m_aw_last, m_aw_addr[`CFX_ADDR_W-1:BEAT_BYTES_LOG2], m_aw_len} = aw_out;
   assign m_aw_addr[BEAT_BYTES_LOG2-1:0] = {BEAT_BYTES_LOG2{1'b0}};
   assign {m_fetch_row, m_fetch_count, m_fetch_release, m_fetch_release_row} = fetch_out;
   assign {

@@ -26,6 +26,8 @@ module cfx_place_plan #(
     input  wire [ `CFX_PAGE_NUMBER_W-1:0] s_context_page1,
     input  wire                           s_context_cross,
     input  wire [           `CFX_LEN_W:0] s_context_first_bytes,
+    input  wire [        `CFX_OFFSET_W:0] s_context_start,
+    input  wire [        `CFX_OFFSET_W:0] s_context_end,
 
     // ---- Verdicts ----------------------------------------------------------
     input  wire                       s_verdict_valid,
@@ -81,7 +83,7 @@ module cfx_place_plan #(
     output wire [               15:0] m_ring_rx_id,
     output wire [   `CFX_FLAGS_W-1:0] m_ring_flags,
     output wire [   `CFX_CLASS_W-1:0] m_ring_class,
-    output wire [                2:0] m_ring_bursts,
+    output wire                       m_ring_payload,
     output wire [        INDEX_W-1:0] m_ring_frame,
 
     // ---- Discarded cut-through frames --------------------------------------
@@ -96,9 +98,7 @@ module cfx_place_plan #(
   localparam PAGE_W = `CFX_PAGE_NUMBER_W;
   localparam PAGE_OFFSET_W = `CFX_UNS_SLOT_SHIFT;
   localparam SLOT_INDEX_W = `CFX_UNS_SLOT_W - 1;
-  localparam BURST_BYTES = 512;
   localparam ESB_W = SEQUENCE_W - 8;
-  localparam [BYTE_W-1:0] PAYLOAD_MAX = MAX_PAYLOAD[BYTE_W-1:0];
   localparam [TALLY_W-1:0] WAITING_MAX = {TALLY_W{1'b1}} - 1'b1;
   localparam [`CFX_HANDLE_W-1:0] TIGHT_ROWS = `CFX_PBUF_ROWS - (`CFX_PBUF_ROWS >> 2);
   localparam SETTLE_W = 4;
@@ -314,11 +314,16 @@ module cfx_place_plan #(
 
   // ---- Loads -----------------------------------------------------------------
   // A cut-through frame of the held frame's exchange and another SEQ_ID waits
-  // for the held frame, so writes of two sequences to the same bytes keep
-  // their frame order. Frames of one sequence never overlap.
+  // for the held frame when the buffer bytes they can write overlap, so
+  // writes of two sequences to the same bytes keep their frame order. Frames
+  // of one sequence never overlap.
+  reg  [`CFX_OFFSET_W:0] held_range_start_reg;
+  reg  [`CFX_OFFSET_W:0] held_range_end_reg;
+
   wire context_cut;
   wire same_exchange;
   wire other_sequence;
+  wire ranges_meet;
   wire overlap_wait;
   wire waiting_full;
   wire held_free;
@@ -328,7 +333,9 @@ module cfx_place_plan #(
   assign same_exchange = (held_sequence[ESB_W-1:0] == s_context_sequence[ESB_W-1:0]);
   assign other_sequence = (held_sequence[SEQUENCE_W-1:ESB_W] !=
                            s_context_sequence[SEQUENCE_W-1:ESB_W]);
-  assign overlap_wait = held_valid && held_data && same_exchange && other_sequence;
+  assign ranges_meet = (s_context_start < held_range_end_reg) &&
+                       (held_range_start_reg < s_context_end);
+  assign overlap_wait = held_valid && held_data && same_exchange && other_sequence && ranges_meet;
   assign held_free = !held_valid || held_complete;
   assign cut_free = !cut_valid || cut_complete;
 
@@ -379,13 +386,11 @@ module cfx_place_plan #(
   // ---- Burst path ------------------------------------------------------------
   // The cut slot has the burst path first. A held frame younger than the cut
   // slot's frame waits for it. While a cut-through frame is loaded or on its
-  // way, a held data frame sends bursts of at most two beats, each paid with
-  // two credits. A credit is earned in every cycle without a write beat, up
-  // to four, so the held frame takes only cycles the cut-through frames leave
-  // free and delays them by at most six. Otherwise it sends full bursts, also
-  // while the next cut-through frame waits for it. A ring frame keeps full
-  // bursts, because the ring path counts the bursts of each slot, so it spends
-  // every credit and can delay a cut-through burst by up to 16 cycles.
+  // way, a held data or ring frame sends bursts of at most two beats, each
+  // paid with two credits. A credit is earned in every cycle with no burst on
+  // the write path, up to four, so the held frame takes only cycles the
+  // cut-through frames leave free and delays them by at most six. Otherwise
+  // it sends full bursts, also while the next cut-through frame waits for it.
   //
   // Once three quarters of the payload buffer are in use, the held frame
   // takes the burst path ahead of the cut slot at full speed. Its rows, and
@@ -414,7 +419,7 @@ module cfx_place_plan #(
   assign head_blocked = s_context_valid && (context_cut ? overlap_wait : held_valid);
   assign settling = (settle_reg != {SETTLE_W{1'b0}});
   assign throttle = (cut_valid || ((cut_coming || settling) && !head_blocked)) && !buffer_tight;
-  assign held_throttle = throttle && held_data;
+  assign held_throttle = throttle && (held_data || held_ring);
   assign credit_burst = (credit_reg >= CREDIT_BURST);
   assign credit_full = (credit_reg == CREDIT_MAX);
   assign held_hold_bursts = cut_older_reg || (throttle && !credit_burst);
@@ -471,17 +476,8 @@ module cfx_place_plan #(
   assign m_burst_handle = cut_grant ? cut_handle : held_handle;
 
   // ---- Ring slots ------------------------------------------------------------
-  wire [BYTE_W-1:0] stored_round_bursts;
-  wire [BYTE_W-1:0] ring_bursts_wide;
-  wire [   `CFX_LEN_W-1:0] stored_length;
   wire [ SLOT_INDEX_W-1:0] slot_index;
 
-  localparam [BYTE_W-1:0] BURST_ROUND = BURST_BYTES - 1;
-
-  assign stored_length = ({1'b0, s_verdict_length} > PAYLOAD_MAX) ?
-                         PAYLOAD_MAX[`CFX_LEN_W-1:0] : s_verdict_length;
-  assign stored_round_bursts = {1'b0, stored_length} + BURST_ROUND;
-  assign ring_bursts_wide = stored_round_bursts >> $clog2(BURST_BYTES);
   assign slot_index = s_verdict_slot[`CFX_UNS_SLOT_INDEX];
   assign slot_page = cfg_uns_base[`CFX_ADDR_W-1:PAGE_OFFSET_W] +
                      {{(PAGE_W - SLOT_INDEX_W) {1'b0}}, slot_index};
@@ -493,7 +489,7 @@ module cfx_place_plan #(
   assign m_ring_rx_id = s_verdict_rx_id;
   assign m_ring_flags = s_verdict_flags;
   assign m_ring_class = s_verdict_class;
-  assign m_ring_bursts = ring_bursts_wide[2:0];
+  assign m_ring_payload = (s_verdict_length != {`CFX_LEN_W{1'b0}});
   assign m_ring_frame = held_index;
 
   // ---- Discarded cut-through frames ------------------------------------------
@@ -506,7 +502,6 @@ module cfx_place_plan #(
 
   assign unused_bits = &{
     1'b0,
-    ring_bursts_wide[BYTE_W-1:3],
     cfg_uns_base[PAGE_OFFSET_W-1:0],
     stop_count,
     held_stop_mark,
@@ -532,8 +527,7 @@ module cfx_place_plan #(
       credit_reg           <= {CREDIT_W{1'b0}};
     end else begin
       if (held_emit && throttle) begin
-        credit_reg <= held_data ? credit_reg - CREDIT_BURST + {{(CREDIT_W - 1) {1'b0}}, channel_idle} :
-            {CREDIT_W{1'b0}};
+        credit_reg <= credit_reg - CREDIT_BURST + {{(CREDIT_W - 1) {1'b0}}, channel_idle};
       end else if (channel_idle && !credit_full) begin
         credit_reg <= credit_reg + 1'b1;
       end
@@ -581,6 +575,10 @@ module cfx_place_plan #(
     end
     if (cut_grant && cut_defer && cut_complete) begin
       waiting_release_reg <= cut_release_row;
+    end
+    if (held_load) begin
+      held_range_start_reg <= s_context_start;
+      held_range_end_reg   <= s_context_end;
     end
   end
 

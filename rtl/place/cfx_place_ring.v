@@ -19,7 +19,7 @@ module cfx_place_ring #(
     input  wire [               15:0] s_slot_rx_id,
     input  wire [   `CFX_FLAGS_W-1:0] s_slot_flags,
     input  wire [   `CFX_CLASS_W-1:0] s_slot_class,
-    input  wire [                2:0] s_slot_bursts,
+    input  wire                       s_slot_payload,
     input  wire [        INDEX_W-1:0] s_slot_frame,
 
     // ---- Payload bursts ----------------------------------------------------
@@ -27,6 +27,7 @@ module cfx_place_ring #(
     output wire                       s_aw_ready,
     input  wire [    `CFX_ADDR_W-1:0] s_aw_addr,
     input  wire [                3:0] s_aw_len,
+    input  wire                       s_aw_last,
     output wire                       payload_aw_accepted,
     input  wire                       s_w_valid,
     output wire                       s_w_ready,
@@ -75,9 +76,9 @@ module cfx_place_ring #(
   // ---- Slot table ------------------------------------------------------------
   // The descriptor beat of each slot is kept in a RAM and the rest in flops.
   reg  [SLOT_INDEX_W-1:0] slot_index_reg[0:SLOTS-1];
-  reg  [             2:0] bursts_reg    [0:SLOTS-1];
+  reg  [       SLOTS-1:0] payload_reg;
   reg  [     INDEX_W-1:0] frame_reg     [0:SLOTS-1];
-  reg  [             2:0] drained_reg   [0:SLOTS-1];
+  reg  [       SLOTS-1:0] drained_reg;
   reg  [       SLOTS-1:0] error_reg;
 
   // slot pointers
@@ -111,9 +112,11 @@ module cfx_place_ring #(
 
   // ---- Payload responses -----------------------------------------------------
   // Payload response errors queue in order and are folded into their slot
-  // one per cycle, so the slot boundary never depends on response timing.
+  // one per cycle. The response of a slot's last burst ends the slot, because
+  // a throttled frame sends bursts of any size.
   wire                         payload_error_valid;
   wire                         payload_error;
+  wire                         payload_error_last;
   wire                         payload_error_push;
   wire                         payload_error_ready;
   wire [$clog2(ORDER_DEPTH):0] payload_error_count;
@@ -123,7 +126,7 @@ module cfx_place_ring #(
   wire                         drain_take;
 
   assign drain_pending = (drain_ptr_reg != push_ptr_reg);
-  assign drain_full    = drain_pending && (drained_reg[drain_index] == bursts_reg[drain_index]);
+  assign drain_full    = drain_pending && (!payload_reg[drain_index] || drained_reg[drain_index]);
   assign drain_take    = drain_pending && !drain_full && payload_error_valid;
 
   // ---- Address register ------------------------------------------------------
@@ -131,6 +134,7 @@ module cfx_place_ring #(
   reg  [      `CFX_ADDR_W-1:0] aw_addr_reg;
   reg  [                  3:0] aw_len_reg;
   reg                          aw_descriptor_reg;
+  reg                          aw_last_reg;
 
   wire [$clog2(ORDER_DEPTH):0] response_count;
   wire                         aw_accept;
@@ -247,6 +251,7 @@ module cfx_place_ring #(
   // ---- Responses -------------------------------------------------------------
   wire response_valid;
   wire response_descriptor;
+  wire response_last;
   wire response_ready;
   wire response_pop;
   wire response_bad;
@@ -256,16 +261,16 @@ module cfx_place_ring #(
 
   cfx_fifo #(
       .DEPTH(ORDER_DEPTH),
-      .WIDTH(1)
+      .WIDTH(2)
   ) b_order (
       .clk    (clk),
       .rst    (rst),
       .s_valid(aw_accept),
       .s_ready(response_ready),
-      .s_data (aw_descriptor_reg),
+      .s_data ({aw_descriptor_reg, aw_last_reg}),
       .m_valid(response_valid),
       .m_ready(response_pop),
-      .m_data (response_descriptor),
+      .m_data ({response_descriptor, response_last}),
       .count  (response_count)
   );
 
@@ -273,16 +278,16 @@ module cfx_place_ring #(
 
   cfx_fifo #(
       .DEPTH(ORDER_DEPTH),
-      .WIDTH(1)
+      .WIDTH(2)
   ) payload_errors (
       .clk    (clk),
       .rst    (rst),
       .s_valid(payload_error_push),
       .s_ready(payload_error_ready),
-      .s_data (response_bad),
+      .s_data ({response_bad, response_last}),
       .m_valid(payload_error_valid),
       .m_ready(drain_take),
-      .m_data (payload_error),
+      .m_data ({payload_error, payload_error_last}),
       .count  (payload_error_count)
   );
 
@@ -356,13 +361,15 @@ module cfx_place_ring #(
   always @(posedge clk) begin
     if (slot_push) begin
       slot_index_reg[push_index] <= s_slot_reference[`CFX_UNS_SLOT_INDEX];
-      bursts_reg[push_index]     <= s_slot_bursts;
+      payload_reg[push_index]    <= s_slot_payload;
       frame_reg[push_index]      <= s_slot_frame;
-      drained_reg[push_index]    <= 3'd0;
+      drained_reg[push_index]    <= 1'b0;
       error_reg[push_index]      <= 1'b0;
     end
     if (drain_take) begin
-      drained_reg[drain_index] <= drained_reg[drain_index] + 1'b1;
+      if (payload_error_last) begin
+        drained_reg[drain_index] <= 1'b1;
+      end
       if (payload_error) begin
         error_reg[drain_index] <= 1'b1;
       end
@@ -372,10 +379,12 @@ module cfx_place_ring #(
       aw_addr_reg       <= {descriptor_page, {PAGE_OFFSET_W{1'b0}}};
       aw_len_reg        <= DESCRIPTOR_LEN;
       aw_descriptor_reg <= 1'b1;
+      aw_last_reg       <= 1'b0;
     end else if (aw_load_payload) begin
       aw_addr_reg       <= s_aw_addr;
       aw_len_reg        <= s_aw_len;
       aw_descriptor_reg <= 1'b0;
+      aw_last_reg       <= s_aw_last;
     end
   end
 
