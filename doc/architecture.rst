@@ -606,13 +606,16 @@ cycles after the cut slot empties or a held frame takes its verdict, the held
 slot is throttled, unless the cut slot is empty and the next frame in line
 waits for the held slot or for the held frame (below). The record of the next
 frame reaches the placement about as late as the verdict of the frame before
-it, which the 15 cycles cover. A throttled held data frame sends bursts of at
-most two beats, each paid with two credits. A credit is earned in every cycle
-in which the engine offers no write beat, up to four, so the held frame uses
-only cycles that the cut-through frames leave free and delays them by at most
-six cycles. A throttled ring frame also waits for two credits but keeps full
-bursts, because the ring path counts the bursts of each slot, and spends every
-credit.
+it, which the 15 cycles cover. A throttled held data or ring frame sends
+bursts of at most two beats, each paid with two credits. A credit is earned in
+every cycle in which no burst is anywhere on the write path, from the burst
+stage to the W channel, up to four, so the held frame uses only cycles that
+the cut-through frames leave free and delays them by at most six cycles. A
+cycle in which the W channel is idle while a burst waits for its rows is not
+free. After a change of slot it is lost to the held frame's own bursts (below),
+and counting it would let every throttled burst pay for the next, so the
+cut-through frames would fall further behind with each frame. A ring slot ends
+at the response of its last payload burst, so its bursts can have any size.
 
 Otherwise a held frame sends full bursts. Its rows are released only after it
 is written, so a stream of cut-through frames that leaves too few free cycles
@@ -627,12 +630,15 @@ has completed planning. Bursts of the two slots interleave on the W channel. A
 burst that follows one of the other slot fetches its rows again from its own
 first row, because the row window then holds rows of another frame.
 
-A cut-through frame of the held frame's exchange and another SEQ_ID waits
-until the held frame has completed planning, so the writes of two sequences of
-one exchange keep frame order also where they share bytes. The frames of one
-sequence never share bytes, because a cut-through frame starts at its
-sequence's expected offset, which lies past every accepted frame of the
-sequence.
+Every frame carries its buffer range from the address pipeline, from its
+buffer position up to the position plus its write limit. A cut-through frame
+of the held frame's exchange and another SEQ_ID waits until the held frame has
+completed planning when the two ranges meet, so the writes of two sequences of
+one exchange keep frame order where they can share bytes. With disjoint
+ranges it is written ahead of the held frame like any other cut-through
+frame. The frames of one sequence never share bytes, because a cut-through
+frame starts at its sequence's expected offset, which lies past every accepted
+frame of the sequence.
 
 The engine is a chain of modules, one for each step, listed below in the
 order a frame passes through them.
@@ -645,7 +651,7 @@ order a frame passes through them.
    * - ``cfx_place_intake``
      - record queue, split into frame commands, verdicts and events; verdict queue; tags each event with the number of frames resolved before it; stops of the frame in its window
    * - ``cfx_place_addr``
-     - six-stage address pipeline: buffer position, scatter entry, scatter RAM read, first page segment, start address; frame context queue
+     - six-stage address pipeline: buffer position and range, scatter entry, scatter RAM read, first page segment, start address; frame context queue
    * - ``cfx_place_load``
      - page list reads into the scatter RAM
    * - ``cfx_place_plan``
@@ -817,7 +823,7 @@ more are RAM macros through ``cfx_ram_sp``, and the rest are flops.
      - flops
    * - frame context queue
      - ``cfx_place_addr``
-     - 2 x 193
+     - 2 x 259
      - flops
 
 The event queue and the slot descriptors are read one entry ahead and hold

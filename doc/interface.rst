@@ -1244,14 +1244,16 @@ and end pass when a close, abort or termination of its exchange arrives writes
 no byte after the ``COMMAND_DONE``, ``ABORTED`` or ``TERMINATED`` entry, and
 that entry does not wait for the frame's remaining payload.
 
-A cut-through frame can be written ahead of an older held frame of another
-exchange or of its own sequence, and the held frame is then written in the
-cycles that the cut-through frames leave on the write channel. Frames of one
-sequence never place the same bytes. A cut-through frame of the held frame's
-exchange and another SEQ_ID is written after the held frame, so where two
-sequences of an exchange place the same bytes, the bytes of the frame that
-arrived later remain. Where the buffers of two exchanges share host bytes, the
-order of their writes is free.
+A cut-through frame can be written ahead of an older held frame, and the held
+frame is then written in the cycles that the cut-through frames leave on the
+write channel. Frames of one sequence never place the same bytes. Each frame
+can write the buffer bytes from its offset up to its offset plus the smallest
+of ``RX_SIZE``, ``MAX_PAYLOAD`` and the bytes left in the buffer. A
+cut-through frame of the held frame's exchange and another SEQ_ID whose bytes
+meet the held frame's is written after the held frame, so where two sequences
+of an exchange place the same bytes, the bytes of the frame that arrived later
+remain. Where the buffers of two exchanges share host bytes, the order of their
+writes is free.
 
 A completion entry is written only after the write responses of all the data
 it reports have returned. The exchange's next offset, which decides the
@@ -2141,16 +2143,16 @@ make target that measured it.
 Frames that are held until their last beat (section 10.2) and are longer than
 about 30 beats cannot meet the latency target, because their payload is
 written only after it has all arrived. A cut-through frame that follows a held
-frame of another sequence of its own exchange is written after that frame
-(section 10.2), so it can miss the target too. These are known misses.
-Cut-through frames of other exchanges and of the held frame's own sequence are
-written ahead of a held frame, which uses the write cycles that they leave
-free. The rows of the held frame and of every frame behind it are freed only
-after it is written. When three quarters of the payload buffer are in use,
-the held frame is therefore written ahead of the cut-through frames, so the
-receive rate is kept and the cut-through frames that follow miss the target
-until the write channel has caught up. Back-to-back frames leave one free
-write cycle per frame, so this happens in a long stream of large frames.
+frame of another sequence of its own exchange and meets its bytes is written
+after that frame (section 10.2), so it can miss the target too. These are
+known misses. Every other cut-through frame is written ahead of a held frame,
+which uses the write cycles that they leave free. The rows of the held frame
+and of every frame behind it are freed only after it is written. When three
+quarters of the payload buffer are in use, the held frame is therefore written
+ahead of the cut-through frames, so the receive rate is kept and the
+cut-through frames that follow miss the target until the write channel has
+caught up. Back-to-back frames leave one free write cycle per frame, so this
+happens in a long stream of large frames.
 
 When the payload and ring writes of the received frames need more than the
 AXI write channel carries, the receive rate is set by the channel. Unaligned
