@@ -608,14 +608,14 @@ waits for the held slot or for the held frame (below). The record of the next
 frame reaches the placement about as late as the verdict of the frame before
 it, which the 15 cycles cover. A throttled held data or ring frame sends
 bursts of at most two beats, each paid with two credits. A credit is earned in
-every cycle in which no burst is anywhere on the write path, from the burst
-stage to the W channel, up to four, so the held frame uses only cycles that
-the cut-through frames leave free and delays them by at most six cycles. A
-cycle in which the W channel is idle while a burst waits for its rows is not
-free. After a change of slot it is lost to the held frame's own bursts (below),
-and counting it would let every throttled burst pay for the next, so the
-cut-through frames would fall further behind with each frame. A ring slot ends
-at the response of its last payload burst, so its bursts can have any size.
+every cycle in which the engine offers no write beat, up to four, so the held
+frame uses only cycles that the cut-through frames leave free and delays them
+by at most six cycles. A cycle in which a burst that follows one of the other
+slot waits for its address or fetches its rows again (below) earns no credit.
+That cycle is lost to the held frame's own bursts, and counting it would let
+every throttled burst pay for the next, so the cut-through frames would fall
+further behind with each frame. A ring slot ends at the response of its last
+payload burst, so its bursts can have any size.
 
 Otherwise a held frame sends full bursts. Its rows are released only after it
 is written, so a stream of cut-through frames that leaves too few free cycles

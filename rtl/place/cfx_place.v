@@ -171,8 +171,8 @@ module cfx_place #(
   wire [ `CFX_PAGE_NUMBER_W-1:0] context_page1;
   wire                           context_cross;
   wire [             BYTE_W-1:0] context_first_bytes;
-  wire [         `CFX_OFFSET_W:0] context_start;
-  wire [         `CFX_OFFSET_W:0] context_end;
+  wire [        `CFX_OFFSET_W:0] context_start;
+  wire [        `CFX_OFFSET_W:0] context_end;
 
   wire                           scatter_write_valid;
   wire                           scatter_write_ready;
@@ -312,6 +312,8 @@ module cfx_place #(
   wire [`CFX_FRAME_NUMBER_W-1:0] beat_frame;
   wire                           beat_restart;
   wire [    `CFX_PBUF_ROW_W-1:0] beat_restart_row;
+  wire                           beat_switch;
+  wire                           switch_wait;
   wire                           owner_valid;
   wire                           owner_ready;
   wire                           owner_lane;
@@ -465,6 +467,7 @@ module cfx_place #(
       .m_beat_frame(beat_frame),
       .m_beat_restart(beat_restart),
       .m_beat_restart_row(beat_restart_row),
+      .m_beat_switch(beat_switch),
       .m_owner_valid(owner_valid),
       .m_owner_ready(owner_ready),
       .m_owner_lane(owner_lane),
@@ -553,6 +556,7 @@ module cfx_place #(
       .s_beat_frame       (beat_frame),
       .s_beat_restart     (beat_restart),
       .s_beat_restart_row (beat_restart_row),
+      .s_beat_switch      (beat_switch),
       .aw_accepted        (aw_accepted),
       .kill_valid         (kill_valid),
       .kill_frame         (kill_frame),
@@ -575,13 +579,13 @@ module cfx_place #(
       .m_ring_w_last      (ring_w_last),
       .data_w_done        (data_w_done),
       .ring_w_done        (ring_w_done),
+      .switch_wait        (switch_wait),
       .busy               (writer_busy)
   );
 
-  // Only a cycle with no burst anywhere on the write path is free for a held
-  // frame. A cycle lost to a row fetch again after a change of slot is not,
-  // or each held burst would earn the credits of the next.
-  assign channel_idle = !m_dw_w_valid && !ring_w_valid && !command_busy && !writer_busy;
+  // A cycle lost to a row fetch again after a change of slot is not free, or
+  // each throttled held burst would earn the credits of the next.
+  assign channel_idle = !m_dw_w_valid && !ring_w_valid && !switch_wait;
 
   // ---- Unsolicited slots -----------------------------------------------------
   wire               slot_pending;

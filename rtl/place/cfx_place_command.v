@@ -60,6 +60,7 @@ module cfx_place_command #(
     output wire [`CFX_FRAME_NUMBER_W-1:0] m_beat_frame,
     output wire                           m_beat_restart,
     output wire [    `CFX_PBUF_ROW_W-1:0] m_beat_restart_row,
+    output wire                           m_beat_switch,
 
     // ---- Data burst owners -------------------------------------------------
     output wire                  m_owner_valid,
@@ -116,6 +117,7 @@ module cfx_place_command #(
 
   wire [              BYTE_W-1:0] stage_last_byte;
   wire [             COUNT_W-1:0] stage_high_row;
+  wire                            stage_switch;
   wire                            stage_restart;
   wire [             COUNT_W-1:0] stage_first_row;
   wire [             COUNT_W-1:0] stage_start_row;
@@ -143,7 +145,8 @@ module cfx_place_command #(
   // Bursts of the two planning slots interleave. A burst that follows one of
   // the other slot, or starts a frame, fetches again from its own first row,
   // because the row window then holds rows of another frame.
-  assign stage_restart = stage_frame_start_reg || (stage_lane_reg != last_lane_reg);
+  assign stage_switch = (stage_lane_reg != last_lane_reg);
+  assign stage_restart = stage_frame_start_reg || stage_switch;
   assign stage_first_row = {{ROW_PAD{1'b0}}, stage_start_reg[BYTE_W-1:ROW_BYTES_LOG2]};
   assign stage_start_row = stage_restart ? stage_first_row : rows_fetched_reg;
   assign stage_row_count = (stage_write_reg && (stage_high_row > stage_start_row)) ?
@@ -155,7 +158,7 @@ module cfx_place_command #(
   // ---- Output queues ---------------------------------------------------------
   localparam AW_W = 2 + `CFX_ADDR_W - BEAT_BYTES_LOG2 + 4;
   localparam FETCH_W = `CFX_HANDLE_W + COUNT_W + 1 + `CFX_HANDLE_W;
-  localparam BEAT_W = 1 + 4 + COUNT_W + 3 * LANE_W + 2 * COUNT_W + `CFX_FRAME_NUMBER_W + 1 + COUNT_W;
+  localparam BEAT_W = 1 + 4 + COUNT_W + 3 * LANE_W + 2 * COUNT_W + `CFX_FRAME_NUMBER_W + 2 + COUNT_W;
 
   wire                     aw_in_ready;
   wire                     fetch_in_ready;
@@ -186,7 +189,8 @@ module cfx_place_command #(
     stage_need_high,
     stage_number_reg,
     stage_restart,
-    stage_first_row
+    stage_first_row,
+    stage_switch
   };
 
   wire stage_data_write;
@@ -269,7 +273,8 @@ module cfx_place_command #(
     m_beat_need_high,
     m_beat_frame,
     m_beat_restart,
-    m_beat_restart_row
+    m_beat_restart_row,
+    m_beat_switch
   } = beat_out;
 
   assign frames_completed = frames_completed_reg;

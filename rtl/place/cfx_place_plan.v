@@ -317,8 +317,8 @@ module cfx_place_plan #(
   // for the held frame when the buffer bytes they can write overlap, so
   // writes of two sequences to the same bytes keep their frame order. Frames
   // of one sequence never overlap.
-  reg  [`CFX_OFFSET_W:0] held_range_start_reg;
-  reg  [`CFX_OFFSET_W:0] held_range_end_reg;
+  reg [`CFX_OFFSET_W:0] held_range_start_reg;
+  reg [`CFX_OFFSET_W:0] held_range_end_reg;
 
   wire context_cut;
   wire same_exchange;
@@ -476,7 +476,7 @@ module cfx_place_plan #(
   assign m_burst_handle = cut_grant ? cut_handle : held_handle;
 
   // ---- Ring slots ------------------------------------------------------------
-  wire [ SLOT_INDEX_W-1:0] slot_index;
+  wire [SLOT_INDEX_W-1:0] slot_index;
 
   assign slot_index = s_verdict_slot[`CFX_UNS_SLOT_INDEX];
   assign slot_page = cfg_uns_base[`CFX_ADDR_W-1:PAGE_OFFSET_W] +

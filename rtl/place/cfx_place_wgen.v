@@ -29,6 +29,7 @@ module cfx_place_wgen (
     input  wire [`CFX_FRAME_NUMBER_W-1:0] s_beat_frame,
     input  wire                           s_beat_restart,
     input  wire [    `CFX_PBUF_ROW_W-1:0] s_beat_restart_row,
+    input  wire                           s_beat_switch,
 
     // ---- Write addresses accepted by the manager ---------------------------
     input wire aw_accepted,
@@ -63,6 +64,8 @@ module cfx_place_wgen (
     // ---- Completed bursts --------------------------------------------------
     output wire data_w_done,
     output wire ring_w_done,
+
+    output wire switch_wait,
 
     output wire busy
 );
@@ -396,6 +399,15 @@ module cfx_place_wgen (
   assign data_w_done = out_pop && !out_ring && out_last;
   assign ring_w_done = out_pop && out_ring && out_last;
 
+  // ---- Change of planning slot -----------------------------------------------
+  // W is idle while a burst that follows one of the other slot waits for its
+  // address and fetches its rows again, until its first beat is in the output
+  // queue.
+  reg switch_wait_reg;
+  reg switch_select_reg;
+
+  assign switch_wait = (s_beat_valid && s_beat_switch) || switch_wait_reg || switch_select_reg;
+
   assign busy = s_fetch_valid || row_valid || inflight_reg || active_reg || select_valid_reg ||
                 out_valid || (credit_reg != {CREDIT_W{1'b0}});
 
@@ -408,22 +420,30 @@ module cfx_place_wgen (
 
   always @(posedge clk) begin
     if (rst) begin
-      issued_reg       <= {COUNT_W{1'b0}};
-      inflight_reg     <= 1'b0;
-      release_row_reg  <= {`CFX_HANDLE_W{1'b0}};
-      active_reg       <= 1'b0;
-      credit_reg       <= {CREDIT_W{1'b0}};
-      popped_reg       <= {COUNT_W{1'b0}};
-      select_valid_reg <= 1'b0;
-      kill_used_reg    <= {KILL_ENTRIES{1'b0}};
-      out_held_reg     <= 1'b0;
+      issued_reg        <= {COUNT_W{1'b0}};
+      inflight_reg      <= 1'b0;
+      release_row_reg   <= {`CFX_HANDLE_W{1'b0}};
+      active_reg        <= 1'b0;
+      credit_reg        <= {CREDIT_W{1'b0}};
+      popped_reg        <= {COUNT_W{1'b0}};
+      select_valid_reg  <= 1'b0;
+      kill_used_reg     <= {KILL_ENTRIES{1'b0}};
+      out_held_reg      <= 1'b0;
+      switch_wait_reg   <= 1'b0;
+      switch_select_reg <= 1'b0;
     end else begin
-      issued_reg      <= issued_next;
-      inflight_reg    <= read_accept;
-      release_row_reg <= release_row_next;
-      active_reg      <= active_next;
-      credit_reg      <= credit_next;
-      popped_reg      <= popped_next;
+      if (start) begin
+        switch_wait_reg <= s_beat_switch;
+      end else if (produce) begin
+        switch_wait_reg <= 1'b0;
+      end
+      switch_select_reg <= switch_wait_reg && produce && !start;
+      issued_reg        <= issued_next;
+      inflight_reg      <= read_accept;
+      release_row_reg   <= release_row_next;
+      active_reg        <= active_next;
+      credit_reg        <= credit_next;
+      popped_reg        <= popped_next;
       if (produce) begin
         select_valid_reg <= 1'b1;
       end else if (select_push) begin

@@ -374,6 +374,9 @@ module tb_cfx_place;
     return esb;
   endfunction
 
+  // pages of the next buffer, random when not positive
+  int force_pages = -1;
+
   function automatic void new_buffer(bit inject);
     buffer_t b;
     int i;
@@ -381,6 +384,7 @@ module tb_cfx_place;
     b.esb   = new_esb();
     b.shift = 12 + rnd(5);
     b.count = 2 + rnd(15);
+    if (force_pages > 0) b.count = force_pages;
     if (scatter_cursor + b.count > `CFX_SCATTER_ENTRIES) begin
       scatter_cursor = 0;
     end
@@ -1696,8 +1700,11 @@ module tb_cfx_place;
 
   task automatic scenario_start(string name, int esb = -1);
     if (trace) $display("TRACE scenario %s", name);
+    // Sixteen pages hold every frame of a scenario at any page size.
     force_esb = esb;
+    force_pages = 16;
     new_buffer(1'b0);
+    force_pages = -1;
     force_esb = -1;
     scenario_buffer = buffers.size() - 1;
     wait_loads();
