@@ -5,8 +5,8 @@
 # top_quiesce_* stop an exchange (close, abort, re-login of its slot) across
 # a cut-through frame, at full rate and with the payload held by the MAC.
 # top_latency_held_first, top_latency_held_far and top_latency_sizes time
-# cut-through frames, and
-# top_rate_timeouts measures the receive rate while 1,020 sequences time out.
+# cut-through frames, and top_rate_timeouts measures the receive rate while
+# 1,020 sequences time out.
 PLACE_TESTS := quiesce_close quiesce_abort quiesce_terminate quiesce_held \
                latency_held_first latency_held_far latency_sizes rate_timeouts
 
