@@ -387,10 +387,11 @@ module cfx_place_plan #(
   // The cut slot has the burst path first. A held frame younger than the cut
   // slot's frame waits for it. While a cut-through frame is loaded or on its
   // way, a held data or ring frame sends bursts of at most two beats, each
-  // paid with two credits. A credit is earned in every cycle with no burst on
-  // the write path, up to four, so the held frame takes only cycles the
-  // cut-through frames leave free and delays them by at most six. Otherwise
-  // it sends full bursts, also while the next cut-through frame waits for it.
+  // paid with two credits. A credit is earned in every cycle without a write
+  // beat, up to four, so the held frame takes only cycles the cut-through
+  // frames leave free and delays them by at most six. Cycles in which a burst
+  // after a change of slot fetches its rows again earn none. Otherwise it
+  // sends full bursts, also while the next cut-through frame waits for it.
   //
   // Once three quarters of the payload buffer are in use, the held frame
   // takes the burst path ahead of the cut slot at full speed. Its rows, and
