@@ -158,16 +158,18 @@ otherwise. Targets are those of the interface specification, section 15.
 | Receive rate, 256 exchanges, 16 logins, 256-byte payloads | 1 transfer per cycle | 1.0000 aligned, 0.8709 unaligned | `make test-top_min_rate` |
 | Transmit rate at full receive rate, AXI read latency 128 cycles, 2,112-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
 | Transmit rate, same, 256-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
-| Transmit rate, six three-frame 256-byte sequences on each of 16 exchanges, read latency 128 cycles, from the 17th frame | 1 transfer per cycle | 1.0000 aligned and at offset 13, with and without full-rate receive traffic, on the default and the smallest build | `make test-top_tx_rate_256`, `make test-top_min_tx_rate_256` |
+| Transmit rate, six three-frame 256-byte sequences on each of 16 exchanges, read latency 128 cycles, from the 17th frame | 1 transfer per cycle | 1.0000 aligned and at offset 13 on the default and the smallest build, also from the end of the 11th frame with write responses at 100 cycles and receive traffic on 32 other exchanges (receive 1.0000) | `make test-top_tx_rate_256`, `make test-top_min_tx_rate_256` |
 | Transmit rate, multi-frame sequences of 512 bytes (16, 32 and 64 exchanges), of 256 to 2,112 bytes (20 exchanges) and of 2,112 bytes, read latency 2 and 128 cycles | 1 transfer per cycle | middle half of the frames 1.0000 in every case; from the 17th frame 1.0000 (512 bytes, 32 and 64 exchanges, 2,112 bytes), 0.9968 to 0.9978 (256 to 2,112) (known issue 3) | `make test-top_tx_rate_512`, `-top_tx_rate_mixed`, `-top_tx_rate_exchanges`, `-top_tx_rate_2112` |
 | Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.995 and 0.987 for 160 and 200-byte sequences over 16 exchanges (known issue 1) | `make test-tx_rate_small` |
 | Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8349 aligned, 0.7201 unaligned, 0.8371 on 64 exchanges; the read channel bounds this load at 0.83 (known issue 1) | `make test-top_tx_rate_short` |
+| Receive rate, 512-byte frames on 32 exchanges (256-byte on the smallest build) while 160 other exchanges each end with a 128-byte `SEND_SEQUENCE` with `LAST_SEQ`, commands posted back to back or 6 cycles apart | 1 transfer per cycle | 1.0000 on both builds while the transmit sequences run and over the whole traffic | `make test-top_rx_rate_tx_last`, `-top_min_rx_rate_tx_last`, `-top_rx_rate_last_seq`, `-top_min_rx_rate_last_seq` |
 | Command intake, one 64-byte entry per command, ring reads at 0, 16 and 128 cycles | one entry per 4 cycles | one entry per 3.00 cycles at each latency | `make test-host_queues_rate` |
 | Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 31.1 | `make test-top_latency` |
 | Last beat to last W beat, two-frame sequences of 548 to 576 and 644 to 672 bytes, write-response latency 2 to 128 cycles | 40 cycles | at most 33 | `make test-top_latency_sizes` |
 | Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 30 to 32 | `make test-top_latency_held_first` |
-| Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | within 40; behind a held ring frame 98 to 108, behind a held frame of another sequence of their own exchange 87 to 89 (known issue 4) | `make test-top_order_latency_held_other` |
-| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back 2,112-byte frames with held frames among them | 40 cycles | at most 85 and 93, receive rate 1.0000 (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_stream_held` |
+| Last beat to last W beat, frames 2 to 4 of a sequence whose first frame (2,088 or 1,528 bytes) is held 4,096 bytes past the next offset, every pattern of 0 to 3 idle cycles, write responses 20 to 128 cycles | 40 cycles | at most 39; the held frame itself 223 to 301 | `make test-top_order_latency_held_own`, `make test-top_latency_held_far` |
+| Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 36, behind a held ring frame 33 to 35, behind a held frame of another sequence of their own exchange with other bytes 34 to 36; behind two held frames in a row at most 39 | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two` |
+| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back 2,112-byte frames with held frames among them | 40 cycles | at most 85 and 93, receive rate 1.0000; held frames up to 410. Random rounds with more than about 12 KB of frames behind a held first frame up to 78 (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_stream_held`, `make test-top_order_latency_held_own` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 101 (known issue 9) | `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
@@ -271,21 +273,25 @@ their reasons.
    frames, because the host queues read ahead 64 entries less the commands
    held by the transmit sequencer, and the entries behind the first 64 are
    read one per sequence that ends.
-4. Latency behind held frames: cut-through frames are written ahead of an
-   older held frame, but some cases still miss the 40-cycle target. Behind a
-   held ring frame, which is throttled on credits and keeps full bursts, they
-   take 98 to 108 cycles. Behind a held frame of another sequence of their own
-   exchange they wait for it by the rule of section 10.2 (87 to 89 cycles).
-   The held slot takes one frame at a time, so behind two held frames in a
-   row two random rounds of `top_order_latency_held_two` take 41 to 66
-   cycles. Back-to-back 2,112-byte frames leave one free write cycle per
-   frame, so in a long stream a held frame takes the write channel at three
-   quarters of the payload buffer to keep the receive rate, and the
-   cut-through frames behind it wait (85 and 93 cycles in
-   `top_order_latency_stream`). Held frames themselves wait for free
-   cycles (294 cycles in `top_latency_held_first`). The buffer-full case of
-   `place_held_hazards` no longer fills the buffer, so its check that the
-   held frame is written from a full buffer is not reached in that unit test.
+4. Latency behind a held frame in long loads: payload rows are released in
+   frame order, so a held frame pins the rows of every frame behind it. The
+   held frame takes only the write cycles that cut-through frames leave
+   free, and back-to-back frames of about 2 KB leave one per frame. Once
+   three quarters of the 256-row payload buffer are in use, about 12 KB of
+   frames behind the held frame, it takes the write channel to keep the
+   receive rate, and the cut-through frames that follow wait: 85 and 93
+   cycles in `top_order_latency_stream` and up to 78 in three random rounds
+   of `top_order_latency_held_own`. Releasing rows out of order, through a
+   row free list and a row map between the ingress and the placement, would
+   let a held frame pin only its own rows; it is not built. A cut-through
+   frame that meets the bytes of a held frame of another sequence of its own
+   exchange waits for it by the rule of section 10.2 and can miss the target
+   too. The margins elsewhere are thin: two held frames in a row reach 39
+   cycles, and the idle-cycle sweep of `top_order_latency_held_own` 39.
+   Held frames themselves take 223 to 420 cycles in these tests. The
+   buffer-full case of `place_held_hazards` no longer fills the buffer, so
+   its check that the held frame is written from a full buffer is not
+   reached in that unit test.
 5. Timing before placement: the whole block was synthesized on the RTL of
    the previous release. Every endpoint meets the 3.125 ns period at the slow
    corner, the worst at 2,947 ps in the tracker, and 41 tracker endpoints
@@ -332,10 +338,7 @@ their reasons.
     that no key lookup waits behind. A frame of the re-logged slot that is not
     a first-sequence frame can then be counted `NO_LOGIN` where the pipeline
     order gives `NO_EXCHANGE`. A first-sequence frame opens a new exchange
-    either way. No test covers it. Header passes also wait a few cycles at
-    every exchange that a transmitted last sequence ends, longer while a frame
-    of that exchange is between its passes, and the receive rate under such
-    transmit traffic was not measured.
+    either way. No test covers it.
 14. A discarded exchange keeps the SSBs of sequences that Discard Exchange
     closed unread until its abort, close or termination (section 8.1), so a
     host that neither aborts nor closes a discarded exchange holds up to two
@@ -418,3 +421,23 @@ their reasons.
     (section 13 leaves the order to the pipeline), the transmit reference
     model follows the order the block shows. A close in that window is not
     tested.
+28. A last-sequence transmit end waits at the tracker while a header pass
+    that could meet it is in flight, and header passes of its exchange's tag
+    set or RX_ID wait behind it. With 160 single-frame 128-byte last
+    sequences posted back to back beside full-rate receive traffic, the last
+    transmit frame leaves 1,136 cycles after the first command on the default
+    build and 1,195 on the smallest (`top_rx_rate_tx_last`); the waits cost
+    at least two cycles per such end.
+29. Found by reading, no test: when an unflagged frame of a refused SEQ_ID
+    ends an open sequence and its SEQ_CNT is behind that sequence's expected
+    value, section 8.3 names the frame's SEQ_CNT as the split point, while
+    the design and the reference model use the expected value, and the
+    design then reports the new sequence's first SEQ_CNT as 1, a field the
+    model does not check. At exactly 32,768 past the highest SEQ_CNT, the
+    "ahead of" rule of the specification and the wrapped compare of the
+    design and the model give different answers.
+30. The two older full-receive-rate phases of `top_tx_rate_256` send
+    2,048-byte frames to a login whose `RX_SIZE` is 256, so the model and the
+    block refuse every receive frame and those phases do not load the write
+    channel. The phases with receive traffic on 32 other exchanges carry
+    accepted frames.
