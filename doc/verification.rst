@@ -202,22 +202,14 @@ The reference model has a self-test of its own (``top_model_selftest``).
 
 Some of these tests fail today and run as known failures, each listed with
 its reason. The transmit rate falls short of one transfer per cycle in the
-window that counts from the start in ``top_tx_rate_256``,
-``top_min_tx_rate_256``, ``top_tx_rate_512``, ``top_tx_rate_mixed``,
-``top_tx_rate_exchanges`` and ``tx_rate_ring``, and in ``top_tx_rate_short``,
-whose load needs more read beats than transfers. Cut-through frames behind a
-held ring frame, behind two held frames, behind a held frame of another
-sequence of their own exchange, behind the held first frame of their own
-sequence, and in long streams behind held frames miss the 40-cycle latency in
-the ``top_order_latency_`` tests. The buffer-full case of
-``place_held_hazards`` no longer fills the buffer. In ``tx_start_contexts`` a
-command read ahead starts before older commands of other exchanges while
-every sequence context is in use. The receive rate falls below one transfer per cycle while last-sequence
-transmit sequences end about every 8 cycles in ``top_rx_rate_last_seq`` and
-``top_min_rx_rate_last_seq``. In ``top_seqcnt_tx_end_stale`` and
-``top_min_seqcnt_tx_end_stale`` a refused sequence that opens after a
-transmit end moves the exchange's next SEQ_CNT back at its end, so a later
-frame behind it is delivered instead of dropped as stale.
+window that counts from the start in ``top_tx_rate_mixed``, and in
+``top_tx_rate_short``, whose load needs more read beats than transfers.
+Cut-through frames miss the 40-cycle latency in ``top_order_latency_stream``
+and in three random rounds of ``top_order_latency_held_own``, where the
+frames behind a held frame fill three quarters of the payload buffer. The
+buffer-full case of ``place_held_hazards`` no longer fills the buffer. In
+``tx_start_contexts`` a command read ahead starts before older commands of
+other exchanges while every sequence context is in use.
 
 1.3 Cover Points
 ----------------
