@@ -70,7 +70,7 @@ log holds one of its messages, every message appears, its closing error count
 equals the errors it printed, and it hit no watchdog or time-out
 (`scripts/test_summary.py`). Any other failure of a listed test fails the run.
 The block is far past 40,000 cells, and its transmit sequencer alone maps to
-227,679 cells at the default size, so `make pnr` lays out units one at a
+265,256 cells at the default size, so `make pnr` lays out units one at a
 time. This release lays out the register unit `cfx_regs` (7,218 cells) and
 the AXI manager `cfx_axi_manager` (9,205 cells), because a layout of about
 30,000 cells takes an hour on this machine. `make synth`
@@ -179,15 +179,15 @@ otherwise. Targets are those of the interface specification, section 15.
 | Frames begun after an abort, ABTS, close or re-login reaches a transmit sequence, 47 stop points each | at most 2 | at most 1 | `make test-top_tx_stop` |
 | Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
-| Tests | | 325 pass, 11 known failures (`top_tx_rate_short`, `top_tx_rate_256`, `top_tx_rate_512`, `top_tx_rate_mixed`, `top_tx_rate_exchanges`, `tx_rate_ring`, `top_order_latency_held_other`, `top_order_latency_held_two`, `top_order_latency_stream`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
+| Tests | | 343 pass, 6 known failures (`top_tx_rate_short`, `top_tx_rate_mixed`, `top_order_latency_stream`, `top_order_latency_held_own`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers) | `make formal` |
 | Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 21) | `make coverage` |
-| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 25 min 54 s (143 min of user CPU) with a layout run on the same machine for most of it, over the aim (known issue 25) | `.ci/run` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 21 min 51 s (134 min of user CPU) with a whole-block synthesis on the same machine, over the aim (known issue 25) | `.ci/run` |
 | Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 146 s | `make model` |
 | Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 103 s | `make model` |
 | Layout of the block on ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `cfx_regs` and `cfx_axi_manager` only: routed, 0 DRC, setup slack 1,430.55 ps or more, hold slack 29.70 ps or more; the other units not laid out (known issue 6) | `make pnr` |
-| Clock on ASAP7 | 320 MHz | RTL of the previous release, whole block: every endpoint meets before placement, worst 2,947 ps in the tracker, 41 over the 2.6 ns aim. This release's changed units alone meet the period: tracker 3,125 ps at an input port and 2,899 ps between flops (367 over the aim), placement 2,601 ps (known issue 5) | `make synth`, `make synth SYNTH_TOP=<unit>` |
+| Clock on ASAP7 | 320 MHz | whole block, before the last placement change: every endpoint meets before placement, worst 2,926 ps in the tracker, 81 over the 2.6 ns aim; placement engine of this release alone 2,692 ps, 5 over the aim (known issue 5) | `make synth`, `make synth SYNTH_TOP=cfx_place` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -196,45 +196,43 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
-The run below was made on the RTL of the previous release, before the
-changes of this release to the placement engine, transmit sequencer and
-sequence tracker.
+The whole-block run below holds every change of this release except the last
+one to the placement engine (write credits of held frames, short bursts of
+ring frames and the byte-range check of another sequence).
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
 | RX ingress | 9,438 | 6,859 | 1,916 | 2 | 1,131 | 2,448 | 0 | 0 |
-| Login table | 100,833 | 16,870 | 10,404 | 14 | 1,873 | 10,986 | 0 | 0 |
-| Exchange lookup | 40,690 | 28,797 | 5,021 | 7 | 1,350 | 5,304 | 0 | 0 |
-| Sequence tracker | 129,257 | 115,278 | 10,452 | 40 | 2,947 | 19,156 | 0 | 41 |
-| Placement engine | 56,909 | 41,486 | 9,255 | 16 | 1,383 | 10,208 | 0 | 0 |
+| Login table | 100,833 | 16,870 | 10,404 | 14 | 1,943 | 10,986 | 0 | 0 |
+| Exchange lookup | 42,468 | 28,957 | 5,123 | 7 | 1,330 | 5,406 | 0 | 0 |
+| Sequence tracker | 136,906 | 115,797 | 10,516 | 40 | 2,926 | 19,220 | 0 | 81 |
+| Placement engine | 61,459 | 42,445 | 9,849 | 17 | 2,214 | 10,842 | 0 | 0 |
 | AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
-| Host queues | 9,038 | 2,720 | 1,683 | 19 | 1,303 | 2,348 | 0 | 0 |
-| Registers | 7,112 | 987 | 1,135 | 0 | 1,392 | 1,134 | 0 | 0 |
+| Host queues | 9,148 | 2,735 | 1,690 | 19 | 1,339 | 2,355 | 0 | 0 |
+| Registers | 7,112 | 987 | 1,135 | 0 | 1,461 | 1,134 | 0 | 0 |
 | Timer wheel | 14,955 | 7,858 | 1,368 | 4 | 1,338 | 2,424 | 0 | 0 |
-| Login reclaim | 9,420 | 2,757 | 402 | 5 | 903 | 612 | 0 | 0 |
-| Transmit sequencer | 227,679 | 36,958 | 27,203 | 4 | 1,741 | 28,261 | 0 | 0 |
-| Top and clock gates | 1,659 | 241 | 268 | 0 | 1,659 | 279 | 0 | 0 |
-| Top-level ports | 0 | 0 | 0 | 0 | 1,094 | 947 | 0 | 0 |
-| Whole block | 616,195 | 262,013 | 70,567 | 111 | 2,947 | 85,567 | 0 | 41 |
+| Login reclaim | 9,300 | 2,747 | 402 | 5 | 869 | 612 | 0 | 0 |
+| Transmit sequencer | 265,256 | 42,354 | 34,631 | 4 | 1,844 | 35,689 | 0 | 0 |
+| Top and clock gates | 1,661 | 242 | 268 | 0 | 1,689 | 279 | 0 | 0 |
+| Top-level ports | 0 | 0 | 0 | 0 | 1,085 | 947 | 0 | 0 |
+| Whole block | 667,741 | 269,054 | 78,762 | 112 | 2,926 | 93,802 | 0 | 81 |
 
-Area includes the macros: 16 fakeram7_2048x39, 40 fakeram7_256x256, 20
+Area includes the macros: 16 fakeram7_2048x39, 40 fakeram7_256x256, 21
 fakeram7_256x32, 19 fakeram7_64x28, 7 fakeram7_64x256, 5 fakeram7_128x64 and
-4 fakeram7_256x34. Synthesis of the whole block took 1 hour 55 minutes on
-this machine while other work ran, about 40 minutes of it in ABC on the
-per-login sequence counters. The netlist of this run passes `make
-gate-reset`.
+4 fakeram7_256x34. The worst path runs in the tracker's event stage, from the
+delete index register to the event record register. Synthesis of the whole
+block took 1 hour 24 minutes on this machine while other work ran. The
+transmit fetch's 64-entry frame record queue (4,352 bits) stays in flops, so
+`syn/config.mk` accepts flop arrays up to 8,192 bits.
 
-The units changed in this release were synthesized and timed alone, each as
+The placement engine with the last change was synthesized and timed alone, as
 the top of the same flow with the block's constraints (`make synth
-SYNTH_TOP=<unit>`). Their figures are listed below, with the ports of each
-unit counted among its endpoints, which carry the block's port delays.
+SYNTH_TOP=cfx_place`). Its ports count among its endpoints and carry the
+block's port delays.
 
 | Unit alone | Cells | Area (um2) | Flops | Macros | Worst (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
-| Sequence tracker (`cfx_seq_tracker`) | 136,076 | 115,926 | 10,452 | 40 | 3,125 (`m_plop_ready` input), 2,899 between flops | 19,760 | 0 | 367 |
-| Placement engine (`cfx_place`) | 60,842 | 42,397 | 9,849 | 17 | 2,601 | 11,905 | 0 | 1 |
-| Transmit fetch (`cfx_tx_fetch`) | 18,456 | 2,534 | 3,290 | 0 | 1,837 | 3,459 | 0 | 0 |
-| Transmit realigner (`cfx_tx_align`) | 30,688 | 4,201 | 4,942 | 0 | 1,802 | 5,459 | 0 | 0 |
+| Placement engine (`cfx_place`) | 62,586 | 42,667 | 10,252 | 17 | 2,692 | 12,308 | 0 | 5 |
 
 ## Known issues
 
@@ -292,37 +290,38 @@ their reasons.
    buffer-full case of `place_held_hazards` no longer fills the buffer, so
    its check that the held frame is written from a full buffer is not
    reached in that unit test.
-5. Timing before placement: the whole block was synthesized on the RTL of
-   the previous release. Every endpoint meets the 3.125 ns period at the slow
-   corner, the worst at 2,947 ps in the tracker, and 41 tracker endpoints
-   are after the 2.6 ns aim. The units changed in this release were timed
-   alone (`make synth SYNTH_TOP=<unit>`), so their ports carry the block's
-   port delays and paths between units are not timed as in the block. The
-   tracker's worst path is the `m_plop_ready` input (781 ps input delay) to
-   the ESB RAM's bank register, which meets with no slack to spare, and 367
-   of its endpoints are after the aim. The tracker's decide stage still
-   computes the whole end pass in one cycle; splitting it is the fix and was
-   not made. The transmit sequencer was not synthesized whole; its changed
-   fetch and realigner modules were. No layout of these units has been made,
-   so wire delay and the buffering of high-fanout nets are not in these
-   figures.
+5. Timing before placement: the whole-block run holds every change of this
+   release except the last placement change. Every endpoint meets the 3.125
+   ns period at the slow corner, the worst at 2,926 ps in the tracker's
+   event stage, and 81 tracker endpoints are after the 2.6 ns aim. The
+   placement engine with its last change was timed alone (`make synth
+   SYNTH_TOP=cfx_place`), so its ports carry the block's port delays and
+   paths between units are not timed as in the block: it meets the period at
+   2,692 ps, with 5 endpoints of its planner after the aim. The tracker's
+   decide stage still computes the whole end pass in one cycle; splitting it
+   is the fix and was not made. No layout of these units has been made, so
+   wire delay and the buffering of high-fanout nets are not in these figures.
 6. `make pnr` lays out `cfx_regs` and `cfx_axi_manager` only, and the other
    units have not been laid out, so the release criterion of a laid-out
    block is not met. Both layouts are routed with 0 unrouted nets and 0
    router DRC violations. Worst setup slack is 1,548.90 ps at WC and
    1,950.60 ps at BC for `cfx_regs`, 1,430.55 ps and 1,583.16 ps for
    `cfx_axi_manager`, and worst hold slack 35.48 and 29.70 ps, and 66.21 and
-   33.33 ps. `top_gate_smoke` passes with both routed netlists (`make
-   gate-test`). The reset check from X (`make gate-reset`) passes on the
-   whole-block netlist of the previous release's RTL; the block of this
-   release was not synthesized whole.
+   33.33 ps. `top_gate_smoke` passes with both routed netlists in the RTL of
+   this release (`make gate-test`). The reset check from X (`make
+   gate-reset`) passes on the whole-block netlist of the synthesis run
+   above, which predates the last placement change. `make pnr` was run as
+   its parts: the two layouts and their checks with the gate-level test, then
+   `make gate-test` again on the final RTL and `make gate-reset` after the
+   synthesis.
 7. The transmit fields and the unread-record fields take the ESB row to 475
    bits, which the RAM wrapper builds from 32 fakeram7_256x256 macros instead
    of the 24 fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to
    166 bits for the highest SEQ_CNT anchor. The command entry buffer adds 19
    fakeram7_64x28 macros to the host queues.
-8. The transmit sequencer maps to 227,679 cells, 27,203 of them flops (`make
-   synth`), most of them the 48 sequence contexts in flops.
+8. The transmit sequencer maps to 265,256 cells, 34,631 of them flops (`make
+   synth`), most of them the 48 sequence contexts and the 64-entry frame
+   queues in flops.
 9. Frames held until their CRC result and longer than about 30 beats miss the
    40-cycle latency target (101 cycles measured), as the specification states.
 10. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
@@ -382,7 +381,9 @@ their reasons.
     sequence. The sequence rules model writes a `LIMIT` entry for an
     unflagged frame refused at the limit under Discard Exchange in normal
     mode, where the specification (sections 9.2 and 12.2), the reference model
-    and the design write none.
+    and the design write none. Neither model contains transmit sequences, so
+    the next SEQ_CNT that a transmit end sets (section 13) and the later
+    received frames that meet it are checked only in simulation.
 21. `make coverage` is not in CI, because it runs every test a second time
     with instrumented models. Its figures (99.70% of lines, 99.21% of
     branches, every cover point reached) were measured on the RTL of an
@@ -403,12 +404,14 @@ their reasons.
     outcome, as the specification now allows, and no test forces it; a
     transmit load that mixes exchanges that read ahead with one long sequence
     is estimated to idle the MAC at every single-frame sequence.
-25. `.ci/run` took 25 min 54 s on a clean clone with 8 cores, over the
-    ten-minute aim, while a layout run used three cores for most of it. Every
-    check now runs in one job pool. From the CPU seconds of each model build,
-    test, mutant and proof, an idle 8-core machine is estimated at 17 to 22
-    minutes; the builds of the Verilator models take about 3,700 CPU seconds
-    of it. The run was not measured on an idle machine.
+25. `.ci/run` took 21 min 51 s on a clean clone with 8 cores, over the
+    ten-minute aim, while a whole-block synthesis ran on the same machine.
+    An earlier run of the same tests, with a layout and a second synthesis
+    also running, failed on the 600 s wall-clock limit of
+    `top_timeout_tick_max`, which takes about 300 CPU seconds alone. Every
+    check runs in one job pool; the builds of the Verilator models take
+    about 3,700 CPU seconds of the run. The run was not measured on an idle
+    machine.
 26. In continuously increasing mode a received sequence that opened behind
     the exchange's next SEQ_CNT (a later frame of the refused SEQ_ID), or
     that was open when a transmitted sequence ended (a peer protocol error),
