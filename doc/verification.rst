@@ -168,7 +168,7 @@ every feature and are not repeated in each row.
        every top-level test
      - ``tracker_*``
    * - Performance
-     - ``top_rate``, ``top_latency``, ``top_latency_held_first``,
+     - ``top_rate``, ``top_latency``, ``top_latency_held_first``, ``top_latency_held_far``,
        ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
        ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
