@@ -97,7 +97,8 @@ The features below are built and run at the top level.
   a 16-entry overflow CAM, RX_ID equal to the ESB index, provisional opens
   resolved at the end pass, refused exchanges reported with their header, key
   lookups held behind a frame that may delete their tag until its end pass
-  and behind a close, an abort or a last-sequence transmit end ahead of them,
+  and behind a close, an abort or a last-sequence transmit end of their tag
+  set or RX_ID ahead of them,
   and flow control on the tracker's commits, deletes and frees.
 - Context pipeline with one operation per cycle, full forwarding, a held
   register for the frame between its passes, SEQ_CNT normal and continuously
@@ -119,7 +120,9 @@ The features below are built and run at the top level.
   bursts split at 16 beats, pages and 4 KB, up to 32 data bursts in flight,
   cut-through for frames that match, also ahead of an older frame held until
   its verdict, which takes the free write cycles and, once three quarters of
-  the payload buffer are in use, the write channel, completions released only after
+  the payload buffer are in use, the write channel, and ahead of a held frame
+  of another sequence of its exchange whose bytes it does not meet,
+  completions released only after
   their data's write responses, and write errors reported on the result of
   the sequence whose bytes failed. A cut-through frame in its window when a
   close, abort or termination of its exchange arrives writes no byte after
@@ -136,7 +139,8 @@ The features below are built and run at the top level.
   a frame boundary, also one that has given its slot back and holds only
   frames read ahead.
 - Command ring (post buffer, send sequence, send frame, abort, close) read
-  up to 64 entries ahead in bursts, completion ring with phase bits, unsolicited ring of 4 KB slots, interrupt,
+  up to 64 entries ahead in bursts, less the transmit commands the
+  sequencer holds, completion ring with phase bits, unsolicited ring of 4 KB slots, interrupt,
   drop counters by reason, and the registers `TICK_PERIOD`, `TIMER_NOW`,
   `TIMER_CHECKS`, `TX_FRAMES` and `TX_STATUS`.
 - One AXI4 manager port with fixed IDs per requester, and an APB register
