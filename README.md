@@ -97,9 +97,9 @@ The features below are built and run at the top level.
   a 16-entry overflow CAM, RX_ID equal to the ESB index, provisional opens
   resolved at the end pass, refused exchanges reported with their header, key
   lookups held behind a frame that may delete their tag until its end pass
-  and behind a close, an abort or a last-sequence transmit end of their tag
-  set or RX_ID ahead of them,
-  and flow control on the tracker's commits, deletes and frees.
+  and behind a close or an abort ahead of them, header passes of the tag set
+  or RX_ID of a last-sequence transmit end held behind it, and flow control
+  on the tracker's commits, deletes and frees.
 - Context pipeline with one operation per cycle, full forwarding, a held
   register for the frame between its passes, SEQ_CNT normal and continuously
   increasing modes with wrap, continuously increasing and random relative
