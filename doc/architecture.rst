@@ -328,7 +328,7 @@ RX_ID, and only such a pass waits at issue. Passes of other sets and other
 RX_IDs go on. The lookup keeps the set and RX_ID of each record between issue
 and the tracker, and ``meet_ahead`` reports, one cycle late, whether any of
 them could meet a listed end. The tracker holds the end at issue in the cycle
-after it is listed, while ``meet_ahead`` is high, and while a frame of its
+in which it is first offered, in the cycle after it is listed, while ``meet_ahead`` is high, and while a frame of its
 exchange is between its header and end passes. A frame is thus looked up and
 handled in the pipeline on the same side of the end: a frame ahead of it is
 handled in the old exchange, and a first-sequence frame behind it misses and

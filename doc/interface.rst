@@ -820,8 +820,8 @@ exchange is discarding, aborting or ended are not counted, so under Discard
 Exchange the value stays at the frames counted until the exchange was
 discarded. A counted frame whose SEQ_CNT is not ahead of the highest value
 leaves the value, and so does the end of that frame's sequence. The end of a
-transmit sequence sets the value (section 13), and received frames move it
-only forward from there.
+transmit sequence sets the value (section 13), and received frames and the
+timeout of a sequence (section 9.3) move it only forward from there.
 
 An exchange also keeps one refused SEQ_ID (section 8.1). A later frame of that
 SEQ_ID without the start flag belongs to the refused sequence. It is never
@@ -1249,9 +1249,11 @@ that entry does not wait for the frame's remaining payload.
 
 A cut-through frame can be written ahead of an older held frame, and the held
 frame is then written in the cycles that the cut-through frames leave on the
-write channel. Frames of one sequence never place the same bytes. Each frame
-can write the buffer bytes from its offset up to its offset plus the smallest
-of ``RX_SIZE``, ``MAX_PAYLOAD`` and the bytes left in the buffer. A
+write channel. Frames of one sequence never place the same bytes, and a
+SEQ_ID is not reused while frames of its earlier sequence can still arrive
+(section 16). Each frame can write the buffer bytes from its offset up to, but
+not including, its offset plus the smallest of ``RX_SIZE``, ``MAX_PAYLOAD``
+and the bytes left in the buffer. A
 cut-through frame of the held frame's exchange and another SEQ_ID whose bytes
 meet the held frame's is written after the held frame, so where two sequences
 of an exchange place the same bytes, the bytes of the frame that arrived later
@@ -1339,8 +1341,9 @@ written after every earlier command's entry.
 
 The engine reads ahead of execution. Up to 64 entries are in flight or
 buffered, besides the entry being executed and the next one, which waits for
-it. Transmit commands that the transmit sequencer holds count against the 64,
-down to a floor of 16 entries, so the entries behind a burst of transmit
+it. Transmit commands that the transmit sequencer holds, from their hand-over
+to their end or refusal (up to 80: 32 queued and 48 in sequence contexts),
+count against the 64, down to a floor of 16 entries, so the entries behind a burst of transmit
 commands are read as the commands leave the sequencer and not among the
 first payload reads. Entries are read in bursts of one to eight whole entries, and several
 bursts can be outstanding. A burst holds only entries that ``CMD_PRODUCER``
