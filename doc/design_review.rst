@@ -220,3 +220,18 @@ are listed below.
      - low
      - The sentence now says that execution stalls while the sequencer is full and reading goes on until 64 entries are buffered (Interface Specification, section 11.1).
      - none yet; the read-ahead with a full sequencer is not tested on its own
+   * - A9
+     - The hold of a last-sequence transmit end, now narrowed to the header passes of its tag set and RX_ID, was worked through these cases: a pass issued in the cycle the end is first offered, the one-cycle-late report of passes in flight, two ends listed with a third waiting, two exchanges whose tags share a set, and a close while the sequence is active. Each frame was handled on one side of the end. The other changes held as well: byte ranges of two sequences of one exchange that meet in part or lie near the buffer end, a ring frame during a stop, the widened frame context queue, and the command read-ahead at its floor of 16 with the transmit sequencer full (up to 80 commands held).
+     - none
+     - No change needed. The Interface Specification (sections 10.2 and 11.1) and the Coalinga-FC2 Microarchitecture (section 3.3) now state the first cycle of the hold, the half-open byte ranges with the assumption of section 16 they rest on, and the count of held transmit commands.
+     - top_rx_rate_tx_last, top_last_seq_tx_key_sweep, lookup phase tx_end_other, top_order_overlap, top_tx_rate_256
+   * - A10
+     - Continuously increasing mode. Sequence A is open with expected SEQ_CNT 1000 when a transmit sequence ends with SEQ_CNT 999, so the exchange's next SEQ_CNT is 1000 and A is marked. A then receives 1000 to 34000 in order and ends. A marked sequence's end moves the value only to a SEQ_CNT ahead of it, and 34001 lies more than half the range past 1000, so the value stays 1000. The peer's next sequence, flagged at 34001, is behind it and dropped as stale with no loss reported. Gaps that span more than half the range, and a sequence marked because it opened behind the value, do the same.
+     - low
+     - not fixed; listed as a known issue. A marked sequence needs a peer protocol error or a refused SEQ_ID. The suggested fix anchors the value in the SSB at the first frame ahead of it, in the SSB write that frame makes.
+     - none yet
+   * - A11
+     - The loss range of a sequence split by a frame behind its expected value, the later of two values exactly 32,768 apart, and the six-cycle delay bound of a throttled held frame (the bubble at a change of slot is not given a length) cannot be recomputed from the documents.
+     - low
+     - not changed in this release; the first two are listed as known issues
+     - none

@@ -421,9 +421,10 @@ their reasons.
     that was open when a transmitted sequence ended (a peer protocol error),
     is compared with the next SEQ_CNT in the wrapped sense when it ends,
     times out or meets a frame of another SEQ_ID. Such a sequence that
-    passes the value and then runs on through gaps for more than half the
-    SEQ_CNT range can misjudge the direction of the compare. No test reaches
-    it.
+    passes the value and then runs on, in order or through gaps, for more
+    than half the SEQ_CNT range leaves the value behind, and the peer's next
+    sequence is then dropped as stale with no loss reported (design review
+    record, row A10). No test reaches it.
 27. Where a transmit start and a stop meet at the end of the sequence before
     (section 13 leaves the order to the pipeline), the transmit reference
     model follows the order the block shows. A close in that window is not
