@@ -188,8 +188,8 @@ otherwise. Targets are those of the interface specification, section 15.
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers) | `make formal` |
 | Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 21) | `make coverage` |
 | CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 21 min 51 s (134 min of user CPU) with a whole-block synthesis on the same machine, over the aim (known issue 25) | `.ci/run` |
-| Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 146 s | `make model` |
-| Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 103 s | `make model` |
+| Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 85 s | `make model` |
+| Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 57 s | `make model` |
 | Layout of the block on ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `cfx_regs` and `cfx_axi_manager` only: routed, 0 DRC, setup slack 1,430.55 ps or more, hold slack 29.70 ps or more; the other units not laid out (known issue 6) | `make pnr` |
 | Clock on ASAP7 | 320 MHz | whole block, before the last placement change: every endpoint meets before placement, worst 2,926 ps in the tracker, 81 over the 2.6 ns aim; placement engine of this release alone 2,692 ps, 5 over the aim (known issue 5) | `make synth`, `make synth SYNTH_TOP=cfx_place` |
 
