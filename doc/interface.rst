@@ -863,9 +863,13 @@ mode therefore has at most one open sequence and never holds a delivery
 SEQ_ID, also when the sequence is discarding, and the sequence then ends under
 its policy. For a flagged frame ``b`` is the frame's SEQ_CNT ``c``. For an
 unflagged frame ``b`` is ``c - 1`` when ``c`` is ahead of ``e`` and ``c``
-otherwise, and the frame's own sequence then reports ``FIRST_MISSING`` from
-``b`` to ``c - 1``. When ``c`` is ahead of ``e``, that sequence's
-``SEQ_DELIVERED`` entry gives ``b`` as its first SEQ_CNT. An empty range
+otherwise, except that a later frame of the refused SEQ_ID behind ``e``
+(section 8.2) ends the open sequence with an empty range (``e`` to ``e - 1``)
+and gives ``c - 1`` as its own sequence's first SEQ_CNT. The frame's own
+sequence then reports ``FIRST_MISSING`` from ``b`` to ``c - 1``, except the
+refused sequence, whose loss was reported when it was refused. When ``c`` is
+ahead of ``e``, that sequence's ``SEQ_DELIVERED`` entry gives ``b`` as its
+first SEQ_CNT. An empty range
 (``b`` equal to ``e`` or to ``c``) is written with its last SEQ_CNT one below
 its first. Under Discard Exchange an unflagged frame reports only its own
 ``FIRST_MISSING`` loss from ``e`` to ``c - 1``, and the open sequence is
@@ -1609,8 +1613,8 @@ sequence-initiative flag of that frame. All three are clear for a sequence
 delivered without an end frame. For a sequence opened by a frame without the
 start flag, the first SEQ_CNT is the first one that the sequence counts as
 missing, also when a refused sequence opens later. That is 0 in normal mode,
-and in continuously increasing mode the exchange's next SEQ_CNT, or ``b`` of
-section 8.3.
+and in continuously increasing mode the exchange's next SEQ_CNT, or the first
+SEQ_CNT that section 8.3 gives when the frame ends an open sequence.
 
 A ``TX_DONE`` entry holds the fields below. Fields that are not listed are
 zero.

@@ -436,14 +436,11 @@ their reasons.
     transmit frame leaves 1,136 cycles after the first command on the default
     build and 1,195 on the smallest (`top_rx_rate_tx_last`); the waits cost
     at least two cycles per such end.
-29. Found by reading, no test: when an unflagged frame of a refused SEQ_ID
-    ends an open sequence and its SEQ_CNT is behind that sequence's expected
-    value, section 8.3 names the frame's SEQ_CNT as the split point, while
-    the design and the reference model use the expected value, and the
-    design then reports the new sequence's first SEQ_CNT as 1, a field the
-    model does not check. At exactly 32,768 past the highest SEQ_CNT, the
-    "ahead of" rule of the specification and the wrapped compare of the
-    design and the model give different answers.
+29. Found by reading, no test: at exactly 32,768 past the highest SEQ_CNT,
+    the "ahead of" rule of the specification and the wrapped compare of the
+    design and the model give different answers. The reference model does
+    not check the first SEQ_CNT that a refused sequence opened behind the
+    expected value reports (section 8.3).
 30. The two older full-receive-rate phases of `top_tx_rate_256` send
     2,048-byte frames to a login whose `RX_SIZE` is 256, so the model and the
     block refuse every receive frame and those phases do not load the write
