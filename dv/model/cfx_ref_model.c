@@ -188,6 +188,7 @@ typedef struct {
   uint8_t count[REF_PAGE_BYTES];
   uint8_t tolerated[REF_PAGE_BYTES];
   int16_t tolerated_seq_id[REF_PAGE_BYTES]; /* SEQ_ID + 1 of the frame */
+  uint8_t fenced[REF_PAGE_BYTES];
   int exch;
 } expect_page_t;
 
@@ -476,9 +477,15 @@ static void tolerate(int exch_id, exch_t *e, uint8_t seq_id, uint32_t offset,
   for (i = 0; i < length; i++) {
     uint64_t addr = buffer_addr(e, offset + i);
     expect_page_t *page = expect_page(addr, exch_id);
+    unsigned k = (unsigned)(addr & (REF_PAGE_BYTES - 1));
     page->exch = exch_id + 1;
-    page->tolerated[addr & (REF_PAGE_BYTES - 1)] = 1;
-    page->tolerated_seq_id[addr & (REF_PAGE_BYTES - 1)] = (int16_t)(seq_id + 1);
+    /* a byte accepted before the frame is outside its expected range */
+    if (page->count[k] > 0) {
+      page->fenced[k] = 1;
+      continue;
+    }
+    page->tolerated[k] = 1;
+    page->tolerated_seq_id[k] = (int16_t)(seq_id + 1);
   }
 }
 
@@ -506,6 +513,7 @@ void ref_expected_byte(uint64_t addr, ref_byte_t *out) {
   if (page == NULL) return;
   out->expected = page->count[k];
   out->tolerated |= page->tolerated[k];
+  out->fenced = page->fenced[k];
   if (!in_window && page->tolerated_seq_id[k])
     out->tolerated_seq_id = page->tolerated_seq_id[k] - 1;
   out->value = page->value[k];

@@ -270,6 +270,7 @@ typedef struct {
   int expected;  /* number of accepted writes expected */
   int tolerated; /* a rejected cut-through frame may have written it */
   int tolerated_seq_id; /* SEQ_ID of that frame, or -1 */
+  int fenced;    /* accepted before a rejected cut-through frame whose range held it */
   uint8_t value; /* value of the last expected write */
   int exch;      /* exchange whose buffer holds it, or -1 */
 } ref_byte_t;

@@ -113,6 +113,12 @@ static int exch_flags_cap;
 #define EXCH_LOOSE_ERROR 0x04
 #define EXCH_RETURNED 0x08
 #define EXCH_LATE_WRITE 0x10
+#define EXCH_FENCED_WRITE 0x20
+
+/* Strobed writes over bytes accepted before a rejected cut-through frame
+ * whose expected range held them. The first of an exchange is reported and
+ * the later ones are counted. */
+static int fenced_writes;
 
 /* Host ranges of buffers handed back by a close, ABORTED or TERMINATED entry
  * in the ring, sorted by address. A strobed data write into one is an error,
@@ -313,6 +319,7 @@ void tb_sb_reset(int exch_log2, int login_log2, int max_payload, int timer,
   seq_state_cap = 0;
   loose_count = 0;
   returned_count = 0;
+  fenced_writes = 0;
   completions_seen = 0;
   slots_seen = 0;
   race.active = 0;
@@ -1228,7 +1235,20 @@ static void write_byte(int id, uint64_t addr, uint8_t value, int serial) {
         race_resolve(0);
         ref_expected_byte(addr, &b);
       }
-      if (b.expected == 0 && !b.tolerated) {
+      if (!b.tolerated && b.fenced &&
+          (page->count[k] > b.expected ||
+           (b.expected == 1 && value != b.value))) {
+        uint8_t *flags = exch_flag(b.exch);
+        fenced_writes++;
+        if (!(*flags & EXCH_FENCED_WRITE)) {
+          *flags |= EXCH_FENCED_WRITE;
+          fail("invariant: write of %02x at %016llx over a byte accepted "
+               "before a rejected cut-through frame (write %u of %d "
+               "expected, exchange %d RX_ID %d)",
+               value, (unsigned long long)addr, page->count[k], b.expected,
+               b.exch, ref_exchange_rx_id(b.exch));
+        }
+      } else if (b.expected == 0 && !b.tolerated) {
         fail("invariant: write of %02x at %016llx, which no accepted byte "
              "occupies (exchange %d RX_ID %d)",
              value, (unsigned long long)addr, b.exch,
@@ -1442,6 +1462,10 @@ int tb_sb_final_check(void) {
     printf("  host bytes: %d never written, %d written the wrong number of "
            "times, %d wrong\n",
            check.missing, check.twice, check.wrong);
+  if (fenced_writes > 0)
+    fail("invariant: %d byte writes in all over bytes accepted before a "
+         "rejected cut-through frame",
+         fenced_writes);
   late_failures(-1);
   pull_expected();
   if (pending_unmatched > 0 || ref_tx_pending() > 0) {
