@@ -1,0 +1,16 @@
+# ============================================================================
+# verify.mk : next SEQ_CNT through gaps and fenced cut-through tests
+# ============================================================================
+
+# The next SEQ_CNT carried around the counter range by gaps after a transmit
+# end, in the order of events first found and in further orders (a run of
+# gaps, sequence ends, a timeout, a transmit end inside the refused
+# sequence, no transmit), under Process and Discard Sequence, and a
+# rejected or CRC-bad cut-through frame over the bytes of a sequence
+# delivered before it, on the default and the smallest build
+VERIFY_TESTS := seqcnt_gap_pass seqcnt_gap_orders cut_reject_overwrite
+
+TESTS += $(addprefix top_,$(VERIFY_TESTS)) $(addprefix top_min_,$(VERIFY_TESTS))
+
+$(foreach t,$(VERIFY_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
+$(foreach t,$(VERIFY_TESTS),$(eval top_min_$(t)_MODEL := top_min)$(eval top_min_$(t)_ARGS := +test=$(t)))
