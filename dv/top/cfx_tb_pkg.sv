@@ -252,5 +252,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_txlast.svh"
   `include "cfx_tb_tests_seqcnt.svh"
   `include "cfx_tb_tests_verify.svh"
+  `include "cfx_tb_tests_verify_rate.svh"
 
 endpackage

@@ -279,6 +279,7 @@ module cfx_tb_top #(
     if (!extra) TxLastTests::run(env, test_name, extra);
     if (!extra) SeqcntTests::run(env, test_name, extra);
     if (!extra) VerifyTests::run(env, test_name, extra);
+    if (!extra) VerifyRateTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end

@@ -14,3 +14,11 @@ TESTS += $(addprefix top_,$(VERIFY_TESTS)) $(addprefix top_min_,$(VERIFY_TESTS))
 
 $(foreach t,$(VERIFY_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
 $(foreach t,$(VERIFY_TESTS),$(eval top_min_$(t)_MODEL := top_min)$(eval top_min_$(t)_ARGS := +test=$(t)))
+
+# Transmit rate with five logins of RX_SIZE 256 to 2,112 bytes, four
+# exchanges each and five sequences of 3 to 5 frames on every exchange, on
+# four fixed draws of the lengths, aligned and at offset 13
+TESTS += top_tx_rate_sizes
+
+top_tx_rate_sizes_MODEL := top
+top_tx_rate_sizes_ARGS  := +test=tx_rate_sizes
