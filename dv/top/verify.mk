@@ -15,6 +15,13 @@ TESTS += $(addprefix top_,$(VERIFY_TESTS)) $(addprefix top_min_,$(VERIFY_TESTS))
 $(foreach t,$(VERIFY_TESTS),$(eval top_$(t)_MODEL := top)$(eval top_$(t)_ARGS := +test=$(t)))
 $(foreach t,$(VERIFY_TESTS),$(eval top_min_$(t)_MODEL := top_min)$(eval top_min_$(t)_ARGS := +test=$(t)))
 
+# The middle build, where an RX_SIZE of 2,112 leaves MAX_PAYLOAD (1,024) to
+# bound a cut-through frame's range
+TESTS += top_mid_cut_reject_overwrite
+
+top_mid_cut_reject_overwrite_MODEL := top_mid
+top_mid_cut_reject_overwrite_ARGS  := +test=cut_reject_overwrite
+
 # Transmit rate with five logins of RX_SIZE 256 to 2,112 bytes, four
 # exchanges each and five sequences of 3 to 5 frames on every exchange, on
 # four fixed draws of the lengths, aligned and at offset 13
