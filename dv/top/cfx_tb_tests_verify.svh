@@ -337,6 +337,8 @@ class VerifyTests;
     int index;
     int changed = 0;
     int again = 0;
+    int again_first = 0;
+    int again_last = 0;
     int early = 0;
     string what = $sformatf(
         "RX_SIZE %0d, %s, %0d-byte SEQ_ID 2 at %0d",
@@ -394,11 +396,16 @@ class VerifyTests;
     foreach (held.payload[k]) begin
       longint addr = OrderTests::host_address(x, held.parameter_ + k);
       if (tb_mem_host_read(addr) != int'(held.payload[k])) changed++;
-      if (tb_mem_writes(addr) != 1) again++;
+      if (tb_mem_writes(addr) != 1) begin
+        if (again == 0) again_first = held.parameter_ + k;
+        again_last = held.parameter_ + k;
+        again++;
+      end
     end
     $display(
-        "RESULT %s: dropped frame of %0d bytes at %0d, reason %0d: %0d of SEQ_ID 2's bytes changed, %0d written more than once",
-        what, cut_bytes, bound, cut.drop, changed, again);
+        "RESULT %s: dropped frame of %0d bytes at %0d, reason %0d: %0d of SEQ_ID 2's bytes changed, %0d written more than once%s",
+        what, cut_bytes, bound, cut.drop, changed, again, again == 0 ? "" : $sformatf
+        (" (offsets %0d to %0d)", again_first, again_last));
     env.check(changed == 0 && again == 0, $sformatf(
               "%s: %0d of SEQ_ID 2's %0d bytes, delivered before, changed and %0d written again by the dropped frame",
               what,
@@ -431,6 +438,19 @@ class VerifyTests;
                 bounded);
     cut_case(env, bounded, CUT_TOO_LONG, tail, held_bytes / 2);
     cut_case(env, bounded, CUT_CRC, tail, held_bytes / 2);
+
+    // The range's last byte at the held sequence's first byte, and one before
+    // it: set by the bound of a frame too long, and by the payload of a
+    // CRC-bad frame long enough to be written as it arrives
+    begin
+      int full_bound = env.max_payload;
+      int limit_bound = bounded.rx_size() < env.max_payload ? bounded.rx_size() : env.max_payload;
+      cut_case(env, full, CUT_TOO_LONG, full_bound - 1, held_bytes);
+      cut_case(env, full, CUT_TOO_LONG, full_bound, held_bytes);
+      cut_case(env, bounded, CUT_TOO_LONG, limit_bound - 1, held_bytes / 2);
+      cut_case(env, full, CUT_FIRST_BYTE, full_bound / 2, held_bytes);
+      cut_case(env, full, CUT_BEFORE, full_bound / 2, held_bytes);
+    end
   endtask
 
   // ---- Dispatch -----------------------------------------------------------------------------
