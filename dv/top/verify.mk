@@ -4,10 +4,11 @@
 
 # The next SEQ_CNT carried around the counter range by gaps after a transmit
 # end, in the order of events first found and in further orders (a run of
-# gaps, sequence ends, a timeout, a transmit end inside the refused
-# sequence, no transmit), under Process and Discard Sequence, and a
-# rejected or CRC-bad cut-through frame over the bytes of a sequence
-# delivered before it, on the default and the smallest build
+# gaps, sequence ends, the next sequence's first frame, a timeout, a
+# transmit end inside the refused sequence, no transmit), under Process and
+# Discard Sequence, and a rejected or CRC-bad cut-through frame over the
+# bytes of a sequence delivered before it, with the edges of its range, on
+# the default and the smallest build
 VERIFY_TESTS := seqcnt_gap_pass seqcnt_gap_orders cut_reject_overwrite
 
 TESTS += $(addprefix top_,$(VERIFY_TESTS)) $(addprefix top_min_,$(VERIFY_TESTS))
