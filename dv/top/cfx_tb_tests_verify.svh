@@ -80,7 +80,7 @@ class VerifyTests;
   localparam int NextOffset = 4096;
 
   typedef enum {
-    ORDER_REPORTED,
+    ORDER_GAPS,
     ORDER_GAP_RUN,
     ORDER_ENDS,
     ORDER_STARTED,
@@ -91,7 +91,7 @@ class VerifyTests;
 
   static function string order_name(order_e order);
     case (order)
-      ORDER_REPORTED: return "gaps after a transmit end";
+      ORDER_GAPS: return "gaps after a transmit end";
       ORDER_GAP_RUN: return "run of nine gaps after a transmit end";
       ORDER_ENDS: return "sequence ends after a transmit end";
       ORDER_STARTED: return "next sequence's first frame after a transmit end";
@@ -275,8 +275,8 @@ class VerifyTests;
     TbStats::watchdog = 8_000_000;
     TxTests::begin_test(env);
     TxSink::ready_percent = 100;
-    gap_case(env, ORDER_REPORTED, POLICY_PROCESS);
-    gap_case(env, ORDER_REPORTED, POLICY_DISCARD_SEQ);
+    gap_case(env, ORDER_GAPS, POLICY_PROCESS);
+    gap_case(env, ORDER_GAPS, POLICY_DISCARD_SEQ);
     check_transmit(env);
   endtask
 

@@ -3,7 +3,7 @@
 # ============================================================================
 
 # The next SEQ_CNT carried around the counter range by gaps after a transmit
-# end, in the order of events first found and in further orders (a run of
+# end, in the order of events of the first case and in further orders (a run of
 # gaps, sequence ends, the next sequence's first frame, a timeout, a
 # transmit end inside the refused sequence, no transmit), under Process and
 # Discard Sequence, and a rejected or CRC-bad cut-through frame over the
