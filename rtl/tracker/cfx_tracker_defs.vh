@@ -100,9 +100,12 @@
 // An open slot has no next SEQ_CNT, so its wheel slot shares those bits.
 `define CFX_SQ_WHEEL            25:20
 // An open slot has no cause either; its park bit shares the low cause bit,
-// and the high one marks a sequence that was behind the ESB's next SEQ_CNT.
+// and the high one marks a sequence for which the ESB's next SEQ_CNT counts
+// until one of its frames reaches that value. A transmit end that sets the
+// value while the sequence is open marks it again in bit 26.
 `define CFX_SQ_PARKED           36
 `define CFX_SQ_BEHIND           37
+`define CFX_SQ_TX_SET           26
 
 // ---- Sequence status block ----------------------------------------------------
 `define CFX_SSB_VALID           0
@@ -120,7 +123,10 @@
 `define CFX_SSB_OFFSET_UNKNOWN  148
 `define CFX_SSB_LEADS           149
 `define CFX_SSB_ANCHOR          165:150
-`define CFX_SSB_ROW_W           166
+// A frame of a marked sequence that reaches the ESB's next SEQ_CNT sets bit
+// 166 for the mark of the opening, or bit 167 for the mark of a transmit end.
+`define CFX_SSB_REACHED         167:166
+`define CFX_SSB_ROW_W           168
 
 // ---- Timer wheel ---------------------------------------------------------------
 // Arm or disarm request to the wheel; slot widths are in cfx_defs.vh

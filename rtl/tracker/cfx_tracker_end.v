@@ -98,9 +98,11 @@ module cfx_tracker_end (
   reg [              15:0] charge_last;
   reg [     `CFX_SQ_W-1:0] own_record;
   reg [     `CFX_SQ_W-1:0] charged_record;
+  reg                      own_holds;
   reg                      charged_holds;
   reg [              15:0] prior_next;
   reg                      behind_next;
+  reg [               1:0] reached;
 
   // ---- Entries and releases on the working state ---------------------------------
   `include "cfx_tracker_actions.vh"
@@ -207,23 +209,25 @@ module cfx_tracker_end (
     data_length = op_length - {10'd0, flags[`CFX_FLAG_FILL]};
 
     // ---- exchange's next SEQ_CNT before the frame
-    // An open sequence holds the value in its SSB. One that opened behind the
-    // ESB's value, or was open at a transmit end, has its slot marked, and
-    // the later of the two values counts. A frame of an unmarked sequence is
-    // never behind the value, so its end sets the value without a compare and
-    // follows a chain of gaps longer than half the counter range. The
-    // compares read held registers only, so they stay off the decision path.
+    // An open sequence holds the value as its expected SEQ_CNT, unless its
+    // slot is marked and none of its frames has reached the ESB's value since
+    // the mark. Every counted frame is compared with the value that holds, so
+    // a chain of gaps longer than half the counter range is followed frame by
+    // frame. The compares read held registers only, so they stay off the
+    // decision path.
     own_record = held_plan[`CFX_PLAN_SLOT] ? held_esb[`CFX_ESB_SLOT1] : held_esb[`CFX_ESB_SLOT0];
     charged_record = held_plan[`CFX_PLAN_CHARGE_SLOT] ? held_esb[`CFX_ESB_SLOT1] :
                                                        held_esb[`CFX_ESB_SLOT0];
+    own_holds = !held_plan[`CFX_PLAN_NEW_SEQ] && holds_next(own_record, held_ssb);
     charged_holds = held_plan[`CFX_PLAN_NEW_SEQ] && held_plan[`CFX_PLAN_CHARGE] &&
-                    (!charged_record[`CFX_SQ_BEHIND] ||
-                     ahead(held_ssb[`CFX_SSB_EXPECTED], held_esb[`CFX_ESB_NEXT_SEQ_CNT]));
+        holds_next(charged_record, held_ssb);
     prior_next = charged_holds ? held_ssb[`CFX_SSB_EXPECTED] : held_esb[`CFX_ESB_NEXT_SEQ_CNT];
-    behind_next = held_esb[`CFX_ESB_SEQCNT_CI] && !held_plan[`CFX_PLAN_OPENS] &&
-                  (held_plan[`CFX_PLAN_NEW_SEQ] || own_record[`CFX_SQ_BEHIND]) &&
+    behind_next = held_esb[`CFX_ESB_SEQCNT_CI] && !held_plan[`CFX_PLAN_OPENS] && !own_holds &&
                   (charged_holds ? behind(seq_cnt, held_ssb[`CFX_SSB_EXPECTED]) :
         behind(seq_cnt, held_esb[`CFX_ESB_NEXT_SEQ_CNT]));
+    // a frame not behind the value sets the bit of its slot's latest mark
+    reached = held_ssb[`CFX_SSB_REACHED];
+    if (!behind_next) reached[own_record[`CFX_SQ_TX_SET]] = 1'b1;
 
     // An ABTS names an exchange when its lookup found one that is still
     // there at the end pass; otherwise it only goes to the ring.
@@ -435,6 +439,7 @@ module cfx_tracker_end (
             reason = `CFX_DROP_DISCARD;
             if (!behind(seq_cnt, ssb[`CFX_SSB_EXPECTED])) ssb[`CFX_SSB_EXPECTED] = seq_cnt + 16'd1;
             ssb[`CFX_SSB_TIME] = timer_now;
+            ssb[`CFX_SSB_REACHED] = reached;
             chained = held_ssb[`CFX_SSB_LEADS] &&
                       esb[`CFX_ESB_HIGH_SEQ_CNT] == held_ssb[`CFX_SSB_ANCHOR];
             ssb[`CFX_SSB_LEADS] = ssb[`CFX_SSB_LEADS] || ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]);
@@ -532,6 +537,7 @@ module cfx_tracker_end (
               ssb[`CFX_SSB_UNS_SLOT] = uns_slot[`CFX_UNS_SLOT_INDEX];
             end
             ssb[`CFX_SSB_TIME] = timer_now;
+            if (!held_plan[`CFX_PLAN_NEW_SEQ]) ssb[`CFX_SSB_REACHED] = reached;
             // The highest SEQ_CNT follows a sequence from its first frame
             // ahead of it, so that a chain of gaps wider than half the
             // counter range is followed as each frame arrives.

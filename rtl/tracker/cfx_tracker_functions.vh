@@ -59,6 +59,19 @@
     end
   endfunction
 
+  // An open sequence's expected SEQ_CNT is the exchange's next SEQ_CNT
+  // unless its slot is marked and none of its frames has reached the ESB's
+  // value since the mark.
+  function automatic holds_next;
+    input [`CFX_SQ_W-1:0] slot;
+    input [`CFX_SSB_ROW_W-1:0] row;
+    reg [1:0] marks_reached;
+    begin
+      marks_reached = row[`CFX_SSB_REACHED];
+      holds_next    = !slot[`CFX_SQ_BEHIND] || marks_reached[slot[`CFX_SQ_TX_SET]];
+    end
+  endfunction
+
   function automatic policy_supported;
     input [1:0] value;
     input [2:0] mask;

@@ -207,13 +207,11 @@ module cfx_tracker_header #(
                     (slot1[`CFX_SQ_ENDED] && slot1[`CFX_SQ_ID] == seq_id);
       open_count = {1'b0, slot0[`CFX_SQ_OPEN]} + {1'b0, slot1[`CFX_SQ_OPEN]} +
                    {1'b0, esb[`CFX_ESB_HELD_VALID]};
-      // The exchange's next SEQ_CNT: an open sequence holds it in its SSB.
-      // For one marked behind, the later of the SSB's and the ESB's value.
+      // The exchange's next SEQ_CNT: an open sequence holds it in its SSB
+      // unless its slot is marked and the ESB's value still counts.
       youngest_record = youngest ? slot1 : slot0;
       if (!esb[`CFX_ESB_SEQCNT_CI]) next_seq_cnt = 16'd0;
-      else if (any_open && has_ssb && !found && !(youngest_record[`CFX_SQ_BEHIND] && ahead(
-              esb[`CFX_ESB_NEXT_SEQ_CNT], ssb_row[`CFX_SSB_EXPECTED]
-          )))
+      else if (any_open && has_ssb && !found && holds_next(youngest_record, ssb_row))
         next_seq_cnt = ssb_row[`CFX_SSB_EXPECTED];
       else next_seq_cnt = esb[`CFX_ESB_NEXT_SEQ_CNT];
       refused_match = !op_flags[`CFX_FLAG_SOF_INIT] && esb[`CFX_ESB_REFUSED_VALID] &&

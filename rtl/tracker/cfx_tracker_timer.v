@@ -106,10 +106,8 @@ module cfx_tracker_timer (
         set_base(esb, op_esb_index);
         close_with_loss(owner[0], `CFX_END_TIMEOUT);
         esb[`CFX_ESB_RECENT] = owner[0];
-        // an unmarked sequence holds the next SEQ_CNT in its SSB
-        if (esb[`CFX_ESB_SEQCNT_CI] && (!owner_record[`CFX_SQ_BEHIND] || ahead(
-                ssb_row[`CFX_SSB_EXPECTED], esb[`CFX_ESB_NEXT_SEQ_CNT]
-            )))
+        // the sequence hands the exchange's next SEQ_CNT to the ESB
+        if (esb[`CFX_ESB_SEQCNT_CI] && holds_next(owner_record, ssb_row))
           esb[`CFX_ESB_NEXT_SEQ_CNT] = ssb_row[`CFX_SSB_EXPECTED];
       end
     end

@@ -148,16 +148,19 @@ module cfx_tracker_transmit (
           esb[`CFX_ESB_STATE] = `CFX_XS_ENDED;
           delete_valid = 1'b1;
         end
-        // An open received sequence is then behind the ESB's next SEQ_CNT
-        // until one of its frames reaches it.
+        // The ESB's next SEQ_CNT then counts for an open received sequence
+        // until one of its frames reaches it. A start fails while a received
+        // sequence is open, so no sequence meets a second transmit end.
         if (esb_row[`CFX_ESB_SEQCNT_CI]) begin
           esb[`CFX_ESB_NEXT_SEQ_CNT] = op_record[`CFX_OPR_TX_LAST] + 16'd1;
           if (receive_slot0[`CFX_SQ_OPEN]) begin
             receive_slot0[`CFX_SQ_BEHIND] = 1'b1;
+            receive_slot0[`CFX_SQ_TX_SET] = 1'b1;
             esb[`CFX_ESB_SLOT0] = receive_slot0;
           end
           if (receive_slot1[`CFX_SQ_OPEN]) begin
             receive_slot1[`CFX_SQ_BEHIND] = 1'b1;
+            receive_slot1[`CFX_SQ_TX_SET] = 1'b1;
             esb[`CFX_ESB_SLOT1] = receive_slot1;
           end
         end

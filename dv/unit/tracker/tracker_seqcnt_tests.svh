@@ -310,6 +310,237 @@ task automatic test_seqcnt_chain_open();
   end_test();
 endtask
 
+// ---- Refused sequence that passes the next SEQ_CNT through gaps ----------------------------
+// As above, with random offset, but the refused sequence opens at 2, behind
+// the next SEQ_CNT 5, and ends at 40002 through gaps at 20002. The next
+// SEQ_CNT follows it past half the counter range to 40003.
+task automatic test_seqcnt_refused_pass(int policy);
+  int esb_a;
+  int esb_x;
+  int n;
+  int cnt[3];
+  bit delivered;
+  cnt = '{2, 20002, 40002};
+  delivered = policy == `CFX_POLICY_PROCESS;
+  begin_test($sformatf("next SEQ_CNT, refused sequence passes it by gaps, policy %0d", policy));
+  install_login(SLOT_A, SID_A, make_param(2112, 1, 2, 7, 1'b1, 1'b1));
+  open_exchange(esb_a, 16'h3E50, `CFX_POLICY_PROCESS);
+  open_tx_exchange(esb_x, 16'h3F50, 1'b1, policy);
+  seqcnt_posted(esb_x);
+
+  seqcnt_written(seq_frame(SID_A, 16'h3E50, esb_a, 8'd2, 1, 0, 1, 0), esb_a, 0);
+  n = send(seq_frame(SID_A, 16'h3F50, esb_x, 8'd1, 1, 0, 1, 0));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DROP);
+  expect_verdict(n, 1'b0);
+  void'(expect_event(`CFX_CPL_LIMIT, ANY, 1, 1, 1, ANY, 0, 0, esb_x));
+  expect_outcome(`CFX_DROP_LIMIT);
+
+  tx_start(esb_x, 32'hF201);
+  wait_idle();
+  expect_answer(1'b1, 1, 2, ANY, ANY, 2112, 1);
+  tx_end(esb_x, 32'hF201, 0, 0, 1, 2, 4, 3 * 2112 - 100, 16'h3F50);
+  wait_idle();
+  expect_done(esb_x, 32'hF201, 0, 1, 2, 4, 3 * 2112 - 100, 16'h3F50, F_SEQ_ID_VALID);
+
+  n = send(seq_frame(SID_A, 16'h3E50, esb_a, 8'd2, 2, 1, 0, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb_a, 64);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 2, 128, F_LOSS, 0, esb_a));
+  expect_outcome(0);
+
+  // the refused sequence opens behind 5 and passes it
+  for (int i = 0; i < 3; i++) begin
+    n = send(seq_frame(SID_A, 16'h3F50, esb_x, 8'd1, cnt[i], i, 0, i == 2));
+    wait_idle();
+    if (delivered) begin
+      expect_frame(n, `CFX_DEST_DATA, ANY, esb_x, 64 * i);
+      expect_verdict(n, 1'b1, 64);
+      if (i > 0)
+        void'(expect_event(
+            `CFX_CPL_LOSS, `CFX_LOSS_GAP, 1, cnt[i-1] + 1, cnt[i] - 1, ANY, 0, 0, esb_x
+        ));
+      if (i == 2)
+        void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 1, 5, 40002, 192, F_LOSS, F_LOSS, esb_x));
+      expect_outcome(0);
+    end else begin
+      expect_frame(n, `CFX_DEST_DROP);
+      expect_verdict(n, 1'b0);
+      if (i == 2) void'(expect_event(`CFX_CPL_SEQ_DISCARDED, ANY, 1, ANY, ANY, ANY, 0, 0, esb_x));
+      expect_outcome(`CFX_DROP_DISCARD);
+    end
+  end
+
+  // the peer's next sequence at 40003
+  seqcnt_dropped(seq_frame(SID_A, 16'h3F50, esb_x, 8'd2, 40002, 3, 1, 1), `CFX_DROP_STALE);
+  n = send(seq_frame(SID_A, 16'h3F50, esb_x, 8'd2, 40003, 3, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb_x, 192);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 40003, 40003, 64, F_LOSS, 0, esb_x));
+  expect_outcome(0);
+  seqcnt_send_one(esb_x, 16'h3F50, 32'hF202, 2, 40004, 1);
+  close_exchange(esb_x);
+  close_exchange(esb_a);
+  expect_tx_quiet();
+  end_test();
+endtask
+
+// ---- Transmit end after the received sequence held the value -------------------------------
+// Sequence 2 opens at 1 and goes on at 2 while the port sends 1 to 12, so
+// the transmit end sets 13 after sequence 2 held the value. Its frame 8 is
+// behind 13, so a new sequence at 9 is stale. It then passes 13 at 20000 and
+// ends at 40000, and the next SEQ_CNT is 40001.
+task automatic test_seqcnt_tx_end_reached();
+  int esb;
+  int n;
+  begin_test("next SEQ_CNT, transmit end after the received sequence held it");
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1));
+  open_tx_exchange(esb, 16'h3F60, 1'b1);
+  seqcnt_posted(esb);
+  tx_start(esb, 32'hF301);
+  wait_idle();
+  expect_answer(1'b1, 1, 1);
+  seqcnt_written(seq_frame(SID_A, 16'h3F60, esb, 8'd2, 1, 0, 1, 0), esb, 0);
+  seqcnt_written(seq_frame(SID_A, 16'h3F60, esb, 8'd2, 2, 1, 0, 0), esb, 64);
+  tx_end(esb, 32'hF301, 0, 0, 1, 1, 12, 3000, 16'h3F60);
+  wait_idle();
+  expect_done(esb, 32'hF301, 0, 1, 1, 12, 3000, 16'h3F60, F_SEQ_ID_VALID);
+
+  n = send(seq_frame(SID_A, 16'h3F60, esb, 8'd2, 8, 2, 0, 0));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 128);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 3, 7, ANY, 0, 0, esb));
+  expect_outcome(0);
+  seqcnt_dropped(seq_frame(SID_A, 16'h3F60, esb, 8'd3, 9, 3, 1, 1), `CFX_DROP_STALE);
+
+  n = send(seq_frame(SID_A, 16'h3F60, esb, 8'd2, 20000, 3, 0, 0));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 192);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 9, 19999, ANY, 0, 0, esb));
+  expect_outcome(0);
+  n = send(seq_frame(SID_A, 16'h3F60, esb, 8'd2, 40000, 4, 0, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 256);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 20001, 39999, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 40000, 320, F_LOSS, F_LOSS, esb));
+  expect_outcome(0);
+
+  n = send(seq_frame(SID_A, 16'h3F60, esb, 8'd3, 40001, 5, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 320);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 40001, 40001, 64, F_LOSS, 0, esb));
+  expect_outcome(0);
+  seqcnt_send_one(esb, 16'h3F60, 32'hF302, 2, 40002, 255);
+  close_exchange(esb);
+  expect_tx_quiet();
+  end_test();
+endtask
+
+// ---- New sequence after a marked one passes the value --------------------------------------
+// A transmit end sets 13 while sequence 2 is open at 2. Gaps carry sequence 2
+// to 40000, and a flagged frame of sequence 3 at 40001 ends it with an empty
+// loss and opens.
+task automatic test_seqcnt_tx_end_charge();
+  int esb;
+  int n;
+  begin_test("next SEQ_CNT, new sequence after a marked one passes it");
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1));
+  open_tx_exchange(esb, 16'h3F70, 1'b1);
+  seqcnt_posted(esb);
+  tx_start(esb, 32'hF401);
+  wait_idle();
+  expect_answer(1'b1, 1, 1);
+  seqcnt_written(seq_frame(SID_A, 16'h3F70, esb, 8'd2, 1, 0, 1, 0), esb, 0);
+  tx_end(esb, 32'hF401, 0, 0, 1, 1, 12, 3000, 16'h3F70);
+  wait_idle();
+  expect_done(esb, 32'hF401, 0, 1, 1, 12, 3000, 16'h3F70, F_SEQ_ID_VALID);
+
+  n = send(seq_frame(SID_A, 16'h3F70, esb, 8'd2, 20000, 1, 0, 0));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 64);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 2, 19999, ANY, 0, 0, esb));
+  expect_outcome(0);
+  n = send(seq_frame(SID_A, 16'h3F70, esb, 8'd2, 40000, 2, 0, 0));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 128);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 20001, 39999, ANY, 0, 0, esb));
+  expect_outcome(0);
+
+  n = send(seq_frame(SID_A, 16'h3F70, esb, 8'd3, 40001, 3, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 192);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, 40001, 40000, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 40000, 192, F_LOSS, F_LOSS, esb));
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 40001, 40001, 64, F_LOSS, 0, esb));
+  expect_outcome(0);
+  seqcnt_send_one(esb, 16'h3F70, 32'hF402, 2, 40002, 255);
+  close_exchange(esb);
+  expect_tx_quiet();
+  end_test();
+endtask
+
+// ---- Timeout of a marked sequence that passed the value ------------------------------------
+// As above, but sequence 2 times out at 40000, and the next SEQ_CNT follows
+// it to 40001.
+task automatic test_seqcnt_tx_end_timeout();
+  int esb;
+  int ssb;
+  int n;
+  begin_test("next SEQ_CNT, timeout of a marked sequence that passed it");
+  manual_time = 1'b1;
+  manual_now  = 16'(T_OPEN);
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1, E_D_TOV));
+  open_tx_exchange(esb, 16'h3F80, 1'b1);
+  expect_map(1'b1, esb, SLOT_A);
+  seqcnt_posted(esb);
+  tx_start(esb, 32'hF501);
+  wait_idle();
+  expect_answer(1'b1, 1, 1);
+  seqcnt_written(seq_frame(SID_A, 16'h3F80, esb, 8'd2, 1, 0, 1, 0), esb, 0);
+  tx_end(esb, 32'hF501, 0, 0, 1, 1, 12, 3000, 16'h3F80);
+  wait_idle();
+  expect_done(esb, 32'hF501, 0, 1, 1, 12, 3000, 16'h3F80, F_SEQ_ID_VALID);
+  for (int i = 1; i < 3; i++) begin
+    n = send(seq_frame(SID_A, 16'h3F80, esb, 8'd2, 20000 * i, i, 0, 0));
+    wait_idle();
+    expect_frame(n, `CFX_DEST_DATA, ANY, esb, 64 * i);
+    expect_verdict(n, 1'b1, 64);
+    void'(expect_event(
+        `CFX_CPL_LOSS, `CFX_LOSS_GAP, 2, i == 1 ? 2 : 20001, 20000 * i - 1, ANY, 0, 0, esb
+    ));
+    expect_outcome(0);
+  end
+  ssb = expect_wheel(1'b1, ANY, SLOT_OPEN);
+
+  manual_now = 16'(T_OPEN + E_D_TOV + 1);
+  send_check(ssb, SLOT_OPEN);
+  wait_idle();
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_TIMEOUT, 2, 40001, 40001, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 40000, 192, F_LOSS, F_LOSS, esb));
+  void'(expect_wheel(1'b0, ssb, SLOT_OPEN));
+
+  n = send(seq_frame(SID_A, 16'h3F80, esb, 8'd3, 40001, 3, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 192);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 40001, 40001, 64, F_LOSS, 0, esb));
+  expect_outcome(0);
+  seqcnt_send_one(esb, 16'h3F80, 32'hF502, 2, 40002, 255);
+  close_exchange(esb);
+  expect_map(1'b0, esb, SLOT_A);
+  expect_tx_quiet();
+  timer_end();
+endtask
+
 task automatic run_seqcnt_tests();
   test_seqcnt_tx_end_refused(`CFX_POLICY_PROCESS);
   test_seqcnt_tx_end_refused(`CFX_POLICY_DISCARD_SEQ);
@@ -318,4 +549,9 @@ task automatic run_seqcnt_tests();
   test_seqcnt_tx_end_open();
   test_seqcnt_timeout_chain();
   test_seqcnt_chain_open();
+  test_seqcnt_refused_pass(`CFX_POLICY_PROCESS);
+  test_seqcnt_refused_pass(`CFX_POLICY_DISCARD_SEQ);
+  test_seqcnt_tx_end_reached();
+  test_seqcnt_tx_end_charge();
+  test_seqcnt_tx_end_timeout();
 endtask
