@@ -412,7 +412,7 @@ D with the exchange found in the SSB.
 
 A middle frame writes only its SSB, so the ESB value falls behind the
 sequence that leads. The leading sequence keeps the ESB value that its last
-frame ahead of it found (``CFX_SSB_ANCHOR``, bits 165:150 of the 166-bit SSB
+frame ahead of it found (``CFX_SSB_ANCHOR``, bits 165:150 of the 168-bit SSB
 row). A frame that also writes the ESB sets the anchor to its own SEQ_CNT.
 While the ESB value still equals the anchor, the highest SEQ_CNT is the
 sequence's expected SEQ_CNT less one, so a sequence that runs on for more
@@ -481,16 +481,32 @@ so that a write error on the frame's own payload is charged to its own
 sequence.
 
 In continuously increasing mode an open sequence holds the exchange's next
-SEQ_CNT in its SSB, because a middle frame writes only the SSB. The header
+SEQ_CNT as its expected SEQ_CNT, because a middle frame writes only the SSB
+and a counted frame of another SEQ_ID ends the sequence (Interface
+Specification, section 8.3). The header
 pass of a frame of another SEQ_ID takes the value from the SSB, and the
 sequence's end and timeout copy it to the ESB, without comparing it with the
 ESB's older copy, so a chain of gaps longer than half the counter range is
-followed. A sequence that opens behind the ESB's value (a later frame of the
-refused SEQ_ID) or that is open when a transmit sequence ends has its place
-marked (``CFX_SQ_BEHIND``, the high cause bit of an open place). For a marked
-sequence the header pass takes the later of the two values, and its end or
-timeout moves the ESB's value only to a SEQ_CNT ahead of it. A frame that
-opens a sequence and ends another takes the ended one's value into the ESB.
+followed. Two events leave the value in the ESB instead. A sequence that
+opens behind the ESB's value (a later frame of the refused SEQ_ID) has its
+place marked (``CFX_SQ_BEHIND``, the high cause bit of an open place). A
+transmit end sets the ESB's value and marks an open received sequence with
+``CFX_SQ_BEHIND`` and ``CFX_SQ_TX_SET`` (bit 26 of the place). The ESB's
+value counts for a marked sequence until the end pass of one of its frames
+finds the frame not behind it. That frame sets the bit of
+``CFX_SSB_REACHED`` (bits 167:166 of the SSB row) that ``CFX_SQ_TX_SET``
+selects, in the SSB write it makes anyway, and from then on the sequence's
+expected SEQ_CNT is the value again. The two marks have separate bits
+because a transmit end writes no SSB, so it cannot clear a bit that a frame
+set before it. A transmit start fails while a received sequence is open, so
+no sequence meets two transmit ends. The header pass, the end pass, the
+timeout and the end of a sequence read the value from the SSB when the place
+is unmarked or its bit is set, and from the ESB otherwise, and never compare
+the two. Each counted frame is compared only with the value that holds
+before it, so the value follows the rule of the Interface Specification
+(section 8.2) frame by frame. A frame that opens a sequence and ends another
+takes the ended one's value into the ESB and marks the new sequence when it
+is behind that value.
 
 Transmit operations read the ESB at E, read no SSB and decide at D. They
 travel in the operation record with their request fields in the bits of the
@@ -528,7 +544,7 @@ operations make for them are listed below.
    * - transmit start
      - refused with ``COMMAND_ERROR`` when the index is out of range or the ESB is not valid (``RX_ID``), the exchange is terminated (``TERMINATED``), it is not open or ``TX_ACTIVE`` is set (``STATE``), or ``TX_INITIATIVE`` is clear (``INITIATIVE``); otherwise sets ``TX_ACTIVE``, advances ``TX_SEQ_ID`` and answers with it, the first SEQ_CNT (0, or ``NEXT_SEQ_CNT`` in continuously increasing mode), the OX_ID, the peer, ``RX_SIZE``, the login slot and its concurrent-sequence limit. A refusal for ``RX_ID`` carries only RX_ID, tag and opcode
    * - transmit end of a sequence
-     - clears ``TX_ACTIVE``; with status 0, clears ``TX_INITIATIVE`` when ``SEQ_INIT`` was asked and ends an open exchange when ``LAST_SEQ`` was asked (state ENDED, tag deleted); sets ``NEXT_SEQ_CNT`` to the last SEQ_CNT plus one in continuously increasing mode and marks an open received sequence (``CFX_SQ_BEHIND``); writes ``TX_DONE``; when ``TX_WAIT`` is set, clears it and writes the waiting ``ABORTED`` or ``TERMINATED`` after ``TX_DONE``
+     - clears ``TX_ACTIVE``; with status 0, clears ``TX_INITIATIVE`` when ``SEQ_INIT`` was asked and ends an open exchange when ``LAST_SEQ`` was asked (state ENDED, tag deleted); sets ``NEXT_SEQ_CNT`` to the last SEQ_CNT plus one in continuously increasing mode and marks an open received sequence (``CFX_SQ_BEHIND`` and ``CFX_SQ_TX_SET``); writes ``TX_DONE``; when ``TX_WAIT`` is set, clears it and writes the waiting ``ABORTED`` or ``TERMINATED`` after ``TX_DONE``
    * - transmit end of a ``SEND_FRAME``
      - reads no ESB and writes ``TX_DONE`` from the request
    * - end pass that completes a sequence
@@ -1305,8 +1321,9 @@ The read network rebuilds the SSB row of a parked sequence at stage S from the
 ESB as it is in that cycle, and again at stage D when the write leaving W
 changes that ESB. The rebuilt row has the valid bit set, the SEQ_ID of the
 slot, the ESB index of the operation, the first SEQ_CNT from ``EXPECTED`` and
-``FIRST_BACK``, the anchor ``EXPECTED - 1``, and every other field from the
-record of the same name. The
+``FIRST_BACK``, the anchor ``EXPECTED - 1``, both bits of ``CFX_SSB_REACHED``
+clear, because only the frame that opened the sequence has been counted, and
+every other field from the record of the same name. The
 decision modules see the rebuilt row as the operand SSB, so a parked sequence
 needs no case of its own in them beyond the park and the move into the row.
 

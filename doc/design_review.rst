@@ -228,8 +228,8 @@ are listed below.
    * - A10
      - Continuously increasing mode. Sequence A is open with expected SEQ_CNT 1000 when a transmit sequence ends with SEQ_CNT 999, so the exchange's next SEQ_CNT is 1000 and A is marked. A then receives 1000 to 34000 in order and ends. A marked sequence's end moves the value only to a SEQ_CNT ahead of it, and 34001 lies more than half the range past 1000, so the value stays 1000. The peer's next sequence, flagged at 34001, is behind it and dropped as stale with no loss reported. Gaps that span more than half the range, and a sequence marked because it opened behind the value, do the same.
      - low
-     - not fixed; listed as a known issue. A marked sequence needs a peer protocol error or a refused SEQ_ID. The suggested fix anchors the value in the SSB at the first frame ahead of it, in the SSB write that frame makes.
-     - none yet
+     - A marked sequence counts the ESB's value until a frame of it is not behind that value. That frame sets a bit of ``CFX_SSB_REACHED`` in the SSB write it makes anyway, and from then on the sequence's expected SEQ_CNT is the value. A transmit end marks the place with its own bit (``CFX_SQ_TX_SET``), which selects the second bit, because it writes no SSB. Every counted frame is thus compared only with the value before it (Coalinga-FC2 Microarchitecture, section 3.4). Anchoring the value in the SSB was rejected: a transmit end that sets the ESB to the anchored value would look reached.
+     - tracker_seqcnt (passes)
    * - A11
      - The loss range of a sequence split by a frame behind its expected value, the later of two values exactly 32,768 apart, and the six-cycle delay bound of a throttled held frame (the bubble at a change of slot is not given a length) cannot be recomputed from the documents.
      - low

@@ -416,27 +416,18 @@ their reasons.
     check runs in one job pool; the builds of the Verilator models take
     about 3,700 CPU seconds of the run. The run was not measured on an idle
     machine.
-26. In continuously increasing mode a received sequence that opened behind
-    the exchange's next SEQ_CNT (a later frame of the refused SEQ_ID), or
-    that was open when a transmitted sequence ended (a peer protocol error),
-    is compared with the next SEQ_CNT in the wrapped sense when it ends,
-    times out or meets a frame of another SEQ_ID. Such a sequence that
-    passes the value and then runs on, in order or through gaps, for more
-    than half the SEQ_CNT range leaves the value behind, and the peer's next
-    sequence is then dropped as stale with no loss reported (design review
-    record, row A10). No test reaches it.
-27. Where a transmit start and a stop meet at the end of the sequence before
+26. Where a transmit start and a stop meet at the end of the sequence before
     (section 13 leaves the order to the pipeline), the transmit reference
     model follows the order the block shows. A close in that window is not
     tested.
-28. A last-sequence transmit end waits at the tracker while a header pass
+27. A last-sequence transmit end waits at the tracker while a header pass
     that could meet it is in flight, and header passes of its exchange's tag
     set or RX_ID wait behind it. With 160 single-frame 128-byte last
     sequences posted back to back beside full-rate receive traffic, the last
     transmit frame leaves 1,136 cycles after the first command on the default
     build and 1,195 on the smallest (`top_rx_rate_tx_last`); the waits cost
     at least two cycles per such end.
-29. Found by reading, no test: when an unflagged frame of a refused SEQ_ID
+28. Found by reading, no test: when an unflagged frame of a refused SEQ_ID
     ends an open sequence and its SEQ_CNT is behind that sequence's expected
     value, section 8.3 names the frame's SEQ_CNT as the split point, while
     the design and the reference model use the expected value, and the
@@ -444,7 +435,7 @@ their reasons.
     model does not check. At exactly 32,768 past the highest SEQ_CNT, the
     "ahead of" rule of the specification and the wrapped compare of the
     design and the model give different answers.
-30. The two older full-receive-rate phases of `top_tx_rate_256` send
+29. The two older full-receive-rate phases of `top_tx_rate_256` send
     2,048-byte frames to a login whose `RX_SIZE` is 256, so the model and the
     block refuse every receive frame and those phases do not load the write
     channel. The phases with receive traffic on 32 other exchanges carry
