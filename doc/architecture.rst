@@ -483,30 +483,28 @@ sequence.
 In continuously increasing mode an open sequence holds the exchange's next
 SEQ_CNT as its expected SEQ_CNT, because a middle frame writes only the SSB
 and a counted frame of another SEQ_ID ends the sequence (Interface
-Specification, section 8.3). The header
-pass of a frame of another SEQ_ID takes the value from the SSB, and the
-sequence's end and timeout copy it to the ESB, without comparing it with the
-ESB's older copy, so a chain of gaps longer than half the counter range is
-followed. Two events leave the value in the ESB instead. A sequence that
-opens behind the ESB's value (a later frame of the refused SEQ_ID) has its
-place marked (``CFX_SQ_BEHIND``, the high cause bit of an open place). A
-transmit end sets the ESB's value and marks an open received sequence with
-``CFX_SQ_BEHIND`` and ``CFX_SQ_TX_SET`` (bit 26 of the place). The ESB's
-value counts for a marked sequence until the end pass of one of its frames
-finds the frame not behind it. That frame sets the bit of
+Specification, section 8.3). The header pass of a frame of another SEQ_ID
+takes the value from the SSB, and the sequence's end and timeout copy it to
+the ESB, without comparing it with the ESB's older copy, so a chain of gaps
+longer than half the counter range is followed. Two events leave the value in
+the ESB instead. A sequence that opens behind the ESB's value (a later frame
+of the refused SEQ_ID) has its place marked (``CFX_SQ_BEHIND``, the high cause
+bit of an open place). A transmit end sets the ESB's value and marks an open
+received sequence with ``CFX_SQ_BEHIND`` and ``CFX_SQ_TX_SET`` (bit 26 of the
+place). The ESB's value counts for a marked sequence until the end pass of one
+of its frames finds the frame not behind it. That frame sets the bit of
 ``CFX_SSB_REACHED`` (bits 167:166 of the SSB row) that ``CFX_SQ_TX_SET``
 selects, in the SSB write it makes anyway, and from then on the sequence's
-expected SEQ_CNT is the value again. The two marks have separate bits
-because a transmit end writes no SSB, so it cannot clear a bit that a frame
-set before it. A transmit start fails while a received sequence is open, so
-no sequence meets two transmit ends. The header pass, the end pass, the
-timeout and the end of a sequence read the value from the SSB when the place
-is unmarked or its bit is set, and from the ESB otherwise, and never compare
-the two. Each counted frame is compared only with the value that holds
-before it, so the value follows the rule of the Interface Specification
-(section 8.2) frame by frame. A frame that opens a sequence and ends another
-takes the ended one's value into the ESB and marks the new sequence when it
-is behind that value.
+expected SEQ_CNT is the value again. The two marks have separate bits because
+a transmit end writes no SSB, so it cannot clear a bit that a frame set before
+it. A transmit start fails while a received sequence is open, so no sequence
+meets two transmit ends. The header pass, the end pass, the timeout and the
+end of a sequence read the value from the SSB when the place is unmarked or
+its bit is set, and from the ESB otherwise, and never compare the two. Each
+counted frame is compared only with the value that holds before it, so the
+value follows the rule of the Interface Specification (section 8.2) frame by
+frame. A frame that opens a sequence and ends another takes the ended one's
+value into the ESB and marks the new sequence when it is behind that value.
 
 Transmit operations read the ESB at E, read no SSB and decide at D. They
 travel in the operation record with their request fields in the bits of the
