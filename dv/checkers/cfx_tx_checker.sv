@@ -56,6 +56,11 @@ module cfx_tx_checker (
     input logic       done_valid,
     input logic [5:0] rows_released,
     input logic [8:0] free_rows,
+    input logic [8:0] rows_ready,
+    input logic [8:0] rows_reading,
+    input logic [5:0] rows_left,
+    input logic       lead_armed,
+    input logic       lead_wait,
 
     // ---- Sequence contexts ---------------------------------------------------
     input logic [  47:0] context_used,
@@ -197,6 +202,12 @@ module cfx_tx_checker (
   assert property (@(posedge clk) disable iff (rst)
       rows_released != 6'd0 |-> int'(free_rows) + int'(rows_released) <= ROWS);
 
+  // Every row is free, reserved and not yet written, written ahead of its
+  // frame's dispatch, or dispatched and not yet read.
+  a_rows_accounted :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(free_rows) + int'(rows_ready) + int'(rows_reading) + int'(rows_left) == ROWS);
+
   a_read_after_write_turn :
   assert property (@(posedge clk) disable iff (rst) row_write |-> !(read_valid && read_ready));
 
@@ -224,6 +235,13 @@ module cfx_tx_checker (
 
   c_stopped_end :
   cover property (@(posedge clk) disable iff (rst) m_end_valid && m_end_status == 8'd2);
+
+  c_lead_wait :
+  cover property (@(posedge clk) disable iff (rst) record_valid && done_valid && lead_wait);
+
+  c_lead_none_left :
+  cover property (@(posedge clk) disable iff (rst)
+      record_valid && done_valid && lead_armed && !lead_wait && rows_reading == 9'd0);
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (rst) s_cmd_valid && !s_cmd_ready && !rst);

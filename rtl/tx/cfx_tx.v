@@ -439,7 +439,9 @@ module cfx_tx #(
   );
 
   // ---- Frame builder -------------------------------------------------------------------
-  cfx_tx_frame frame (
+  cfx_tx_frame #(
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) frame (
       .clk                (clk),
       .rst                (rst),
       .cfg_port_id        (cfg_port_id),
@@ -449,6 +451,9 @@ module cfx_tx #(
       .s_done_valid       (done_valid),
       .s_done_ready       (done_ready),
       .s_done_error       (done_error),
+      .reserve_valid      (frame_valid && frame_ready),
+      .reserve_length     (frame_data[`CFX_TXD_LENGTH]),
+      .row_written        (row_write),
       .frame_context      (frame_context),
       .frame_static       (frame_static),
       .frame_first_seq_cnt(frame_first_seq_cnt),

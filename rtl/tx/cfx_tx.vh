@@ -16,6 +16,7 @@
 `define CFX_TX_FRAME_ROWS_W     6
 `define CFX_TX_RAW_BEATS_W      7
 `define CFX_TX_SEGMENT_W        6
+`define CFX_TX_LEAD_MARGIN      32
 
 // ---- End status ---------------------------------------------------------------
 `define CFX_TX_STATUS_W         8

@@ -4,7 +4,9 @@
 `include "cfx_defs.vh"
 `include "cfx_tx.vh"
 
-module cfx_tx_frame (
+module cfx_tx_frame #(
+    parameter MAX_PAYLOAD = 2112
+) (
     input wire clk,
     input wire rst,
 
@@ -17,6 +19,11 @@ module cfx_tx_frame (
     input  wire                  s_done_valid,
     output wire                  s_done_ready,
     input  wire                  s_done_error,
+
+    // ---- Rows reserved by fetch and written by the realigner ----------------------
+    input wire        reserve_valid,
+    input wire [11:0] reserve_length,
+    input wire        row_written,
 
     // ---- Sequence fields --------------------------------------------------------
     output wire [`CFX_TX_CONTEXT_W-1:0] frame_context,
@@ -92,6 +99,11 @@ module cfx_tx_frame (
   localparam ROW_DEPTH = 4;
   localparam ROW_COUNT_W = 3;
 
+  // ---- Lead ---------------------------------------------------------------------
+  localparam LEVEL_W = `CFX_TX_ROW_COUNT_W;
+  localparam integer LEAD = (MAX_PAYLOAD + 63) / 64 + `CFX_TX_LEAD_MARGIN;
+  localparam [LEVEL_W-1:0] LEAD_ROWS = LEAD[LEVEL_W-1:0];
+
   reg  [      ROW_W-1:0] read_row_reg;
   reg  [      ROW_W-1:0] read_row_next;
   reg  [     ROWS_W-1:0] rows_left_reg;
@@ -114,6 +126,9 @@ module cfx_tx_frame (
   reg  [           15:0] sent_seq_cnt_reg;
   reg  [           23:0] f_ctl;
   reg  [      HDR_W-1:0] header;
+  reg                    lead_wait_reg;
+  reg  [    LEVEL_W-1:0] rows_ready_reg;
+  reg  [    LEVEL_W-1:0] rows_reading_reg;
 
   wire [      LEN_W-1:0] length;
   wire [  CONTEXT_W-1:0] record_context;
@@ -146,6 +161,8 @@ module cfx_tx_frame (
   wire                   fire;
   wire                   frame_end;
   wire [    FLAGS_W-1:0] flags;
+  wire [     ROWS_W-1:0] reserve_rows;
+  wire                   lead_met;
 
   // ---- Dispatch ----------------------------------------------------------------
   // A frame leaves the record queue once its payload is complete in the buffer.
@@ -169,9 +186,35 @@ module cfx_tx_frame (
   assign drop = (!empty && s_done_error) || context_drop[record_context];
 
   assign dispatch = s_record_valid && (empty || s_done_valid) && header_ready &&
-      ((rows_left_reg == {ROWS_W{1'b0}}) || last_read) && !context_hold[record_context];
+      ((rows_left_reg == {ROWS_W{1'b0}}) || last_read) && !context_hold[record_context] &&
+      (lead_met || drop);
   assign s_record_ready = dispatch;
   assign s_done_ready = dispatch && !empty;
+
+  // ---- Lead ----------------------------------------------------------------------
+  // After the record queue has run empty, a frame is sent only once the rows
+  // written ahead of the MAC hold a MAX_PAYLOAD frame and a margin, or no
+  // reserved row is left to arrive. The rows ahead grow by at most one beat per
+  // frame sent, so without the lead a large frame behind small ones would wait
+  // for its last rows.
+  assign reserve_rows = reserve_length[LEN_W-1:6] +
+      {{(ROWS_W - 1) {1'b0}}, (reserve_length[5:0] != 6'd0)};
+  assign lead_met = !lead_wait_reg || (rows_ready_reg >= LEAD_ROWS) ||
+      (rows_reading_reg == {LEVEL_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lead_wait_reg    <= 1'b1;
+      rows_ready_reg   <= {LEVEL_W{1'b0}};
+      rows_reading_reg <= {LEVEL_W{1'b0}};
+    end else begin
+      lead_wait_reg <= !s_record_valid || (lead_wait_reg && !(dispatch && !drop));
+      rows_ready_reg <= rows_ready_reg + {{(LEVEL_W - 1) {1'b0}}, row_written} -
+          (dispatch ? {{(LEVEL_W - ROWS_W) {1'b0}}, rows} : {LEVEL_W{1'b0}});
+      rows_reading_reg <= rows_reading_reg - {{(LEVEL_W - 1) {1'b0}}, row_written} +
+          (reserve_valid ? {{(LEVEL_W - ROWS_W) {1'b0}}, reserve_rows} : {LEVEL_W{1'b0}});
+    end
+  end
 
   // ---- Header ------------------------------------------------------------------
   always @(*) begin
@@ -307,7 +350,10 @@ module cfx_tx_frame (
     end
   end
 
-  assign m_tx_valid = payload_phase_reg ? row_valid : header_valid;
+  // A header waits for the first row of its payload, so that a frame that
+  // follows an idle MAC stream has no idle cycle after its header.
+  assign m_tx_valid = payload_phase_reg ? row_valid :
+      (header_valid && (head[ENTRY_EMPTY_BIT] || row_valid));
   assign m_tx_header = !payload_phase_reg;
   assign m_tx_r_ctl = head[ENTRY_HDR_LSB+184+:8];
   assign m_tx_d_id = head[ENTRY_HDR_LSB+160+:24];

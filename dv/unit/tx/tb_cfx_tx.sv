@@ -1730,6 +1730,52 @@ module tb_cfx_tx #(
                  8);
   endtask
 
+  // Segments of 256 to 2,112 bytes on 20 exchanges, four per size, each with
+  // five sequences of three to five frames queued at once. The MAC is not
+  // held, and the rate is taken from the end of the 11th frame to the end of
+  // the 10th before the last, so it covers the first frames of the large
+  // sizes queued behind the small ones.
+  task automatic measure_mixed(string name, int misalign, int answer_delay = 4);
+    int  sizes [5] = '{256, 512, 1000, 1024, 2112};
+    real rate;
+    int  first;
+    int  last;
+    defaults();
+    latency_min = 128;
+    latency_max = 128;
+    answer_delay_min = answer_delay;
+    answer_delay_max = answer_delay;
+    exchanges.delete();
+    for (int x = 0; x < 20; x++) add_exchange(x, sizes[x/4], x / 4, 0, 0);
+    header_cycles.delete();
+    header_transfers.delete();
+    mac_transfers = 0;
+    for (int n = 0; n < 5; n++) begin
+      for (int x = 0; x < 20; x++) begin
+        int segment = sizes[x/4];
+        int length = $urandom_range(4, 2) * segment + $urandom_range(segment, 128);
+        void'(new_sequence(x, length, buffer_address(next_tag, misalign), 4'b1000));
+      end
+    end
+    wait_done();
+    first = 11;
+    last = header_cycles.size() - 9;
+    rate = real'(header_transfers[last] - header_transfers[first]) /
+        real'(header_cycles[last] - header_cycles[first]);
+    $display("RATE %s: %0d transfers in %0d cycles, %.4f transfers per cycle", name,
+             header_transfers[last] - header_transfers[first],
+             header_cycles[last] - header_cycles[first], rate);
+    if (rate < 0.999) fail($sformatf("%s: MAC rate %.4f below one transfer per cycle", name, rate));
+  endtask
+
+  task automatic test_rate_mixed();
+    for (int draw = 0; draw < 3; draw++) begin
+      measure_mixed($sformatf("mixed segments, draw %0d, aligned", draw), 0);
+      measure_mixed($sformatf("mixed segments, draw %0d, offset 13", draw), 13);
+    end
+    measure_mixed("mixed segments, answers after 80 cycles, aligned", 0, 80);
+  endtask
+
   // Every command is read from the ring on the payload's read channel and
   // answered four cycles after its start request, as at the top level, and
   // the first RING_AHEAD entries are read before the unit takes any. The
@@ -1940,6 +1986,7 @@ module tb_cfx_tx #(
       "rate_small":         test_rate_small();
       "rate_sequences":     test_rate_sequences();
       "rate_ring":          test_rate_ring();
+      "rate_mixed":         test_rate_mixed();
       "random":             test_random();
       "read_ahead":         test_read_ahead();
       "read_ahead_wide":    test_read_ahead(20);
@@ -1969,6 +2016,11 @@ endmodule
 bind cfx_tx cfx_tx_checker tx_checker (
     .*,
     .free_rows(fetch.free_rows_reg),
+    .rows_ready(frame.rows_ready_reg),
+    .rows_reading(frame.rows_reading_reg),
+    .rows_left(frame.rows_left_reg),
+    .lead_armed(frame.lead_wait_reg),
+    .lead_wait(!frame.lead_met),
     .context_used(contexts.used_reg),
     .context_started(contexts.used_reg & ~contexts.hold_reg & ~contexts.refused_reg),
     .context_static(contexts.static_reg),

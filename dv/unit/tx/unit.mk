@@ -14,7 +14,7 @@ tx_payload1024_FLAGS   := -GMAX_PAYLOAD=1024
 
 TESTS += tx_basic tx_segment tx_fill tx_seqcnt tx_longest tx_order tx_order_retired tx_start_order tx_start_contexts tx_full tx_concurrent tx_concurrent_retired \
          tx_error tx_stop tx_stop_race tx_stop_retired tx_stop_sweep \
-         tx_refuse tx_reset tx_rate tx_rate_small tx_rate_sequences tx_rate_ring tx_random tx_random_seed2 \
+         tx_refuse tx_reset tx_rate tx_rate_small tx_rate_sequences tx_rate_ring tx_rate_mixed tx_random tx_random_seed2 \
          tx_read_ahead tx_read_ahead_seed2 tx_read_ahead_wide \
          tx_payload1024_segment tx_payload1024_random
 
@@ -92,6 +92,10 @@ tx_rate_sequences_ARGS  := +test=rate_sequences
 # the same with the command ring read on the payload's read channel
 tx_rate_ring_MODEL := tx
 tx_rate_ring_ARGS  := +test=rate_ring
+
+# frames of five sizes from the start, the MAC not held
+tx_rate_mixed_MODEL := tx
+tx_rate_mixed_ARGS  := +test=rate_mixed
 
 tx_random_MODEL := tx
 tx_random_ARGS  := +test=random
