@@ -1903,7 +1903,27 @@ fill bits of F_CTL are set to ``(4 - L mod 4) mod 4``. The decoded flags are
 copies of the F_CTL bits, and ``m_tx_sof_initiate`` is set on the first frame
 of a sequence and on every single frame. The MAC stream is driven from the
 heads of the header and row queues, so a frame follows the previous one
-without an idle cycle.
+without an idle cycle. A header is offered only once the first row of its
+payload is in the row queue, so the first frame after an idle stream has no
+idle cycle after its header either.
+
+While frames flow, the read channel delivers the rows of a frame in fewer
+cycles than the MAC takes to send it, because the MAC also sends a header. The
+rows written ahead of the MAC therefore grow by up to one beat per frame, but
+they start from nothing, and a frame of 2,112 bytes behind smaller ones would
+wait for its last rows. The frame builder avoids this with a lead. Once its
+record queue has run empty, the next frame that is not dropped is taken only
+when the rows written and not yet taken hold a frame of ``MAX_PAYLOAD`` and 32
+rows more (65 rows on the default build), or when no reserved row is still to
+be written. A flop records that the queue has run empty, and two counters
+hold the rows reserved by fetch and not yet written and the rows written and
+not yet taken. The 32 rows cover the command entries read on the same channel
+and the first frames of unaligned sequences, which read one beat more than
+they send. The 256 rows of the buffer hold the lead, 64 rows of reads in
+flight for a read latency of 128 cycles and the frame being sent. The lead
+delays the first frame of a burst by about 120 cycles once that frame is
+complete, and a burst shorter than the lead is sent once its last row is
+written.
 
 3.12.6 End, stop and errors
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2024,13 +2044,24 @@ needs 8 read beats for its 9 transfers aligned, and 25 beats per three frames
 at offset 13 once the shared beat is not read again, so the MAC gains one beat
 per frame aligned and two per sequence at offset 13. The first 64 entries are
 read before any payload. Every later entry is read as a command leaves the
-sequencer, one per sequence, which fits within that margin, so the MAC waits
-only once, for 2 cycles before the second frame, in this test and in
-``top_tx_rate_256``. The next sequences of the exchanges are started and
+sequencer, one per sequence, which fits within that margin and the lead of
+section 3.12.5, so in ``top_tx_rate_256`` the MAC waits for no frame after the
+first. The next sequences of the exchanges are started and
 fetched long before their frames are due, so the round trip of the end and
 start operations does not show in this traffic. Single-frame sequences of 128
-bytes read 4 payload beats and one 2-beat entry for 5 transfers, so the read
-channel bounds them to 0.83 transfers per cycle aligned and 0.71 at offset 13.
+bytes read 4 payload beats and one 2-beat entry for 5 transfers, so over a
+long run the read channel bounds them to 0.83 transfers per cycle aligned and
+0.71 at offset 13.
+
+``make test-tx_rate_mixed`` sends segments of 256, 512, 1,000, 1,024 and
+2,112 bytes, four exchanges of each size, with five sequences of three to five
+frames queued on every exchange at once. A sequence of n frames is n - 1
+segments and 128 bytes to n segments long. The MAC is not held, and the rate
+is taken from the end of the 11th frame to the end of the 10th before the
+last. Three draws of the lengths, aligned and at offset 13, one draw with the
+start answer 80 cycles after the request and two with read bursts of 2 to 128
+cycles, served in order, all reach 1.000 transfers per cycle. Without the lead
+of section 3.12.5 the same load reached 0.997 to 0.998.
 
 An exchange starts its next sequence only after the end operation of the one
 before, so without the read ahead single-frame sequences of 128 bytes needed
@@ -2042,8 +2073,8 @@ trip of its end and start operations, because its next frame waits for its
 start answer. Frames whose last 64-byte row holds a single 32-byte beat use
 every cycle of the single buffer port, and the realigner's write pattern still
 costs an occasional cycle. Single-frame sequences of 160 bytes on 16
-exchanges reach 0.987 transfers per cycle from aligned buffers and those of
-200 bytes 0.982, measured with the MAC held while the buffer fills. With 64
+exchanges reach 0.994 transfers per cycle from aligned buffers and those of
+200 bytes 0.988, measured with the MAC held while the buffer fills. With 64
 frames of reads outstanding when the MAC is released, the realigner's row
 writes meet more of the frame builder's row reads on the single buffer port
 (0.995 and 0.986 with 32-entry frame queues). The read ahead adds 558 flops to the unit (21,403 against 20,845

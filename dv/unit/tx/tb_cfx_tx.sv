@@ -1734,14 +1734,16 @@ module tb_cfx_tx #(
   // five sequences of three to five frames queued at once. The MAC is not
   // held, and the rate is taken from the end of the 11th frame to the end of
   // the 10th before the last, so it covers the first frames of the large
-  // sizes queued behind the small ones.
-  task automatic measure_mixed(string name, int misalign, int answer_delay = 4);
+  // sizes queued behind the small ones. Each read burst takes latency_low to
+  // 128 cycles, served in order.
+  task automatic measure_mixed(string name, int misalign, int answer_delay = 4,
+                               int latency_low = 128);
     int  sizes [5] = '{256, 512, 1000, 1024, 2112};
     real rate;
     int  first;
     int  last;
     defaults();
-    latency_min = 128;
+    latency_min = latency_low;
     latency_max = 128;
     answer_delay_min = answer_delay;
     answer_delay_max = answer_delay;
@@ -1774,6 +1776,8 @@ module tb_cfx_tx #(
       measure_mixed($sformatf("mixed segments, draw %0d, offset 13", draw), 13);
     end
     measure_mixed("mixed segments, answers after 80 cycles, aligned", 0, 80);
+    measure_mixed("mixed segments, reads at 2 to 128 cycles, aligned", 0, 4, 2);
+    measure_mixed("mixed segments, reads at 2 to 128 cycles, offset 13", 13, 4, 2);
   endtask
 
   // Every command is read from the ring on the payload's read channel and

@@ -163,9 +163,9 @@ otherwise. Targets are those of the interface specification, section 15.
 | Transmit rate at full receive rate, AXI read latency 128 cycles, 2,112-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
 | Transmit rate, same, 256-byte frames | 1 transfer per cycle | 1.0000 aligned and unaligned, receive 1.0000 | `make test-top_tx_rate` |
 | Transmit rate, six three-frame 256-byte sequences on each of 16 exchanges, read latency 128 cycles, from the 17th frame | 1 transfer per cycle | 1.0000 aligned and at offset 13 on the default and the smallest build, also from the end of the 11th frame with write responses at 100 cycles and receive traffic on 32 other exchanges (receive 1.0000) | `make test-top_tx_rate_256`, `make test-top_min_tx_rate_256` |
-| Transmit rate, multi-frame sequences of 512 bytes (16, 32 and 64 exchanges), of 256 to 2,112 bytes (20 exchanges) and of 2,112 bytes, read latency 2 and 128 cycles | 1 transfer per cycle | middle half of the frames 1.0000 in every case; from the 17th frame 1.0000 (512 bytes, 32 and 64 exchanges, 2,112 bytes), 0.9968 to 0.9978 (256 to 2,112) (known issue 3) | `make test-top_tx_rate_512`, `-top_tx_rate_mixed`, `-top_tx_rate_exchanges`, `-top_tx_rate_2112` |
-| Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.995 and 0.987 for 160 and 200-byte sequences over 16 exchanges (known issue 1) | `make test-tx_rate_small` |
-| Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8349 aligned, 0.7201 unaligned, 0.8371 on 64 exchanges; the read channel bounds this load at 0.83 (known issue 1) | `make test-top_tx_rate_short` |
+| Transmit rate, multi-frame sequences of 512 bytes (16, 32 and 64 exchanges), of 256 to 2,112 bytes (20 exchanges) and of 2,112 bytes, read latency 2 and 128 cycles | 1 transfer per cycle | 1.0000 from the 17th frame and over the middle half of the frames in every case; five logins of `RX_SIZE` 256 to 2,112 with four exchanges each, four draws aligned and at offset 13, from the end of the 11th frame 1.0000; the sequencer alone with the same sizes, reads at 128 or 2 to 128 cycles, 1.000 (known issue 3) | `make test-top_tx_rate_512`, `-top_tx_rate_mixed`, `-top_tx_rate_exchanges`, `-top_tx_rate_2112`, `-top_tx_rate_sizes`, `-tx_rate_mixed` |
+| Transmit rate of the sequencer alone, read latency 128 cycles, 128, 256 and 2,112-byte single-frame sequences over 64 exchanges, and 128-byte ones over 16 | 1 transfer per cycle | 1.000 aligned and at offset 13; 0.994 and 0.988 for 160 and 200-byte sequences over 16 exchanges (known issue 1) | `make test-tx_rate_small` |
+| Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8559 aligned, 0.7259 unaligned, 0.8570 on 64 exchanges; over a long run the read channel bounds this load at 0.83 (known issue 1) | `make test-top_tx_rate_short` |
 | Receive rate, 512-byte frames on 32 exchanges (256-byte on the smallest build) while 160 other exchanges each end with a 128-byte `SEND_SEQUENCE` with `LAST_SEQ`, commands posted back to back or 6 cycles apart | 1 transfer per cycle | 1.0000 on both builds while the transmit sequences run and over the whole traffic | `make test-top_rx_rate_tx_last`, `-top_min_rx_rate_tx_last`, `-top_rx_rate_last_seq`, `-top_min_rx_rate_last_seq` |
 | Command intake, one 64-byte entry per command, ring reads at 0, 16 and 128 cycles | one entry per 4 cycles | one entry per 3.00 cycles at each latency | `make test-host_queues_rate` |
 | Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 31.1 | `make test-top_latency` |
@@ -183,7 +183,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Frames begun after an abort, ABTS, close or re-login reaches a transmit sequence, 47 stop points each | at most 2 | at most 1 | `make test-top_tx_stop` |
 | Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
-| Tests | | 343 pass, 6 known failures (`top_tx_rate_short`, `top_tx_rate_mixed`, `top_order_latency_stream`, `top_order_latency_held_own`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
+| Tests | | 345 pass, 5 known failures (`top_tx_rate_short`, `top_order_latency_stream`, `top_order_latency_held_own`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers) | `make formal` |
 | Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 21) | `make coverage` |
@@ -246,15 +246,16 @@ in `dv/top/expected_failures.txt` and `dv/unit/expected_failures.txt` with
 their reasons.
 
 1. `top_tx_rate_short`: single-frame 128-byte transmit sequences on 16
-   exchanges with 128-cycle payload reads reach 0.8349 transfers per cycle
-   (0.7201 unaligned, 0.8371 on 64 exchanges), against one. Each such
+   exchanges with 128-cycle payload reads reach 0.8559 transfers per cycle
+   (0.7259 unaligned, 0.8570 on 64 exchanges), against one. Each such
    sequence needs 4 payload beats and a 2-beat command entry on the one AXI
-   read channel for its 5 transfers, so no transmit design passes 0.83 on
-   this load, and unaligned two-frame 512-byte sequences exceed the read
+   read channel for its 5 transfers, so over a long run no transmit design
+   passes 0.83 on this load. The window of the test gains from entries read
+   before it. Unaligned two-frame 512-byte sequences exceed the read
    channel the same way. Meeting the target needs the command entries off the
    payload's read channel. The sequencer alone, with commands handed over
    directly, reaches 1.000 (`make test-tx_rate_small`); there 160 and
-   200-byte sequences reach 0.987 and 0.982, because their last row fills the
+   200-byte sequences reach 0.994 and 0.988, because their last row fills the
    buffer port.
 2. `tx_start_contexts`: when all 48 places of the transmit sequencer are in
    use, a command that has read its frame ahead can start ahead of older
@@ -263,18 +264,15 @@ their reasons.
    are freed only behind the frame read ahead. The transmit model checks ring
    order only at the 48-place bound, and no longer checks the 16 slots or
    round-robin interleaving.
-3. Transmit rate from the start with mixed frame sizes:
-   `top_tx_rate_mixed` (frames of 256 to 2,112 bytes on 20 exchanges)
-   reaches 0.9978 transfers per cycle from the 17th frame (0.9968 at offset
-   13), against one, and 1.0000 over the middle half of its frames. A frame
-   is sent only once it is complete in the payload buffer, and from the first
-   payload beat the read channel carries payload at the rate the MAC sends it,
-   so the buffer gains only one beat per frame sent. A 2,112-byte frame among
-   the first 40 frames, behind smaller ones, then waits 22 to 29 cycles for
-   its last beats. The command entries take no read cycles from the early
-   frames, because the host queues read ahead 64 entries less the commands
-   held by the transmit sequencer, and the entries behind the first 64 are
-   read one per sequence that ends.
+3. First frame of a transmit burst: once the frame record queue of the
+   transmit sequencer has run empty, the next frame waits until 65 rows
+   (4,160 bytes) are written ahead of the MAC or no reserved row is left to
+   arrive, so that every later frame, of any size, is complete when its turn
+   comes. With 128-cycle payload reads the first frame of a burst therefore
+   goes out about 120 cycles after its payload is complete
+   (`top_tx_rate_mixed`). No transmit latency is specified, and from the end
+   of the 11th frame the rate meets its target with frames of 256 to 2,112
+   bytes (`top_tx_rate_sizes`, `top_tx_rate_mixed`, `tx_rate_mixed`).
 4. Latency behind a held frame in long loads: payload rows are released in
    frame order, so a held frame pins the rows of every frame behind it. The
    held frame takes only the write cycles that cut-through frames leave
