@@ -1629,7 +1629,7 @@ is built from the modules below, in the order a frame passes through them.
    * - ``cfx_tx_buffer``
      - payload buffer (one ``cfx_ram_sp`` of 256 x 512 bits)
    * - ``cfx_tx_frame``
-     - frame headers, buffer row reads and the MAC transmit stream
+     - frame headers, buffer row reads, the lead of written rows and the MAC transmit stream
 
 The ports other than the MAC transmit stream are listed below. Their meaning
 is the one given for the start, stop and end operations between the
