@@ -47,6 +47,9 @@ class AxiMemory;
   int                   transmit_reads;
   int                   transmit_errors_sent;
   longint               first_read_cycle;
+  // Cycle of the coming rising edge, taken at the falling edge before it,
+  // because the cycle count and this model both move at the rising edge.
+  longint               edge_cycle;
   longint               latency_of_addr      [longint];
 
   function new(virtual cfx_tb_axi_if vif);
@@ -150,7 +153,7 @@ class AxiMemory;
         for (int i = 0; i < 32; i++) begin
           if (strb[i] && TbStats::latency_watch.exists(beat_addr + i)) begin
             Frame   f = TbStats::latency_watch[beat_addr+i];
-            longint latency = TbStats::cycle - f.last_cycle;
+            longint latency = edge_cycle - f.last_cycle;
             if (f.cut_through != 0) begin
               TbStats::latency_count++;
               TbStats::latency_sum += latency;
@@ -292,6 +295,7 @@ class AxiMemory;
       if (vif.rst) reset_state();
       else sample ();
       @(negedge vif.clk);
+      edge_cycle = TbStats::cycle + 1;
       if (vif.rst) begin
         vif.bvalid  <= 1'b0;
         vif.rvalid  <= 1'b0;
