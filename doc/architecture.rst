@@ -627,15 +627,18 @@ slot is throttled, unless the cut slot is empty and the next frame in line
 waits for the held slot or for the held frame (below). The record of the next
 frame reaches the placement about as late as the verdict of the frame before
 it, which the 15 cycles cover. A throttled held data or ring frame sends
-bursts of at most two beats, each paid with two credits. A credit is earned in
-every cycle in which the engine offers no write beat, up to four, so the held
-frame uses only cycles that the cut-through frames leave free and delays them
-by at most six cycles. A cycle in which a burst that follows one of the other
-slot waits for its address or fetches its rows again (below) earns no credit.
-That cycle is lost to the held frame's own bursts, and counting it would let
-every throttled burst pay for the next, so the cut-through frames would fall
-further behind with each frame. A ring slot ends at the response of its last
-payload burst, so its bursts can have any size.
+bursts of at most two beats, and each only into an empty write path. The
+planner counts the write bursts that it has planned and that have not yet
+sent their last W beat, and the path is empty when the count is zero. A
+throttled held burst therefore starts a busy period of the write path alone.
+With AWREADY and WREADY high, the cut-through bursts planned behind it wait at
+most for its two beats and for the row fetch again at the two changes of slot
+(below), four cycles in all. An empty path also means that every cut-through
+frame has been written as far as its rows and its verdict allow, so these
+delays do not add up along a stream of frames. Back-to-back cut-through frames
+keep the path busy, and the held frame is then written after them, or ahead
+of them once the buffer is three quarters full (below). A ring slot ends at
+the response of its last payload burst, so its bursts can have any size.
 
 Otherwise a held frame sends full bursts. Its rows are released only after it
 is written, so a stream of cut-through frames that leaves too few free cycles

@@ -233,5 +233,5 @@ are listed below.
    * - A11
      - The loss range of a sequence split by a frame behind its expected value, the later of two values exactly 32,768 apart, and the six-cycle delay bound of a throttled held frame (the bubble at a change of slot is not given a length) cannot be recomputed from the documents.
      - low
-     - not changed in this release; the first two are listed as known issues
-     - none
+     - The first two are not changed in this release and are listed as known issues. For the third, a throttled held burst enters only an empty write path and delays the cut-through bursts behind it by at most its two beats and one row fetch again at each of the two changes of slot, once per busy period of the path (Coalinga-FC2 Microarchitecture, section 3.5).
+     - place_held_tail (unit) and top_order_latency_held_own for the third

@@ -82,7 +82,12 @@ module cfx_place_checker #(
     input logic [INDEX_W-1:0] event_tag,
     input logic               event_pop,
     input logic               slot_pending,
-    input logic [INDEX_W-1:0] slot_frame
+    input logic [INDEX_W-1:0] slot_frame,
+
+    input logic plan_write_burst,
+    input logic plan_held_lane,
+    input logic plan_throttle,
+    input logic writer_burst_done
 );
 
   // ---- Previous cycle --------------------------------------------------------
@@ -388,6 +393,35 @@ module cfx_place_checker #(
         oldest_owner(),
         (event_tags.size() != 0) ? int'(event_tags[0]) : -1
     );
+
+  // ---- Throttled held bursts -------------------------------------------------
+  // A held burst planned while the held slot is throttled enters an empty
+  // write path: every write burst planned before it has sent its last beat.
+  // The planner's own count of these bursts is five bits wide.
+  localparam int PATH_LIMIT = 31;
+
+  int path_bursts;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      path_bursts <= 0;
+    end else begin
+      a_path_count :
+      assert (path_bursts + int'(plan_write_burst) - int'(writer_burst_done) >= 0 &&
+              path_bursts + int'(plan_write_burst) - int'(writer_burst_done) <= PATH_LIMIT)
+      else $error("%0d write bursts between the planner and their last beat", path_bursts);
+      path_bursts <= path_bursts + int'(plan_write_burst) - int'(writer_burst_done);
+    end
+  end
+
+  a_throttled_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      plan_write_burst && plan_held_lane && plan_throttle |-> path_bursts == 0)
+  else $error("throttled held burst planned behind %0d write bursts", path_bursts);
+
+  c_throttled_held_burst :
+  cover property (@(posedge clk) disable iff (rst)
+      plan_write_burst && plan_held_lane && plan_throttle);
 
   // ---- Coverage --------------------------------------------------------------
   c_write_bursts_in_flight :

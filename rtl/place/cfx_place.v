@@ -333,7 +333,7 @@ module cfx_place #(
   wire [            INDEX_W-1:0] owner_frame;
   wire [            INDEX_W-1:0] slot_frame_in;
   wire                           plan_busy;
-  wire                           channel_idle;
+  wire                           burst_done;
   wire                           cut_coming;
   wire                           intake_cut;
 
@@ -393,7 +393,7 @@ module cfx_place #(
       .m_burst_sequence     (burst_sequence),
       .m_burst_index        (burst_index),
       .m_burst_handle       (burst_handle),
-      .channel_idle         (channel_idle),
+      .burst_done           (burst_done),
       .cut_coming           (cut_coming),
       .m_ring_valid         (slot_valid),
       .m_ring_ready         (slot_ready),
@@ -583,9 +583,7 @@ module cfx_place #(
       .busy               (writer_busy)
   );
 
-  // A cycle lost to a row fetch again after a change of slot is not free, or
-  // each throttled held burst would earn the credits of the next.
-  assign channel_idle = !m_dw_w_valid && !ring_w_valid && !switch_wait;
+  assign burst_done = data_w_done || ring_w_done;
 
   // ---- Unsolicited slots -----------------------------------------------------
   wire               slot_pending;
@@ -682,6 +680,8 @@ module cfx_place #(
 
   wire unused_record;
 
-  assign unused_record = &{1'b0, record[`CFX_PLOP_KIND], record_esb[`CFX_ESB_W:EXCH_LOG2]};
+  assign unused_record = &{
+    1'b0, record[`CFX_PLOP_KIND], record_esb[`CFX_ESB_W:EXCH_LOG2], switch_wait
+  };
 
 endmodule

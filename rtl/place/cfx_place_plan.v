@@ -70,8 +70,8 @@ module cfx_place_plan #(
     output wire [            INDEX_W-1:0] m_burst_index,
     output wire [      `CFX_HANDLE_W-1:0] m_burst_handle,
 
-    // ---- Room on the write path for a held frame ---------------------------
-    input wire channel_idle,
+    // ---- Write path state for a held frame --------------------------------
+    input wire burst_done,
     input wire cut_coming,
 
     // ---- Ring slots --------------------------------------------------------
@@ -102,9 +102,7 @@ module cfx_place_plan #(
   localparam [TALLY_W-1:0] WAITING_MAX = {TALLY_W{1'b1}} - 1'b1;
   localparam [`CFX_HANDLE_W-1:0] TIGHT_ROWS = `CFX_PBUF_ROWS - (`CFX_PBUF_ROWS >> 2);
   localparam SETTLE_W = 4;
-  localparam CREDIT_W = 3;
-  localparam [CREDIT_W-1:0] CREDIT_MAX = 3'd4;
-  localparam [CREDIT_W-1:0] CREDIT_BURST = 3'd2;
+  localparam PATH_W = 5;
 
   // ---- Registered buffer progress --------------------------------------------
   reg                            closed_valid_reg;
@@ -386,12 +384,16 @@ module cfx_place_plan #(
   // ---- Burst path ------------------------------------------------------------
   // The cut slot has the burst path first. A held frame younger than the cut
   // slot's frame waits for it. While a cut-through frame is loaded or on its
-  // way, a held data or ring frame sends bursts of at most two beats, each
-  // paid with two credits. A credit is earned in every cycle without a write
-  // beat, up to four, so the held frame takes only cycles the cut-through
-  // frames leave free and delays them by at most six. Cycles in which a burst
-  // after a change of slot fetches its rows again earn none. Otherwise it
-  // sends full bursts, also while the next cut-through frame waits for it.
+  // way, a held data or ring frame is throttled: it sends bursts of at most
+  // two beats, and each only into an empty write path, in which every write
+  // burst planned before it has sent its last W beat. The held burst then
+  // starts a busy period of the path alone, so with AWREADY and WREADY high
+  // it delays the cut-through bursts behind it by its two beats and the row
+  // fetch again at the two changes of slot, four cycles, once per busy
+  // period. An empty path means that every cut-through frame has caught up
+  // with its rows and its verdict, so these delays do not add up along a
+  // stream of back-to-back frames. Otherwise a held frame sends full bursts,
+  // also while the next cut-through frame waits for it.
   //
   // Once three quarters of the payload buffer are in use, the held frame
   // takes the burst path ahead of the cut slot at full speed. Its rows, and
@@ -407,10 +409,10 @@ module cfx_place_plan #(
   // queued in those cycles would delay a cut-through frame that follows by
   // up to 64 cycles.
   reg  [     SETTLE_W-1:0] settle_reg;
-  reg  [     CREDIT_W-1:0] credit_reg;
+  reg  [       PATH_W-1:0] path_bursts_reg;
   wire                     settling;
-  wire                     credit_burst;
-  wire                     credit_full;
+  wire                     burst_sent;
+  wire                     path_empty;
   wire                     head_blocked;
   wire                     buffer_tight;
   wire [`CFX_HANDLE_W-1:0] rows_in_use;
@@ -421,9 +423,9 @@ module cfx_place_plan #(
   assign settling = (settle_reg != {SETTLE_W{1'b0}});
   assign throttle = (cut_valid || ((cut_coming || settling) && !head_blocked)) && !buffer_tight;
   assign held_throttle = throttle && (held_data || held_ring);
-  assign credit_burst = (credit_reg >= CREDIT_BURST);
-  assign credit_full = (credit_reg == CREDIT_MAX);
-  assign held_hold_bursts = cut_older_reg || (throttle && !credit_burst);
+  assign burst_sent = m_burst_valid && m_burst_ready && m_burst_write;
+  assign path_empty = (path_bursts_reg == {PATH_W{1'b0}});
+  assign held_hold_bursts = cut_older_reg || (throttle && !path_empty);
   assign held_hold_complete = cut_older_reg;
 
   assign cut_grant = cut_want && !(buffer_tight && held_want) && m_burst_ready;
@@ -525,12 +527,12 @@ module cfx_place_plan #(
       waiting_count_reg    <= {TALLY_W{1'b0}};
       waiting_rows_reg     <= 1'b0;
       settle_reg           <= {SETTLE_W{1'b0}};
-      credit_reg           <= {CREDIT_W{1'b0}};
+      path_bursts_reg      <= {PATH_W{1'b0}};
     end else begin
-      if (held_emit && throttle) begin
-        credit_reg <= credit_reg - CREDIT_BURST + {{(CREDIT_W - 1) {1'b0}}, channel_idle};
-      end else if (channel_idle && !credit_full) begin
-        credit_reg <= credit_reg + 1'b1;
+      if (burst_sent && !burst_done) begin
+        path_bursts_reg <= path_bursts_reg + 1'b1;
+      end else if (burst_done && !burst_sent) begin
+        path_bursts_reg <= path_bursts_reg - 1'b1;
       end
       if (held_take || cut_valid) begin
         settle_reg <= {SETTLE_W{1'b1}};

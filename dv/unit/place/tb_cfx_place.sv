@@ -374,8 +374,10 @@ module tb_cfx_place;
     return esb;
   endfunction
 
-  // pages of the next buffer, random when not positive
+  // pages, page size and first byte of the next buffer, random when negative
   int force_pages = -1;
+  int force_shift = -1;
+  int force_first = -1;
 
   function automatic void new_buffer(bit inject);
     buffer_t b;
@@ -385,6 +387,7 @@ module tb_cfx_place;
     b.shift = 12 + rnd(5);
     b.count = 2 + rnd(15);
     if (force_pages > 0) b.count = force_pages;
+    if (force_shift > 0) b.shift = force_shift;
     if (scatter_cursor + b.count > `CFX_SCATTER_ENTRIES) begin
       scatter_cursor = 0;
     end
@@ -394,6 +397,7 @@ module tb_cfx_place;
     if (chance(30)) begin
       b.first = longint'((1 << b.shift) - 1 - rnd(64));
     end
+    if (force_first >= 0) b.first = longint'(force_first);
     b.length = longint'(b.count) * (longint'(1) << b.shift) - b.first;
     for (i = 0; i < 16; i++) begin
       do begin
@@ -596,8 +600,9 @@ module tb_cfx_place;
     f.last_w_cycle  = -1;
     f.verdict_cycle = -1;
     f.stop_cycle    = -1;
-    f.len           = payload_length();
+    f.len           = (force_length >= 0) ? force_length : payload_length();
     f.fill          = (f.len == 0) ? 0 : rnd((f.len < 4) ? f.len + 1 : 4);
+    if (force_length >= 0) f.fill = 0;
     f.header        = {rnd64(), rnd64(), rnd64()};
     f.flags         = 12'(rnd64());
     f.rx_id         = 16'(rnd64());
@@ -627,6 +632,7 @@ module tb_cfx_place;
           f.limit = rnd(f.limit + 1);
         end
         buffers[b].next_offset = f.offset + longint'(f.limit) + longint'(rnd(48));
+        if (force_length >= 0) buffers[b].next_offset = f.offset + longint'(f.len);
         if (buffers[b].length - buffers[b].next_offset < 256) begin
           buffers[b].retired = 1'b1;
           esb_used.delete(buffers[b].esb);
@@ -840,6 +846,7 @@ module tb_cfx_place;
     int k;
     frames[mac_frame].last_cycle = cycle;
     mac_idle_until = cycle + longint'(frame_gap);
+    if (gap_queue.size() != 0) mac_idle_until = cycle + longint'(gap_queue.pop_front());
     if (frames[mac_frame].len == 0) begin
       stored_frames++;
       commits.push_back('{cycle + INGRESS_DELAY, alloc_row, stored_frames});
@@ -1430,6 +1437,8 @@ module tb_cfx_place;
   bit force_error;
   int force_esb = -1;
   int force_hold = -1;
+  int force_length = -1;
+  int gap_queue[$];
   bit ring_hold = 1'b0;
 
   // ---- Directed stop of a frame in its window ---------------------------------
@@ -2000,6 +2009,57 @@ module tb_cfx_place;
     report_latency(first, $sformatf("cut-through frames behind a held frame, %s", name), 1'b1);
   endtask
 
+  // ---- Cut-through frames of a held frame's own sequence ---------------------
+  // The first frame of a sequence is held and the next three follow it
+  // contiguously in a buffer of one 64 KB page, after the given idle cycles.
+  // Only the cut-through frames are measured against the latency target.
+  int tail_worst;
+
+  task automatic held_tail(int bytes, int lane, int gaps[3], string name);
+    int first;
+    int buffer;
+    int seq_id;
+    int worst;
+    force_pages = 1;
+    force_shift = 16;
+    force_first = 0;
+    new_buffer(1'b0);
+    force_pages = -1;
+    force_shift = -1;
+    force_first = -1;
+    buffer = buffers.size() - 1;
+    wait_loads();
+    if (!buffers[buffer].loaded) fail($sformatf("%s: buffer not loaded", name));
+    buffers[buffer].next_offset = longint'(4096 + lane);
+    seq_id = rnd(256);
+    first = frames.size();
+    for (int k = 0; k < 3; k++) gap_queue.push_back(gaps[k]);
+    @(negedge clk);
+    force_buffer = buffer;
+    force_seq_id = seq_id;
+    force_length = bytes;
+    for (int k = 0; k < 4; k++) begin
+      force_hold = (k == 0) ? 1 : 0;
+      generate_frame();
+    end
+    force_buffer = -1;
+    force_seq_id = -1;
+    force_length = -1;
+    force_hold   = -1;
+    drain(name);
+    gap_queue.delete();
+    worst = 0;
+    for (int k = first; k < first + 4; k++) begin
+      frames[k].probe = !frames[k].hold;
+      if (frames[k].probe && frames[k].last_w_cycle - frames[k].last_cycle > worst)
+        worst = int'(frames[k].last_w_cycle - frames[k].last_cycle);
+    end
+    if (worst > tail_worst) tail_worst = worst;
+    if (trace || worst > LATENCY_TARGET)
+      report_latency(first, $sformatf("cut-through frames behind a held first frame, %s", name),
+                     1'b1);
+  endtask
+
   // ---- Held frame hazards ------------------------------------------------------
   // A held frame of one exchange followed at full rate by cut-through frames of
   // another exchange, which are planned and written ahead of it.
@@ -2303,6 +2363,53 @@ module tb_cfx_place;
       drain("held mix with backpressure");
       if (errors == 0) begin
         $display("PASS tb_cfx_place: held hazards, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("held_tail")) begin
+      int sizes[3] = '{1700, 1884, 2000};
+      int gaps[3];
+      settings_default();
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      aw_rate           = 100;
+      w_rate            = 100;
+      mac_rate          = 100;
+      plop_rate         = 100;
+      read_rate         = 100;
+      verdict_delay     = 16;
+      b_latency_min     = 64;
+      b_latency_max     = 64;
+      tail_worst        = 0;
+      gaps              = '{1, 0, 0};
+      held_tail(1884, 4, gaps, "1884 bytes, held frame at lane 4, idle cycles 1 0 0");
+      $display("INFO tb_cfx_place: held first frame of 1884 bytes at lane 4: worst %0d cycles",
+               tail_worst);
+      b_latency_min = 20;
+      b_latency_max = 128;
+      foreach (sizes[k]) begin
+        tail_worst = 0;
+        for (int lane = 0; lane < 32; lane += 4) begin
+          // every idle count at every frame, in 16 of the 64 patterns
+          for (int pattern = 0; pattern < 16; pattern++) begin
+            gaps = '{pattern % 4, pattern / 4, (pattern + pattern / 4) % 4};
+            held_tail(sizes[k], lane, gaps, $sformatf(
+                      "%0d bytes, held frame at lane %0d, idle cycles %0d %0d %0d",
+                      sizes[k], lane, gaps[0], gaps[1], gaps[2]));
+          end
+        end
+        $display(
+            "INFO tb_cfx_place: held first frame of %0d bytes, 8 lanes, 16 idle patterns: worst %0d cycles",
+            sizes[k], tail_worst);
+      end
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: held tail, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end
@@ -2656,7 +2763,11 @@ bind cfx_place cfx_place_checker place_checker (
     .event_tag         (events.s_event_tag),
     .event_pop         (events.out_accept),
     .slot_pending      (events.slot_pending),
-    .slot_frame        (events.slot_frame)
+    .slot_frame        (events.slot_frame),
+    .plan_write_burst  (plan.m_burst_valid && plan.m_burst_ready && plan.m_burst_write),
+    .plan_held_lane    (!plan.m_burst_lane),
+    .plan_throttle     (plan.throttle),
+    .writer_burst_done (writer.data_w_done || writer.ring_w_done)
 );
 
 bind cfx_fifo cfx_fifo_checker #(

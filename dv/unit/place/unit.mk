@@ -22,8 +22,8 @@ place_asap7_FLAGS   := +define+CFX_ASAP7
 TESTS += place_default place_default_seed2 place_small place_asap7 place_span place_seq_errors \
          place_small_seq_errors \
          place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors \
-         place_stop place_small_stop place_rows_race place_held_ahead place_held_hazards \
-         place_small_held_hazards
+         place_stop place_small_stop place_rows_race place_held_ahead place_held_tail \
+         place_held_hazards place_small_held_hazards
 
 place_default_seed2_MODEL := place_default
 place_default_seed2_ARGS  := +seed=2
@@ -73,6 +73,12 @@ place_rows_race_ARGS  := +rows_race
 # latency target
 place_held_ahead_MODEL := place_default
 place_held_ahead_ARGS  := +held_ahead
+
+# Three cut-through frames of a held first frame's own sequence, contiguous
+# behind it, at three frame sizes, every held frame lane in steps of four
+# bytes and 0 to 3 idle cycles before each frame, against the latency target
+place_held_tail_MODEL := place_default
+place_held_tail_ARGS  := +held_tail
 
 # Cut-through frames of other exchanges planned ahead of a held frame: write
 # errors on either side with a result between their verdicts, stops, a full
