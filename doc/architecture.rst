@@ -633,7 +633,10 @@ sent their last W beat, and the path is empty when the count is zero. A
 throttled held burst therefore starts a busy period of the write path alone.
 With AWREADY and WREADY high, the cut-through bursts planned behind it wait at
 most for its two beats and for the row fetch again at the two changes of slot
-(below), four cycles in all. An empty path also means that every cut-through
+(below), four cycles in all. A held ring burst also keeps the address of the
+next data burst back until its own last beat, because the manager sends W
+beats in the order of the addresses it grants (section 3.6), which adds the
+few cycles from an address to its first W beat. An empty path also means that every cut-through
 frame has been written as far as its rows and its verdict allow, so these
 delays do not add up along a stream of frames. Back-to-back cut-through frames
 keep the path busy, and the held frame is then written after them, or ahead

@@ -583,6 +583,8 @@ module cfx_place #(
       .busy               (writer_busy)
   );
 
+  // The last beat of every planned burst leaves here, so the planner can tell
+  // an empty write path from its own count.
   assign burst_done = data_w_done || ring_w_done;
 
   // ---- Unsolicited slots -----------------------------------------------------

@@ -390,7 +390,8 @@ module cfx_place_plan #(
   // starts a busy period of the path alone, so with AWREADY and WREADY high
   // it delays the cut-through bursts behind it by its two beats and the row
   // fetch again at the two changes of slot, four cycles, once per busy
-  // period. An empty path means that every cut-through frame has caught up
+  // period. A ring burst adds the wait of the next data address for its last
+  // beat. An empty path means that every cut-through frame has caught up
   // with its rows and its verdict, so these delays do not add up along a
   // stream of back-to-back frames. Otherwise a held frame sends full bursts,
   // also while the next cut-through frame waits for it.
