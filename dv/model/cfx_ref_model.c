@@ -476,9 +476,12 @@ static void tolerate(int exch_id, exch_t *e, uint8_t seq_id, uint32_t offset,
   for (i = 0; i < length; i++) {
     uint64_t addr = buffer_addr(e, offset + i);
     expect_page_t *page = expect_page(addr, exch_id);
+    unsigned k = (unsigned)(addr & (REF_PAGE_BYTES - 1));
+    /* a byte accepted before the frame is never in its range */
+    if (page->count[k] != 0) continue;
     page->exch = exch_id + 1;
-    page->tolerated[addr & (REF_PAGE_BYTES - 1)] = 1;
-    page->tolerated_seq_id[addr & (REF_PAGE_BYTES - 1)] = (int16_t)(seq_id + 1);
+    page->tolerated[k] = 1;
+    page->tolerated_seq_id[k] = (int16_t)(seq_id + 1);
   }
 }
 
@@ -491,8 +494,9 @@ void ref_expected_byte(uint64_t addr, ref_byte_t *out) {
   memset(out, 0, sizeof(*out));
   out->exch = NO_ID;
   out->tolerated_seq_id = NO_ID;
-  /* a cut-through frame between its header and end pass writes as it arrives */
-  if (win.open && win.cut) {
+  /* a cut-through frame between its header and end pass writes as it
+   * arrives, but never over a byte accepted before it */
+  if (win.open && win.cut && (page == NULL || page->count[k] == 0)) {
     for (i = 0; i < win_ranges.count; i++) {
       if (addr >= win_ranges.ranges[i].addr &&
           addr < win_ranges.ranges[i].addr + win_ranges.ranges[i].length) {

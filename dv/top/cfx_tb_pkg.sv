@@ -251,5 +251,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_txend.svh"
   `include "cfx_tb_tests_txlast.svh"
   `include "cfx_tb_tests_seqcnt.svh"
+  `include "cfx_tb_tests_fence.svh"
 
 endpackage

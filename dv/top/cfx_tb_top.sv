@@ -278,6 +278,7 @@ module cfx_tb_top #(
     if (!extra) TxEndTests::run(env, test_name, extra);
     if (!extra) TxLastTests::run(env, test_name, extra);
     if (!extra) SeqcntTests::run(env, test_name, extra);
+    if (!extra) FenceTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end
