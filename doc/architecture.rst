@@ -378,6 +378,8 @@ a frame opens while it ends another is parked in the ESB until its next frame
      - decision stage; picks the result of the module for the operation
    * - ``cfx_tracker_header``, ``cfx_tracker_end``
      - header pass plan and end pass decision of a received frame
+   * - ``cfx_tracker_fence``
+     - record of accepted buffer bytes and the cut-through check against it
    * - ``cfx_tracker_host``, ``cfx_tracker_terminate``, ``cfx_tracker_timer``
      - host commands, terminations, timer checks
    * - ``cfx_tracker_transmit``
@@ -412,7 +414,7 @@ D with the exchange found in the SSB.
 
 A middle frame writes only its SSB, so the ESB value falls behind the
 sequence that leads. The leading sequence keeps the ESB value that its last
-frame ahead of it found (``CFX_SSB_ANCHOR``, bits 165:150 of the 166-bit SSB
+frame ahead of it found (``CFX_SSB_ANCHOR``, bits 165:150 of the 230-bit SSB
 row). A frame that also writes the ESB sets the anchor to its own SEQ_CNT.
 While the ESB value still equals the anchor, the highest SEQ_CNT is the
 sequence's expected SEQ_CNT less one, so a sequence that runs on for more
@@ -439,6 +441,39 @@ list and clear both bits, at most two SSBs per operation, because a slot is
 either open or unread. The exchange is discarding until then, so no new
 sequence takes the slot. Each kept SSB counts as taken in the limit check
 (Interface Specification, section 8.1).
+
+The record of accepted bytes of the Interface Specification (section 10.2) is
+kept in the ESB, in the fields listed below. An SSB keeps the span of the
+bytes that its sequence's middle frames accepted (``CFX_SSB_SPAN_START`` and
+``CFX_SSB_SPAN_END``, bits 197:166 and 229:198), because a middle frame writes
+only its SSB. The end pass takes the span of a sequence that ends into the
+record, then the frame's own bytes when the frame opens or ends its sequence.
+Both results are computed from the held registers, so the late acceptance only
+selects between them. A timeout takes the span of the SSB it read. The header
+pass compares the frame's offset candidates (the Parameter, the SSB's byte
+count and zero) with the record and the SSB's span in parallel with the
+sequence lookup, and a failed check turns the frame command into a held one
+after the header plan. The rebuilt row of a parked sequence has an empty span,
+because its first frame's bytes entered the record when it opened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``CFX_ESB_ABOVE``
+     - 476:475
+     - per sequence place, the open sequence's first bytes started the island
+   * - ``CFX_ESB_LOW_END``
+     - 508:477
+     - end of the low span, which starts at offset 0
+   * - ``CFX_ESB_ISLE_START``
+     - 540:509
+     - start of the island
+   * - ``CFX_ESB_ISLE_END``
+     - 572:541
+     - end of the island, zero while there is none
 
 A header pass waits at issue while the end pass of the frame before it, which
 moves the sequence pointers of the same exchange, is in E, S or D. A header
@@ -496,7 +531,8 @@ Transmit operations read the ESB at E, read no SSB and decide at D. They
 travel in the operation record with their request fields in the bits of the
 frame header, which no other field of a transmit operation uses. The ESB
 fields they keep are listed below, above the parked record's time (section
-3.11.1). With ``CFX_ESB_UNREAD`` above them the row is 475 bits.
+3.11.1). With ``CFX_ESB_UNREAD`` and the record of accepted bytes above them
+the row is 573 bits.
 
 .. list-table::
    :header-rows: 1
@@ -656,9 +692,9 @@ of the held frame's exchange and another SEQ_ID waits until the held frame has
 completed planning when the two ranges meet, so the writes of two sequences of
 one exchange keep frame order where they can share bytes. With disjoint
 ranges it is written ahead of the held frame like any other cut-through
-frame. The frames of one sequence never share bytes, because a cut-through
-frame starts at its sequence's expected offset, which lies past every accepted
-frame of the sequence.
+frame. A cut-through frame never meets the bytes of a frame accepted before it,
+because the sequence tracker holds every frame whose range meets the
+exchange's record of accepted bytes (section 3.4).
 
 The engine is a chain of modules, one for each step, listed below in the
 order a frame passes through them.

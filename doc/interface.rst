@@ -1234,18 +1234,37 @@ boundaries. Up to 32 data bursts are in flight. Completion and unsolicited
 ring writes use their own IDs and trackers.
 
 A frame whose SEQ_CNT and offset match the expected values is written as it
-arrives (cut-through). Every other frame, every frame in random offset mode,
-every frame written to the unsolicited ring, and the first frame of a sequence
-whose offset differs from the exchange's next offset or that arrives while
-another sequence of the exchange is open, is held until its last beat and
-written only when it is accepted. A cut-through frame that is then rejected
-can only have written bytes inside its own expected range. That range starts
-at the frame's expected offset, holds at most the smallest of its payload
-length, ``RX_SIZE`` and ``MAX_PAYLOAD`` in bytes, lies inside the buffer and
-never includes a byte accepted before the frame. A frame between its header
-and end pass when a close, abort or termination of its exchange arrives writes
-no byte after the ``COMMAND_DONE``, ``ABORTED`` or ``TERMINATED`` entry, and
-that entry does not wait for the frame's remaining payload.
+arrives (cut-through) when its range holds no accepted byte, as given below.
+Every other frame, every frame in random offset mode, every frame written to
+the unsolicited ring, and the first frame of a sequence whose offset differs
+from the exchange's next offset or that arrives while another sequence of the
+exchange is open, is held until its last beat and written only when it is
+accepted. A cut-through frame that is then rejected can only have written
+bytes inside its own expected range. That range starts at the frame's expected
+offset, holds at most the smallest of its payload length, ``RX_SIZE`` and
+``MAX_PAYLOAD`` in bytes, lies inside the buffer and never includes a byte
+accepted before the frame. A frame between its header and end pass when a
+close, abort or termination of its exchange arrives writes no byte after the
+``COMMAND_DONE``, ``ABORTED`` or ``TERMINATED`` entry, and that entry does not
+wait for the frame's remaining payload.
+
+The length of a frame is known only at its last beat, so a matching frame is
+checked over its whole possible range, from its offset up to the smaller of
+``RX_SIZE`` and ``MAX_PAYLOAD`` in bytes. The check uses a record of the bytes
+that the exchange has accepted into its buffer, which is a low span from
+offset 0 and at most one island above it. The bytes of a frame that opens or
+ends its sequence enter the record at its end pass. The bytes of the other
+frames of a sequence enter it when the sequence ends, by its last frame, by
+the start of another sequence or by a timeout. A span that starts at or below
+the end of the low span extends the low span, which takes in the island once
+the two meet. Any other span widens the island to cover it. A matching frame
+is held when its range meets the record, when its own sequence has an accepted
+byte at or past its offset, or while another sequence of the exchange is open,
+unless its range lies below the island and the other sequence's first frame
+started the island, which has not met the low span since. The bytes of an open
+sequence's later frames are not in the record, so they are taken to lie at or
+above its first frame (section 16). Because the record widens spans, a frame
+whose bytes would not have met an accepted byte can still be held.
 
 A cut-through frame can be written ahead of an older held frame, and the held
 frame is then written in the cycles that the cut-through frames leave on the
@@ -2193,3 +2212,5 @@ by the protocol model.
      - it opens a new exchange, which firmware resolves
    * - In continuously increasing SEQ_CNT mode the initiator sends the last frame of a sequence before the first frame of the next, and gives every frame of an exchange its own SEQ_CNT.
      - the next sequence's first frame ends a sequence of which no SEQ_CNT is missing, with an empty ``LOSS`` range
+   * - A frame of a sequence is placed at or above the offset of the sequence's first frame.
+     - while two sequences of an exchange are open, a rejected cut-through frame of one can write over bytes that a frame of the other placed below that sequence's first frame

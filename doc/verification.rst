@@ -141,7 +141,9 @@ every feature and are not repeated in each row.
        ``top_write_error_exchanges``, ``top_quiesce_held``,
        ``top_min_quiesce_held``, and for frames written ahead of a held
        frame the ``top_order_`` and ``top_min_order_`` tests (completion
-       order, write errors, stops, streams, ring slots, overlapping bytes)
+       order, write errors, stops, streams, ring slots, overlapping bytes),
+       ``top_fence_reject_over_accepted`` for a rejected frame whose range
+       meets bytes that another sequence accepted
      - ``place_*`` (``place_held_hazards`` and ``place_small_held_hazards``
        for frames written ahead of a held frame, ``place_seq_errors``,
        ``place_ring_errors`` and

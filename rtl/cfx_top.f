@@ -41,6 +41,7 @@ lookup/cfx_xlookup_watch.v
 +incdir+tracker
 tracker/cfx_seq_tracker.v
 tracker/cfx_tracker_decide.v
+tracker/cfx_tracker_fence.v
 tracker/cfx_tracker_end.v
 tracker/cfx_tracker_events.v
 tracker/cfx_tracker_free_list.v

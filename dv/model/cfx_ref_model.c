@@ -91,6 +91,9 @@ typedef struct {
   uint16_t end_flags;
   int last_slot;
   int parked;         /* opened by a start that ended another, no frame since */
+  uint32_t span_start; /* accepted buffer bytes not yet in the exchange's */
+  uint32_t span_end;   /* record, empty while the end is zero */
+  int above;           /* its first bytes started the record's island */
 } seq_t;
 
 /* Sequence that ended in a sequence place, kept until a new one takes it */
@@ -152,6 +155,11 @@ typedef struct {
   int timeout_valid;
   uint8_t timeout_seq_id;
   uint64_t close_serial;
+  /* accepted buffer bytes: [0, low_end) and the island [isle_start,
+   * isle_end), empty while isle_end is zero */
+  uint32_t low_end;
+  uint32_t isle_start;
+  uint32_t isle_end;
   ref_range_t *ranges;
   int range_count;
   int range_cap;
@@ -967,6 +975,36 @@ static void finish_seq(exch_t *e, seq_t *s, int how) {
   release_ssb(e, s);
 }
 
+/* A span that reaches the low span joins it, and the island too once they
+ * meet; any other span widens the island. A join leaves no sequence above
+ * an island. */
+static void take_span(exch_t *e, uint32_t start, uint32_t stop) {
+  int i;
+  if (start <= e->low_end) {
+    if (stop > e->low_end) e->low_end = stop;
+    if (e->isle_end != 0 && e->low_end >= e->isle_start) {
+      if (e->isle_end > e->low_end) e->low_end = e->isle_end;
+      e->isle_start = 0;
+      e->isle_end = 0;
+      for (i = 0; i < OPEN_PER_EXCH_MAX; i++) e->seq[i].above = 0;
+    }
+  } else if (e->isle_end == 0) {
+    e->isle_start = start;
+    e->isle_end = stop;
+  } else {
+    if (start < e->isle_start) e->isle_start = start;
+    if (stop > e->isle_end) e->isle_end = stop;
+  }
+}
+
+/* A sequence that ends hands the span of its later frames to the record */
+static void take_pending(exch_t *e, seq_t *s) {
+  if (s == NULL || s->span_end == 0) return;
+  take_span(e, s->span_start, s->span_end);
+  s->span_start = 0;
+  s->span_end = 0;
+}
+
 static int record_match(const exch_t *e, uint8_t seq_id) {
   int i;
   for (i = 0; i < OPEN_PER_EXCH_MAX; i++)
@@ -1520,6 +1558,7 @@ static void time_out(int id, seq_t *s) {
   timing_not_after = bound_high(e, s);
   e->timeout_valid = 1;
   e->timeout_seq_id = s->seq_id;
+  take_pending(e, s);
   /* under Discard Sequence a discarding sequence still reports its timeout,
    * which covers the SEQ_CNTs up to the next flagged frame */
   if (e->policy == REF_POLICY_DISCARD_SEQ && s->discarding) loss_entry(id, &l);
@@ -1661,12 +1700,28 @@ static uint16_t first_expected(const exch_t *e) {
   return 0;
 }
 
-/* Cut-through at the header pass: the frame matches what is expected */
+/* The range from offset, up to the smaller of RX_SIZE and MAX_PAYLOAD,
+ * holds no recorded byte. With another sequence open, whose later bytes the
+ * record does not hold, the range must lie below the island and that
+ * sequence above it. */
+static int range_clear(const exch_t *e, uint32_t offset, uint32_t own_end,
+                       const seq_t *other) {
+  uint64_t end = (uint64_t)offset + min_u(LP_RX_SIZE(e->param), cfg.max_payload);
+  int below = e->isle_end != 0 && end <= e->isle_start;
+  if (offset < e->low_end || own_end > offset) return 0;
+  if (other != NULL) return other->above && below;
+  return e->isle_end == 0 || offset >= e->isle_end || below;
+}
+
+/* Cut-through at the header pass: the frame matches what is expected and
+ * its range holds no byte accepted before it */
 static void decide_cut(window_t *w) {
   const ref_header_t *h = &w->hdr;
   exch_t *e;
   seq_t *s;
   int rel = (h->flags & REF_RXF_REL_OFF) != 0;
+  seq_t *other = NULL;
+  int i;
   w->cut = 0;
   if (w->kind != KIND_CONTEXT || w->pre_drop || w->lookup != LU_EXCH) return;
   e = &exchs[w->exch];
@@ -1678,6 +1733,10 @@ static void decide_cut(window_t *w) {
         h->seq_cnt != s->exp_cnt)
       return;
     if (rel && s->offset_set && h->parameter != s->exp_offset) return;
+    for (i = 0; i < OPEN_PER_EXCH_MAX; i++)
+      if (&e->seq[i] != s && e->seq[i].used) other = &e->seq[i];
+    if (!range_clear(e, rel ? h->parameter : s->running, s->span_end, other))
+      return;
     w->cut = 1;
     w->cut_offset = rel ? h->parameter : s->running;
     return;
@@ -1686,6 +1745,7 @@ static void decide_cut(window_t *w) {
       h->seq_cnt != first_expected(e))
     return;
   if (rel ? h->parameter != e->next_offset : e->next_offset != 0) return;
+  if (!range_clear(e, rel ? h->parameter : 0, 0, NULL)) return;
   w->cut = 1;
   w->cut_offset = rel ? h->parameter : 0;
 }
@@ -1838,6 +1898,7 @@ static int discard_frame(int id, seq_t *s, ref_verdict_t *v) {
   finish_drop(v, REF_DROP_DISCARD);
   if (h->flags & REF_RXF_END_SEQ) {
     s->end_flags = h->flags;
+    take_pending(e, s);
     discard_seq(id, s, ENDED_DISCARDED);
     if (h->flags & REF_RXF_LAST_SEQ) end_exchange(e);
   }
@@ -1893,6 +1954,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
     if (sof) {
       /* the open sequence lost its tail */
       ended_parked = s->parked;
+      take_pending(e, s);
       end_by_start(id, s, (uint16_t)(cnt - 1));
       ended_open = 1;
       if (!exch_active(e)) return discarded_by_frame(id, v);
@@ -1944,6 +2006,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
           split = open->exp_cnt;
         }
         ended_parked = open->parked;
+        take_pending(e, open);
         end_by_start(id, open, (uint16_t)(split - 1));
         ended_open = 1;
         if (!exch_active(e)) return discarded_by_frame(id, v);
@@ -1967,6 +2030,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
         if (youngest != NULL) {
           l = loss_of(REF_LOSS_GAP, youngest, youngest->exp_cnt,
                       (uint16_t)(cnt - 1), 1);
+          take_pending(e, youngest);
           end_with_loss(id, youngest, &l, ENDED_DISCARDED);
         } else if (!after_timeout(e)) {
           l = loss_of(REF_LOSS_GAP, NULL, first, (uint16_t)(cnt - 1), 1);
@@ -2088,6 +2152,7 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
   }
   s->parked = ended_open;
   if (reject) {
+    if (!opening && (h->flags & REF_RXF_END_SEQ)) take_pending(e, s);
     apply_tolerance(w, limit);
     finish_drop(v, reject);
     l = loss_of(loss_reason, s, cnt, cnt, 1);
@@ -2105,8 +2170,22 @@ static int sequence_frame(int id, const uint8_t *payload, unsigned length,
   if (s->dest == REF_DEST_DATA) {
     expect_write(id, e, s, offset, payload, data_length);
     if (data_length) v->last_byte_addr = buffer_addr(e, offset + data_length - 1);
+    /* the record takes the bytes of a frame that opens or ends its
+     * sequence, and a middle frame's stay with its sequence */
+    if (!opening && (h->flags & REF_RXF_END_SEQ)) take_pending(e, s);
+    if (data_length && opening) {
+      int above = offset > e->low_end;
+      take_span(e, offset, offset + data_length);
+      s->above = above;
+    } else if (data_length && (h->flags & REF_RXF_END_SEQ)) {
+      take_span(e, offset, offset + data_length);
+    } else if (data_length) {
+      if (s->span_end == 0 || offset < s->span_start) s->span_start = offset;
+      if (offset + data_length > s->span_end) s->span_end = offset + data_length;
+    }
     v->cut_through = w->cut;
   } else {
+    if (!opening && (h->flags & REF_RXF_END_SEQ)) take_pending(e, s);
     s->last_slot = uns_fill(h, KIND_CONTEXT, id, payload, length);
     v->ring_slot = s->last_slot;
   }

@@ -1673,9 +1673,10 @@ class OrderTests;
   endtask
 
   // The first frame of sequence 2 is held while sequence 1 is open and
-  // reaches shift bytes into the next frame of sequence 1, which then cuts
-  // through with one more frame behind it. Both sequences are accepted, so
-  // every shared byte must hold the frame that arrived later.
+  // reaches shift bytes into the next frame of sequence 1, which is then held
+  // because its range meets those accepted bytes, with one more frame behind
+  // it. Both sequences are accepted, so every shared byte must hold the frame
+  // that arrived later.
   static task overlap_accepted_case(Env env, Login l, int shift, bit [15:0] ox_id);
     Xchg x;
     Frame first[$];
@@ -1698,8 +1699,13 @@ class OrderTests;
     env.send(first[2]);
     env.wait_quiet();
     expect_held(env, held, {what, ": first frame of sequence 2"});
-    for (int i = 1; i < 3; i++)
-      expect_cut(env, first[i], $sformatf("%s: frame %0d of sequence 1", what, i + 1));
+    // a frame whose range meets the held frame's accepted bytes is held too
+    for (int i = 1; i < 3; i++) begin
+      longint start = first[i].parameter_;
+      if (start < held.parameter_ + held.payload.size() && held.parameter_ < start + env.max_payload)
+        expect_held(env, first[i], $sformatf("%s: frame %0d of sequence 1", what, i + 1));
+      else expect_cut(env, first[i], $sformatf("%s: frame %0d of sequence 1", what, i + 1));
+    end
     foreach (held.payload[k]) begin
       longint offset = held.parameter_ + k;
       int expected = int'(held.payload[k]);

@@ -307,6 +307,34 @@ module cfx_tracker_decide #(
 
   assign check_second_valid = op_kind == `CFX_TOP_TIMER && !op_second_pass && timer_second_valid;
 
+  // ---- Cut-through fence -------------------------------------------------------------
+  wire        fence_hold;
+  wire [97:0] fence_end_record;
+  wire [63:0] fence_end_span;
+  wire [97:0] fence_timer_record;
+
+  cfx_tracker_fence #(
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) fence (
+      .op_flags    (op_flags),
+      .op_hdr      (op_hdr),
+      .esb_row     (esb_row),
+      .has_ssb     (has_ssb),
+      .ssb_row     (ssb_row),
+      .plan        (header_plan),
+      .hold        (fence_hold),
+      .op_length   (op_length),
+      .accept      (end_accept_valid),
+      .held_plan   (held_plan),
+      .held_flags  (held_flags),
+      .held_esb    (held_esb),
+      .held_ssb    (held_ssb),
+      .end_record  (fence_end_record),
+      .end_span    (fence_end_span),
+      .timeout     (|timer_rec_valid),
+      .timer_record(fence_timer_record)
+  );
+
   // ---- Result of the operation -----------------------------------------------------------
   // SSBs released by the operation, which the wheel disarms; a kept one stays
   // out of the free list until its exchange is aborted, closed or terminated.
@@ -355,6 +383,7 @@ module cfx_tracker_decide #(
         esb_write_row                                    = header_esb_row;
         rec_valid[`CFX_REC_MAIN]                         = 1'b1;
         rec_data[`CFX_REC_MAIN*`CFX_PLOP_W+:`CFX_PLOP_W] = header_record;
+        if (fence_hold) rec_data[`CFX_REC_MAIN*`CFX_PLOP_W+`CFX_PLOP_MODE] = `CFX_MODE_HOLD;
       end
 
       `CFX_TOP_RX_END: begin
@@ -365,6 +394,8 @@ module cfx_tracker_decide #(
         ssb_we          = end_ssb_we;
         ssb_write_index = end_ssb_write_index;
         ssb_write_row   = end_ssb_write_row;
+        esb_write_row[`CFX_ESB_RECORD] = fence_end_record;
+        ssb_write_row[`CFX_SSB_SPAN] = fence_end_span;
         rec_valid       = end_rec_valid;
         rec_data        = end_rec_data;
         commit_valid    = end_commit_valid;
@@ -413,6 +444,7 @@ module cfx_tracker_decide #(
       `CFX_TOP_TIMER: begin
         esb_we          = timer_esb_we;
         esb_write_row   = timer_esb_write_row;
+        esb_write_row[`CFX_ESB_RECORD] = fence_timer_record;
         rec_valid       = timer_rec_valid;
         rec_data        = timer_rec_data;
         dec_count       = timer_dec_count;

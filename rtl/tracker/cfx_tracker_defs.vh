@@ -69,7 +69,15 @@
 // UNREAD bit of its slot, and its ended record keeps the SSB index, so that
 // an abort can still read the row for the highest SEQ_CNT.
 `define CFX_ESB_UNREAD          474:473
-`define CFX_ESB_ROW_W           475
+// Accepted buffer bytes, kept as a low span from offset 0 and one island
+// above it; the island is empty while its end is zero. A place's ABOVE bit
+// marks an open sequence whose first bytes went into the island.
+`define CFX_ESB_ABOVE           476:475
+`define CFX_ESB_LOW_END         508:477
+`define CFX_ESB_ISLE_START      540:509
+`define CFX_ESB_ISLE_END        572:541
+`define CFX_ESB_RECORD          572:475
+`define CFX_ESB_ROW_W           573
 
 // Parked sequence record; shares bits with the held delivery, which exists
 // only under Discard Exchange, where nothing is parked
@@ -120,7 +128,12 @@
 `define CFX_SSB_OFFSET_UNKNOWN  148
 `define CFX_SSB_LEADS           149
 `define CFX_SSB_ANCHOR          165:150
-`define CFX_SSB_ROW_W           166
+// Span of the accepted buffer bytes that the ESB has not taken yet; empty
+// while its end is zero
+`define CFX_SSB_SPAN_START      197:166
+`define CFX_SSB_SPAN_END        229:198
+`define CFX_SSB_SPAN            229:166
+`define CFX_SSB_ROW_W           230
 
 // ---- Timer wheel ---------------------------------------------------------------
 // Arm or disarm request to the wheel; slot widths are in cfx_defs.vh

@@ -652,7 +652,8 @@ task automatic test_held_delivery(bit lose_older);
   expect_frame(n[1], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 256);
   expect_verdict(n[1], 1'b1);
   if (!lose_older) begin
-    expect_frame(n[2], `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 64);
+    // its range up to RX_SIZE meets the bytes that sequence 3 placed at 256
+    expect_frame(n[2], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 64);
     expect_verdict(n[2], 1'b1);
     void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 1, 128));
     void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 0, 0, 64));
