@@ -1277,10 +1277,11 @@ static void test_next_offset(void) {
   begin("next offset moves only with relative offsets");
   setup(0, 0);
   open_exchange(0x100, 4, PROCESS);
-  post(4, 0);
-  /* a sequence without relative offsets leaves it at zero */
+  /* a sequence without relative offsets leaves it at zero; it goes to the
+   * ring, so that its bytes do not lie in the range of the next frame */
   CHECK(frame(SID, 0x100, 4, 1, 0, 0, 1, 0, 256, PROCESS) == REF_ACCEPT);
   CHECK(frame(SID, 0x100, 4, 1, 1, ES, 0, 0, 256, PROCESS) == REF_ACCEPT);
+  post(4, 0);
   h = header(SID, 0x100, 4, 2, 0, RO, 1, 0, PROCESS);
   CHECK(ref_rx_frame(&h, payload, 256, 1, &v) == REF_ACCEPT);
   CHECK(v.cut_through == 1);
