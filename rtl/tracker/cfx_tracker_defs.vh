@@ -69,7 +69,15 @@
 // UNREAD bit of its slot, and its ended record keeps the SSB index, so that
 // an abort can still read the row for the highest SEQ_CNT.
 `define CFX_ESB_UNREAD          474:473
-`define CFX_ESB_ROW_W           475
+// Accepted buffer bytes, kept as a low span from offset 0 and one island
+// above it; the island is empty while its end is zero. A place's ABOVE bit
+// marks an open sequence whose first bytes went into the island.
+`define CFX_ESB_ABOVE           476:475
+`define CFX_ESB_LOW_END         508:477
+`define CFX_ESB_ISLE_START      540:509
+`define CFX_ESB_ISLE_END        572:541
+`define CFX_ESB_RECORD          572:475
+`define CFX_ESB_ROW_W           573
 
 // Parked sequence record; shares bits with the held delivery, which exists
 // only under Discard Exchange, where nothing is parked
@@ -126,7 +134,12 @@
 // A frame of a marked sequence that reaches the ESB's next SEQ_CNT sets bit
 // 166 for the mark of the opening, or bit 167 for the mark of a transmit end.
 `define CFX_SSB_REACHED         167:166
-`define CFX_SSB_ROW_W           168
+// Span of the accepted buffer bytes that the ESB has not taken yet; empty
+// while its end is zero
+`define CFX_SSB_SPAN_START      199:168
+`define CFX_SSB_SPAN_END        231:200
+`define CFX_SSB_SPAN            231:168
+`define CFX_SSB_ROW_W           232
 
 // ---- Timer wheel ---------------------------------------------------------------
 // Arm or disarm request to the wheel; slot widths are in cfx_defs.vh
