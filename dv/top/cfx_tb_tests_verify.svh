@@ -304,9 +304,9 @@ class VerifyTests;
   // ============================================================================
   // SEQ_ID 1 writes a whole frame at 0 and stays open. SEQ_ID 2, a single
   // frame placed where SEQ_ID 1 would end after a last frame of tail bytes,
-  // is held, accepted and delivered. The next frame of SEQ_ID 1 then cuts
-  // through at its expected offset and is dropped, and none of SEQ_ID 2's
-  // bytes may change.
+  // is held, accepted and delivered. The next frame of SEQ_ID 1 then arrives
+  // at its expected offset and is dropped, and none of SEQ_ID 2's bytes may
+  // change.
   typedef enum {
     CUT_TOO_LONG,
     CUT_PAST_BUFFER,
@@ -372,7 +372,9 @@ class VerifyTests;
 
     OrderTests::expect_cut(env, first, {what, ": SEQ_ID 1 first frame"});
     OrderTests::expect_held(env, held, {what, ": SEQ_ID 2"});
-    // the model marks the range of a dropped cut-through frame, its own bytes included
+    // The frame is dropped. It is cut-through when its possible range meets no
+    // byte accepted before it and held otherwise (Interface Specification,
+    // section 10.2); either way no byte of SEQ_ID 2 may change.
     begin
       int expected;
       int tolerated;
@@ -381,7 +383,7 @@ class VerifyTests;
       void'(ref_dpi_expected_byte(
           OrderTests::host_address(x, bound), expected, tolerated, value, exch
       ));
-      env.check(cut.drop == reason && tolerated != 0, $sformatf(
+      env.check(cut.drop == reason, $sformatf(
                 "%s: stimulus: the model drops the frame for reason %0d, cut-through %0d",
                 what,
                 cut.drop,
