@@ -126,24 +126,40 @@ the unit holds any work or state that needs its clock.
      - operation records to the login table
    * - ``s_pbuf_rd_valid``, ``s_pbuf_rd_ready``, ``s_pbuf_rd_row``
      - in/out/in
-     - 1, 1, 8
-     - payload row read request from the placement engine
+     - 1, 1, 10
+     - payload read request from the placement engine, by slot
    * - ``m_pbuf_rd_valid``, ``m_pbuf_rd_data``
      - out
      - 1, 512
      - read data, the cycle after the request is accepted, beat 0 in bits 255:0
    * - ``pbuf_write_row``
      - out
-     - 9
-     - row pointer with wrap bit: every row before it holds its final data
+     - 11
+     - slot pointer with wrap bit: every slot before it holds its final data
    * - ``pbuf_write_frame``
      - out
      - 16
      - count of forwarded frames whose last transfer is stored; it moves with ``pbuf_write_row`` when a frame's final row is written, and at the header of a frame without payload
    * - ``s_pbuf_release_row``
      - in
+     - 11
+     - slot pointer with wrap bit: the first slot still in use by the placement engine
+   * - ``s_free_valid``, ``s_free_start``, ``s_free_end``
+     - in
+     - 1, 11, 11
+     - slots from start up to, not including, end, of one frame, whose rows return ahead of the release pointer
+   * - ``free_room``
+     - out
+     - 1
+     - room for three more such ranges
+   * - ``free_go``
+     - in
+     - 1
+     - pulse: the oldest range not yet allowed has been read and its rows may return
+   * - ``rows_in_use``
+     - out
      - 9
-     - row pointer with wrap bit: the first row still in use by the placement engine
+     - the larger of the rows taken and a quarter of the slots taken, registered
    * - ``m_drop_valid``, ``m_drop_reason``
      - out
      - 1, 4
@@ -153,13 +169,29 @@ the unit holds any work or state that needs its clock.
      - 1
      - 
 
-A frame's payload starts at a new 512-bit row, so its handle (the start row
-with the wrap bit) locates every beat: beat ``k`` is in row ``handle + k/2``,
-half ``k mod 2``. Rows are written whole; the final row of a frame is written
-at its last beat. Ingress takes no new payload beat when the row it would fill
-is still in use by the placement engine. A payload longer than ``MAX_PAYLOAD``
-is stored up to ``MAX_PAYLOAD`` bytes and the rest is discarded, and the end
-pass has the oversize flag set.
+A frame's payload starts at a new 512-bit row of the 256-row buffer. Rows are
+named through a ring of 1,024 slots: a frame takes consecutive slots, so its
+handle (the start slot with the wrap bit) locates every beat, beat ``k`` in
+slot ``handle + k/2``, half ``k mod 2``. As a slot is taken, ingress takes a
+row from the free list and writes the row number into the row map at the
+slot. Rows are written whole, and the final row of a frame is written at its
+last beat. A read names a slot, which the row map (a 1,024 by 8-bit register
+file with two read ports) turns into a row in the same cycle. Ingress
+takes no new payload beat when no row is free or every slot is in use.
+
+The slot ring is released in frame order by ``s_pbuf_release_row``, and the
+rows follow in two ways, so that each row returns exactly once. A frame that
+the placement engine has read completely, which is every cut-through frame,
+is sent as a range of slots. The range is queued before the release pointer
+can pass it, and its rows return at one a cycle once ``free_go`` allows it. A
+release walk follows the release pointer at one slot a cycle, returns the row
+of every slot it passes and steps over each queued range once that range has
+returned. A held frame therefore keeps only its own rows, and the frames
+behind it keep their slots but not their rows. The free list is a 256-entry
+FIFO that holds only returned rows, because every row above a fresh count is
+free from reset. A payload longer than ``MAX_PAYLOAD`` is stored up to
+``MAX_PAYLOAD`` bytes and the rest is discarded, and the end pass has the
+oversize flag set.
 
 The ``D_ID`` and ``OX_ID`` filters act at the header transfer, so a frame that
 fails them gives no record and stores no payload. Its drop is reported two
@@ -570,7 +602,7 @@ like every other entry, so they follow the earlier writes of their exchange.
      - in
      - 1, 1, ``CFX_PLOP_W``
      - frame commands, verdicts and events from the sequence tracker, in order
-   * - ``m_pbuf_rd_*``, ``s_pbuf_rd_*``, ``pbuf_write_row``, ``pbuf_write_frame``, ``m_pbuf_release_row``
+   * - ``m_pbuf_rd_*``, ``s_pbuf_rd_*``, ``pbuf_write_row``, ``pbuf_write_frame``, ``m_pbuf_release_row``, ``m_free_*``, ``free_room``, ``free_go``, ``rows_in_use``
      - 
      - 
      - payload buffer side, the other end of section 3.1
@@ -637,13 +669,27 @@ every throttled burst pay for the next, so the cut-through frames would fall
 further behind with each frame. A ring slot ends at the response of its last
 payload burst, so its bursts can have any size.
 
-Otherwise a held frame sends full bursts. Its rows are released only after it
-is written, so a stream of cut-through frames that leaves too few free cycles
-fills the payload buffer behind it. Once three quarters of the buffer's rows
-are in use, the held frame is no longer throttled and takes the burst path
-ahead of the cut slot. The last quarter takes the payload that arrives while
-it is written, so the link does not stall, and the cut-through frames behind
-it are delayed by its bursts until the write channel catches up.
+Otherwise a held frame sends full bursts. Its slots are released only after it
+is written, but the rows of the cut-through frames behind it return as soon as
+they have been read (section 3.1), so it holds the rows of the buffer only for
+itself. A stream of cut-through frames that leaves too few free cycles fills
+the slot ring behind it instead. Once three quarters of the buffer's rows or
+of the slot ring are in use (``rows_in_use`` of 192 or more), the held frame
+is no longer throttled and takes the burst path ahead of the cut slot. The
+last quarter takes the payload that arrives while it is written, so the link
+does not stall, and the cut-through frames behind it are delayed by its
+bursts until the write channel catches up.
+
+The return of a cut-through frame's rows is found on the burst path, where
+the bursts pass from the planner to the command stage. The cut slot plans one
+frame at a time, so a new handle on its lane, or a completion whose release
+row passes the frame, ends the frame. Its slots up to the last row that its
+bursts fetch go to ingress as a range, with the number of the last burst
+taken. Fetches follow the bursts one for one, so the range's ``free_go`` is
+given once the write generator has finished that many fetches. A burst that
+would end two frames at once, and every burst while fewer than three ranges
+fit, waits a cycle. Rows of a frame that no burst fetched, such as fill-only
+rows and the rows of a discarded frame, return with the release walk.
 
 A held frame that is younger than the cut slot's frame waits until that frame
 has completed planning. Bursts of the two slots interleave on the W channel. A
@@ -678,6 +724,8 @@ order a frame passes through them.
      - held and cut slots, verdict routing, burst path order, completion order, stops
    * - ``cfx_place_frame``
      - one slot's frame: rows known to be stored, burst size at 512-byte and page boundaries, verdict, ring slot, discarded cut-through frames
+   * - ``cfx_place_rows``
+     - ranges of slots read by cut-through frames, returned ahead of the release pointer
    * - ``cfx_place_command``
      - burst stage, then row fetch, beat and write address commands and data burst owners; a fetch again from a burst's first row when the slot changes
    * - ``cfx_place_aw``
@@ -697,8 +745,8 @@ without one. An event leaves once every frame with a lower index has completed
 planning, every data burst of those frames has its response applied to the
 marks, and every ring slot of those frames is filled.
 
-Completions go down the burst path in index order, because the payload buffer
-is released in frame order and the events count completed frames. A
+Completions go down the burst path in index order, because the slot ring is
+released in frame order and the events count completed frames. A
 cut-through frame that completes, or is stopped, while an older held frame is
 in planning adds to a waiting count and leaves its release row with the
 planner. The waiting frames directly follow the held frame in index order,

@@ -13,11 +13,13 @@ common/cfx_fifo.v
 common/cfx_ram_macro.v
 common/cfx_ram_sp.v
 common/cfx_ram_tiles.v
+common/cfx_regfile.v
 
 // ---- rx --------------------------------------------------------------------
 rx/cfx_rx_hash.v
 rx/cfx_rx_ingress.v
 rx/cfx_rx_pbuf.v
+rx/cfx_rx_rows.v
 
 // ---- login -----------------------------------------------------------------
 login/cfx_login_cam.v
@@ -64,6 +66,7 @@ place/cfx_place_intake.v
 place/cfx_place_load.v
 place/cfx_place_plan.v
 place/cfx_place_ring.v
+place/cfx_place_rows.v
 place/cfx_place_wgen.v
 
 // ---- host ------------------------------------------------------------------

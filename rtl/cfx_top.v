@@ -174,12 +174,18 @@ module cfx_top #(
   // ---- Payload buffer -----------------------------------------------------------
   wire                           pbuf_rd_valid;
   wire                           pbuf_rd_ready;
-  wire [    `CFX_PBUF_ROW_W-1:0] pbuf_rd_row;
+  wire [   `CFX_PBUF_SLOT_W-1:0] pbuf_rd_row;
   wire                           pbuf_rd_data_valid;
   wire [      2*`CFX_BEAT_W-1:0] pbuf_rd_data;
   wire [      `CFX_HANDLE_W-1:0] pbuf_write_row;
   wire [`CFX_FRAME_NUMBER_W-1:0] pbuf_write_frame;
   wire [      `CFX_HANDLE_W-1:0] pbuf_release_row;
+  wire                           row_free_valid;
+  wire                           row_free_room;
+  wire [      `CFX_HANDLE_W-1:0] row_free_start;
+  wire [      `CFX_HANDLE_W-1:0] row_free_end;
+  wire                           row_free_go;
+  wire [      `CFX_PBUF_ROW_W:0] rows_in_use;
 
   // ---- Login table --------------------------------------------------------------
   wire                           login_op_valid;
@@ -388,7 +394,8 @@ module cfx_top #(
   // ---- Clock enables ----------------------------------------------------------------
   // Every enable also holds during reset, because the unit registers reset
   // synchronously on their own gated clock.
-  assign unit_clock_enable[UNIT_RX] = rst | unit_busy[UNIT_RX] | s_rx_valid | pbuf_rd_valid;
+  assign unit_clock_enable[UNIT_RX] = rst | unit_busy[UNIT_RX] | s_rx_valid | pbuf_rd_valid |
+      row_free_valid | row_free_go;
   assign unit_clock_enable[UNIT_LOGIN] = rst | unit_busy[UNIT_LOGIN] | rx_op_valid |
       login_cmd_valid | param_rd_valid | seq_inc_valid | seq_dec_valid | seq_query_valid;
   assign unit_clock_enable[UNIT_LOOKUP] = rst | unit_busy[UNIT_LOOKUP] | login_op_valid |
@@ -499,6 +506,12 @@ module cfx_top #(
       .pbuf_write_row    (pbuf_write_row),
       .pbuf_write_frame  (pbuf_write_frame),
       .s_pbuf_release_row(pbuf_release_row),
+      .s_free_valid      (row_free_valid),
+      .free_room         (row_free_room),
+      .s_free_start      (row_free_start),
+      .s_free_end        (row_free_end),
+      .free_go           (row_free_go),
+      .rows_in_use       (rows_in_use),
       .m_drop_valid      (rx_drop_valid),
       .m_drop_reason     (rx_drop_reason),
       .busy              (unit_busy[UNIT_RX])
@@ -724,6 +737,12 @@ module cfx_top #(
       .pbuf_write_row    (pbuf_write_row),
       .pbuf_write_frame  (pbuf_write_frame),
       .m_pbuf_release_row(pbuf_release_row),
+      .m_free_valid      (row_free_valid),
+      .free_room         (row_free_room),
+      .m_free_start      (row_free_start),
+      .m_free_end        (row_free_end),
+      .free_go           (row_free_go),
+      .rows_in_use       (rows_in_use),
       .s_load_valid      (load_valid),
       .s_load_ready      (load_ready),
       .s_load_list_addr  (load_list_addr),

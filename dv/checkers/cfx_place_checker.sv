@@ -8,7 +8,7 @@ module cfx_place_checker #(
     parameter int MAX_BEATS = 16,
     parameter int PAGE_BYTES = 4096,
     parameter int BEAT_BYTES = 32,
-    parameter int BUFFER_ROWS = 256,
+    parameter int BUFFER_ROWS = 1024,
     parameter int INDEX_W = 10
 ) (
     input logic clk,
@@ -21,11 +21,11 @@ module cfx_place_checker #(
     input logic m_load_done,
     input logic m_load_error,
 
-    input logic       m_pbuf_rd_valid,
-    input logic       m_pbuf_rd_ready,
-    input logic [7:0] m_pbuf_rd_row,
-    input logic [8:0] pbuf_write_row,
-    input logic [8:0] m_pbuf_release_row,
+    input logic        m_pbuf_rd_valid,
+    input logic        m_pbuf_rd_ready,
+    input logic [ 9:0] m_pbuf_rd_row,
+    input logic [10:0] pbuf_write_row,
+    input logic [10:0] m_pbuf_release_row,
 
     input logic         m_dw_aw_valid,
     input logic         m_dw_aw_ready,
@@ -103,8 +103,8 @@ module cfx_place_checker #(
   logic         event_held_reg;
   logic [255:0] event_last_reg;
   logic         rd_held_reg;
-  logic [  7:0] rd_row_last_reg;
-  logic [  8:0] release_last_reg;
+  logic [  9:0] rd_row_last_reg;
+  logic [ 10:0] release_last_reg;
 
   always @(posedge clk) begin
     stepped_reg      <= !rst;
@@ -255,8 +255,8 @@ module cfx_place_checker #(
 
 
   // ---- Payload buffer rows ---------------------------------------------------
-  function automatic int distance(logic [8:0] to, logic [8:0] from);
-    return int'(9'(to - from));
+  function automatic int distance(logic [10:0] to, logic [10:0] from);
+    return int'(11'(to - from));
   endfunction
 
   a_release_order :
@@ -273,7 +273,7 @@ module cfx_place_checker #(
 
   a_read_in_use :
   assert property (@(posedge clk) disable iff (rst)
-      m_pbuf_rd_valid |-> int'(8'(m_pbuf_rd_row - m_pbuf_release_row[7:0])) <
+      m_pbuf_rd_valid |-> int'(10'(m_pbuf_rd_row - m_pbuf_release_row[9:0])) <
                           distance(
       pbuf_write_row, m_pbuf_release_row
   ))

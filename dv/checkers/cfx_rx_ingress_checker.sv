@@ -20,7 +20,7 @@ module cfx_rx_ingress_checker #(
     input logic [    `CFX_RXOP_W-1:0] m_op_data,
     input logic                       s_pbuf_rd_valid,
     input logic                       s_pbuf_rd_ready,
-    input logic [`CFX_PBUF_ROW_W-1:0] s_pbuf_rd_row,
+    input logic [`CFX_PBUF_SLOT_W-1:0] s_pbuf_rd_row,
     input logic                       m_pbuf_rd_valid,
     input logic [  `CFX_HANDLE_W-1:0] pbuf_write_row,
     input logic [  `CFX_HANDLE_W-1:0] s_pbuf_release_row,
@@ -35,7 +35,7 @@ module cfx_rx_ingress_checker #(
     input logic [  `CFX_HANDLE_W-1:0] alloc_row
 );
 
-  localparam int ROWS = `CFX_PBUF_ROWS;
+  localparam int ROWS = `CFX_PBUF_SLOTS;
   localparam int READ_WAIT_LIMIT = 2;
 
   logic [`CFX_HANDLE_W-1:0] rows_allocated;
@@ -46,7 +46,7 @@ module cfx_rx_ingress_checker #(
   assign rows_allocated = alloc_row - s_pbuf_release_row;
   assign rows_unwritten = alloc_row - pbuf_write_row;
   assign rows_written   = pbuf_write_row - s_pbuf_release_row;
-  assign read_distance  = {1'b0, s_pbuf_rd_row - s_pbuf_release_row[`CFX_PBUF_ROW_W-1:0]};
+  assign read_distance  = {1'b0, s_pbuf_rd_row - s_pbuf_release_row[`CFX_PBUF_SLOT_W-1:0]};
 
   // ---- Reset and enables ----------------------------------------------------
   a_rx_ready_idle :

@@ -311,6 +311,36 @@ bind cfx_timer_wheel cfx_timer_wheel_checker #(
     .CHECK_DEPTH(CHECK_DEPTH)
 ) u_wheel_checker (.*);
 
+bind cfx_rx_rows cfx_rx_rows_checker u_rows_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .alloc_take  (alloc_take),
+    .alloc_slot  (alloc_slot),
+    .alloc_row   (alloc_row),
+    .row_available(row_available),
+    .s_read_valid(s_read_valid),
+    .s_read_ready(s_read_ready),
+    .s_read_slot (s_read_slot),
+    .m_read_valid(m_read_valid),
+    .m_read_ready(m_read_ready),
+    .m_read_row  (m_read_row),
+    .return_valid(return_valid_reg),
+    .return_row  (return_row),
+    .exec_step   (exec_step),
+    .walk_step   (walk_step),
+    .return_slot (return_slot),
+    .walk        (walk_reg),
+    .release_row (release_row),
+    .range_push  (range_push),
+    .range_start (s_free_start),
+    .range_end   (s_free_end),
+    .range_room  (exec_in_ready && walk_in_ready),
+    .list_ready  (list_ready),
+    .list_valid  (list_valid),
+    .list_pop    (list_pop),
+    .rows_in_use (rows_in_use)
+);
+
 `ifndef CFX_TB_NO_RAM_MONITOR
 bind cfx_ram_sp cfx_tb_ram_monitor u_tb_ram_monitor (
     .clk(clk),

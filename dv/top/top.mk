@@ -10,7 +10,7 @@ TOP_TB_SOURCES := dv/model/cfx_ref_pkg.sv dv/top/cfx_tb_if.sv dv/top/cfx_tb_pkg.
                   dv/checkers/cfx_fifo_checker.sv dv/checkers/cfx_tracker_free_list_checker.sv \
                   dv/checkers/cfx_xlookup_free_checker.sv dv/checkers/cfx_uns_alloc_checker.sv \
                   dv/checkers/cfx_axi_arbiter_checker.sv dv/checkers/cfx_reclaim_map_checker.sv \
-                  dv/checkers/cfx_timer_wheel_checker.sv \
+                  dv/checkers/cfx_timer_wheel_checker.sv dv/checkers/cfx_rx_rows_checker.sv \
                   dv/top/cfx_tb_top.sv dv/model/cfx_ref_model.c dv/model/cfx_ref_tx.c \
                   dv/model/cfx_ref_dpi.c \
                   dv/top/cfx_tb_scoreboard.c

@@ -37,6 +37,8 @@
 `define CFX_PBUF_ROW_W          8
 `define CFX_PBUF_ROWS           256
 `define CFX_PBUF_BEATS_PER_ROW  2
+`define CFX_PBUF_SLOT_W         10
+`define CFX_PBUF_SLOTS          1024
 
 // ---- Frame header record ------------------------------------------------------
 // Header words in wire order, word 0 in the top bits.
@@ -149,11 +151,11 @@
 `define CFX_OP_HEADER           1'b0
 `define CFX_OP_END              1'b1
 `define CFX_FRAME_NUMBER_W      16
-`define CFX_HANDLE_W            9
-`define CFX_RXOP_W              266
-`define CFX_RXOP_KIND           265
-`define CFX_RXOP_CLASS          264:263
-`define CFX_RXOP_HANDLE         262:254
+`define CFX_HANDLE_W            11
+`define CFX_RXOP_W              268
+`define CFX_RXOP_KIND           267
+`define CFX_RXOP_CLASS          266:265
+`define CFX_RXOP_HANDLE         264:254
 `define CFX_RXOP_FRAME          253:238
 `define CFX_RXOP_TAG_SET        237:227
 `define CFX_RXOP_LOGIN_SET      226:219
@@ -200,9 +202,9 @@
 `define CFX_DEST_RING           2'd2
 `define CFX_MODE_CUT            1'b0
 `define CFX_MODE_HOLD           1'b1
-`define CFX_PLOP_W              300
-`define CFX_PLOP_KIND           299:298
-`define CFX_PLOP_HANDLE         297:289
+`define CFX_PLOP_W              302
+`define CFX_PLOP_KIND           301:300
+`define CFX_PLOP_HANDLE         299:289
 // Frame command, sent at the header pass
 `define CFX_PLOP_DEST           288:287
 `define CFX_PLOP_MODE           286

@@ -18,12 +18,18 @@ module cfx_place #(
     // ---- Payload buffer ----------------------------------------------------
     output wire                           m_pbuf_rd_valid,
     input  wire                           m_pbuf_rd_ready,
-    output wire [    `CFX_PBUF_ROW_W-1:0] m_pbuf_rd_row,
+    output wire [   `CFX_PBUF_SLOT_W-1:0] m_pbuf_rd_row,
     input  wire                           s_pbuf_rd_valid,
     input  wire [      2*`CFX_BEAT_W-1:0] s_pbuf_rd_data,
     input  wire [      `CFX_HANDLE_W-1:0] pbuf_write_row,
     input  wire [`CFX_FRAME_NUMBER_W-1:0] pbuf_write_frame,
     output wire [      `CFX_HANDLE_W-1:0] m_pbuf_release_row,
+    output wire                           m_free_valid,
+    input  wire                           free_room,
+    output wire [      `CFX_HANDLE_W-1:0] m_free_start,
+    output wire [      `CFX_HANDLE_W-1:0] m_free_end,
+    output wire                           free_go,
+    input  wire [      `CFX_PBUF_ROW_W:0] rows_in_use,
 
     // ---- Scatter loads -----------------------------------------------------
     input  wire                      s_load_valid,
@@ -270,6 +276,8 @@ module cfx_place #(
   );
 
   // ---- Burst planning --------------------------------------------------------
+  wire                           plan_burst_valid;
+  wire                           plan_burst_ready;
   wire                           burst_valid;
   wire                           burst_ready;
   wire                           burst_write;
@@ -374,10 +382,10 @@ module cfx_place #(
       .s_stop_frame         (stop_frame),
       .write_row            (write_row),
       .write_frame          (write_frame),
-      .release_row          (m_pbuf_release_row),
+      .rows_in_use          (rows_in_use),
       .cfg_uns_base         (cfg_uns_base),
-      .m_burst_valid        (burst_valid),
-      .m_burst_ready        (burst_ready),
+      .m_burst_valid        (plan_burst_valid),
+      .m_burst_ready        (plan_burst_ready),
       .m_burst_write        (burst_write),
       .m_burst_ring         (burst_ring),
       .m_burst_start        (burst_start),
@@ -414,6 +422,34 @@ module cfx_place #(
   assign intake_cut = frame_valid && (record[`CFX_PLOP_DEST] == `CFX_DEST_DATA) &&
                       (record[`CFX_PLOP_MODE] == `CFX_MODE_CUT);
   assign cut_coming = intake_cut || address_cut;
+
+  // ---- Early row return ------------------------------------------------------
+  wire rows_hold;
+  wire rows_busy;
+
+  assign burst_valid      = plan_burst_valid && !rows_hold;
+  assign plan_burst_ready = burst_ready && !rows_hold;
+
+  cfx_place_rows rows (
+      .clk              (clk),
+      .rst              (rst),
+      .burst_accept     (burst_valid && burst_ready),
+      .burst_lane       (burst_lane),
+      .burst_write      (burst_write),
+      .burst_start      (burst_start),
+      .burst_bytes      (burst_bytes),
+      .burst_complete   (burst_complete),
+      .burst_release_row(burst_release_row),
+      .burst_handle     (burst_handle),
+      .hold             (rows_hold),
+      .fetch_accept     (fetch_valid && fetch_ready),
+      .m_free_valid     (m_free_valid),
+      .free_room        (free_room),
+      .m_free_start     (m_free_start),
+      .m_free_end       (m_free_end),
+      .free_go          (free_go),
+      .busy             (rows_busy)
+  );
 
   // ---- Burst commands --------------------------------------------------------
   wire command_busy;
@@ -678,7 +714,7 @@ module cfx_place #(
   );
 
   assign busy = intake_busy || address_busy || context_valid || load_busy || plan_busy ||
-                command_busy || issue_busy || writer_busy || ring_busy || event_busy;
+                command_busy || issue_busy || writer_busy || ring_busy || event_busy || rows_busy;
 
   wire unused_record;
 

@@ -48,7 +48,7 @@ module cfx_place_plan #(
     // ---- Payload buffer progress (registered copies) -----------------------
     input wire [      `CFX_HANDLE_W-1:0] write_row,
     input wire [`CFX_FRAME_NUMBER_W-1:0] write_frame,
-    input wire [      `CFX_HANDLE_W-1:0] release_row,
+    input wire [      `CFX_PBUF_ROW_W:0] rows_in_use,
     input wire [        `CFX_ADDR_W-1:0] cfg_uns_base,
 
     // ---- Bursts and frame ends ---------------------------------------------
@@ -413,10 +413,8 @@ module cfx_place_plan #(
   wire                     credit_full;
   wire                     head_blocked;
   wire                     buffer_tight;
-  wire [`CFX_HANDLE_W-1:0] rows_in_use;
 
-  assign rows_in_use = last_write_row_reg - release_row;
-  assign buffer_tight = (rows_in_use >= TIGHT_ROWS);
+  assign buffer_tight = ({2'b00, rows_in_use} >= TIGHT_ROWS);
   assign head_blocked = s_context_valid && (context_cut ? overlap_wait : held_valid);
   assign settling = (settle_reg != {SETTLE_W{1'b0}});
   assign throttle = (cut_valid || ((cut_coming || settling) && !head_blocked)) && !buffer_tight;

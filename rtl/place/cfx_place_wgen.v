@@ -39,13 +39,13 @@ module cfx_place_wgen (
     input wire [`CFX_FRAME_NUMBER_W-1:0] kill_frame,
 
     // ---- Payload buffer ----------------------------------------------------
-    output wire                       m_pbuf_rd_valid,
-    input  wire                       m_pbuf_rd_ready,
-    output wire [`CFX_PBUF_ROW_W-1:0] m_pbuf_rd_row,
-    input  wire                       s_pbuf_rd_valid,
-    input  wire [  2*`CFX_BEAT_W-1:0] s_pbuf_rd_data,
-    input  wire [  `CFX_HANDLE_W-1:0] write_row,
-    output wire [  `CFX_HANDLE_W-1:0] release_row,
+    output wire                        m_pbuf_rd_valid,
+    input  wire                        m_pbuf_rd_ready,
+    output wire [`CFX_PBUF_SLOT_W-1:0] m_pbuf_rd_row,
+    input  wire                        s_pbuf_rd_valid,
+    input  wire [   2*`CFX_BEAT_W-1:0] s_pbuf_rd_data,
+    input  wire [   `CFX_HANDLE_W-1:0] write_row,
+    output wire [   `CFX_HANDLE_W-1:0] release_row,
 
     // ---- Data write beats --------------------------------------------------
     output wire                       m_dw_w_valid,
@@ -79,7 +79,7 @@ module cfx_place_wgen (
   localparam CREDIT_W = 4;
   localparam KILL_ENTRIES = 12;
   localparam OUT_W = 1 + `CFX_BEAT_W + `CFX_AXI_STRB_W + 1 + `CFX_FRAME_NUMBER_W;
-  localparam [`CFX_HANDLE_W-1:0] BUFFER_ROWS = `CFX_PBUF_ROWS;
+  localparam [`CFX_HANDLE_W-1:0] BUFFER_ROWS = `CFX_PBUF_SLOTS;
 
   // ---- Row fetch -------------------------------------------------------------
   // Rows are read in frame order. A release point moves only after every row
@@ -117,7 +117,7 @@ module cfx_place_wgen (
   assign fetch_done = s_fetch_valid && (issued_after == s_fetch_count);
 
   assign m_pbuf_rd_valid = read_request;
-  assign m_pbuf_rd_row = fetch_row[COUNT_W-1:0];
+  assign m_pbuf_rd_row = fetch_row[`CFX_PBUF_SLOT_W-1:0];
   assign s_fetch_ready = fetch_done;
   assign release_row = release_row_reg;
 

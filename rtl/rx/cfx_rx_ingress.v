@@ -48,12 +48,18 @@ module cfx_rx_ingress #(
     // ---- Payload buffer -----------------------------------------------------
     input  wire                           s_pbuf_rd_valid,
     output wire                           s_pbuf_rd_ready,
-    input  wire [    `CFX_PBUF_ROW_W-1:0] s_pbuf_rd_row,
+    input  wire [   `CFX_PBUF_SLOT_W-1:0] s_pbuf_rd_row,
     output wire                           m_pbuf_rd_valid,
     output wire [      2*`CFX_BEAT_W-1:0] m_pbuf_rd_data,
     output wire [      `CFX_HANDLE_W-1:0] pbuf_write_row,
     output wire [`CFX_FRAME_NUMBER_W-1:0] pbuf_write_frame,
     input  wire [      `CFX_HANDLE_W-1:0] s_pbuf_release_row,
+    input  wire                           s_free_valid,
+    output wire                           free_room,
+    input  wire [      `CFX_HANDLE_W-1:0] s_free_start,
+    input  wire [      `CFX_HANDLE_W-1:0] s_free_end,
+    input  wire                           free_go,
+    output wire [      `CFX_PBUF_ROW_W:0] rows_in_use,
 
     // ---- Drops and clock enable ---------------------------------------------
     output wire                   m_drop_valid,
@@ -322,10 +328,57 @@ module cfx_rx_ingress #(
       .count  (fifo_count)
   );
 
-  // ---- Payload buffer -------------------------------------------------------
-  wire [PTR_W-1:0] rows_in_use;
-  wire             next_beat_needs_row;
-  wire             pbuf_busy;
+  // ---- Payload rows ---------------------------------------------------------
+  // A frame takes consecutive slots of the slot ring, which is released in
+  // frame order, and each slot takes a row from the free list. The placement
+  // engine returns the rows of a frame once they have been read, ahead of the
+  // ring's release where it can.
+  reg  [`CFX_PBUF_ROW_W-1:0] row_reg;
+  reg  [  `CFX_PBUF_ROW_W:0] rows_in_use_reg;
+
+  wire [          PTR_W-1:0] slots_in_use;
+  wire [`CFX_PBUF_ROW_W-1:0] alloc_row;
+  wire [  `CFX_PBUF_ROW_W:0] rows_taken;
+  wire [  `CFX_PBUF_ROW_W:0] slots_scaled;
+  wire                       row_available;
+  wire                       alloc_take;
+  wire                       next_beat_needs_row;
+  wire                       map_valid;
+  wire                       map_ready;
+  wire [`CFX_PBUF_ROW_W-1:0] map_row;
+  wire                       rows_busy;
+  wire                       pbuf_busy;
+
+  assign alloc_take = beat_transfer && beat_row_start;
+
+  cfx_rx_rows rows (
+      .clk          (clk),
+      .rst          (rst),
+      .alloc_take   (alloc_take),
+      .alloc_slot   (alloc_row_reg[`CFX_PBUF_SLOT_W-1:0]),
+      .alloc_row    (alloc_row),
+      .row_available(row_available),
+      .s_read_valid (s_pbuf_rd_valid),
+      .s_read_ready (s_pbuf_rd_ready),
+      .s_read_slot  (s_pbuf_rd_row),
+      .m_read_valid (map_valid),
+      .m_read_ready (map_ready),
+      .m_read_row   (map_row),
+      .release_row  (s_pbuf_release_row),
+      .s_free_valid (s_free_valid),
+      .free_room    (free_room),
+      .s_free_start (s_free_start),
+      .s_free_end   (s_free_end),
+      .free_go      (free_go),
+      .rows_in_use  (rows_taken),
+      .busy         (rows_busy)
+  );
+
+  always @(posedge clk) begin
+    if (alloc_take) begin
+      row_reg <= alloc_row;
+    end
+  end
 
   cfx_rx_pbuf pbuf (
       .clk            (clk),
@@ -333,24 +386,38 @@ module cfx_rx_ingress #(
       .s_beat_valid   (a_valid_reg && a_stored_reg),
       .s_beat_odd     (a_odd_reg),
       .s_beat_row_end (a_row_end_reg),
+      .s_beat_row     (row_reg),
       .s_beat_data    (a_data_reg),
-      .s_pbuf_rd_valid(s_pbuf_rd_valid),
-      .s_pbuf_rd_ready(s_pbuf_rd_ready),
-      .s_pbuf_rd_row  (s_pbuf_rd_row),
+      .s_pbuf_rd_valid(map_valid),
+      .s_pbuf_rd_ready(map_ready),
+      .s_pbuf_rd_row  (map_row),
       .m_pbuf_rd_valid(m_pbuf_rd_valid),
       .m_pbuf_rd_data (m_pbuf_rd_data),
       .pbuf_write_row (pbuf_write_row),
       .busy           (pbuf_busy)
   );
 
-  // Every allocated row counts as in use until the placement engine releases
-  // it. A full buffer holds 256 rows, which sets the top bit of the count.
-  assign rows_in_use = alloc_row_reg - s_pbuf_release_row;
+  // Every allocated slot counts as in use until the placement engine releases
+  // it. A full ring holds CFX_PBUF_SLOTS slots, which sets the top bit of the
+  // count. The use reported to the placement engine is the larger of the
+  // rows taken and a quarter of the slots taken.
+  assign slots_in_use = alloc_row_reg - s_pbuf_release_row;
+  assign slots_scaled = slots_in_use[PTR_W-1:PTR_W-`CFX_PBUF_ROW_W-1];
   assign next_beat_needs_row = in_frame_reg && frame_keep_reg &&
       (beat_count_reg < BEATS_STORED) && !beat_count_reg[0];
 
   assign s_rx_ready = !rst && init_done && cfg_rx_enable && record_room && !bubble &&
-      !(next_beat_needs_row && rows_in_use[PTR_W-1]);
+      !(next_beat_needs_row && (slots_in_use[PTR_W-1] || !row_available));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rows_in_use_reg <= {(`CFX_PBUF_ROW_W + 1) {1'b0}};
+    end else begin
+      rows_in_use_reg <= (rows_taken > slots_scaled) ? rows_taken : slots_scaled;
+    end
+  end
+
+  assign rows_in_use = rows_in_use_reg;
 
   // ---- Registers ------------------------------------------------------------
   always @(posedge clk) begin
@@ -408,6 +475,7 @@ module cfx_rx_ingress #(
   assign m_drop_valid = drop_valid_reg;
   assign m_drop_reason = drop_reason_reg;
 
-  assign busy = a_valid_reg || end_pending_reg || m_op_valid || drop_valid_reg || pbuf_busy;
+  assign busy = a_valid_reg || end_pending_reg || m_op_valid || drop_valid_reg || pbuf_busy ||
+      rows_busy;
 
 endmodule

@@ -9,6 +9,7 @@ module cfx_rx_pbuf (
     input  wire                       s_beat_valid,
     input  wire                       s_beat_odd,
     input  wire                       s_beat_row_end,
+    input  wire [`CFX_PBUF_ROW_W-1:0] s_beat_row,
     input  wire [    `CFX_BEAT_W-1:0] s_beat_data,
     input  wire                       s_pbuf_rd_valid,
     output wire                       s_pbuf_rd_ready,
@@ -31,8 +32,9 @@ module cfx_rx_pbuf (
   wire [        ROW_W-1:0] row_data;
 
   // ---- Row assembly ---------------------------------------------------------
-  // Rows are written in allocation order, so the write pointer is the address.
-  // A row that ends on an even beat is written with a zero upper half.
+  // Each row is written at the row taken from the free list for its slot, and
+  // the written count moves in slot order. A row that ends on an even beat is
+  // written with a zero upper half.
   assign row_write = s_beat_valid && s_beat_row_end;
   assign row_data  = s_beat_odd ? {s_beat_data, low_half_reg} : {{`CFX_BEAT_W{1'b0}}, s_beat_data};
 
@@ -62,7 +64,7 @@ module cfx_rx_pbuf (
       .clk  (clk),
       .en   (row_write || row_read),
       .we   (row_write),
-      .addr (row_write ? written_row_reg[`CFX_PBUF_ROW_W-1:0] : s_pbuf_rd_row),
+      .addr (row_write ? s_beat_row : s_pbuf_rd_row),
       .wdata(row_data),
       .rdata(m_pbuf_rd_data)
   );

@@ -157,15 +157,15 @@
 `define CFX_OPR_INDEX_OK        397
 `define CFX_OPR_ESB             409:398
 `define CFX_OPR_FRAME           425:410
-`define CFX_OPR_HANDLE          434:426
-`define CFX_OPR_READS_ESB       435
-`define CFX_OPR_READS_LOGIN     436
-`define CFX_OPR_CLOSE_FIRST     437
-`define CFX_OPR_CHECK_SSB       447:438
-`define CFX_OPR_CHECK_SLOT      453:448
-`define CFX_OPR_SECOND_PASS     454
-`define CFX_OPR_STALE_ONLY      455
-`define CFX_OPR_W               456
+`define CFX_OPR_HANDLE          436:426
+`define CFX_OPR_READS_ESB       437
+`define CFX_OPR_READS_LOGIN     438
+`define CFX_OPR_CLOSE_FIRST     439
+`define CFX_OPR_CHECK_SSB       449:440
+`define CFX_OPR_CHECK_SLOT      455:450
+`define CFX_OPR_SECOND_PASS     456
+`define CFX_OPR_STALE_ONLY      457
+`define CFX_OPR_W               458
 
 // Transmit start and end requests, carried in the header field of the record
 `define CFX_OPR_TX_SLOT         20:17

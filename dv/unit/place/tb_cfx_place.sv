@@ -75,12 +75,18 @@ module tb_cfx_place;
   logic [        `CFX_PLOP_W-1:0] s_plop_data;
   logic                           m_pbuf_rd_valid;
   logic                           m_pbuf_rd_ready;
-  logic [    `CFX_PBUF_ROW_W-1:0] m_pbuf_rd_row;
+  logic [   `CFX_PBUF_SLOT_W-1:0] m_pbuf_rd_row;
   logic                           s_pbuf_rd_valid;
   logic [      2*`CFX_BEAT_W-1:0] s_pbuf_rd_data;
   logic [      `CFX_HANDLE_W-1:0] pbuf_write_row;
   logic [`CFX_FRAME_NUMBER_W-1:0] pbuf_write_frame;
   logic [      `CFX_HANDLE_W-1:0] m_pbuf_release_row;
+  logic                           m_free_valid;
+  logic                           free_room;
+  logic [      `CFX_HANDLE_W-1:0] m_free_start;
+  logic [      `CFX_HANDLE_W-1:0] m_free_end;
+  logic                           free_go;
+  logic [      `CFX_PBUF_ROW_W:0] rows_in_use;
   logic                           s_load_valid;
   logic                           s_load_ready;
   logic [                   63:0] s_load_list_addr;
@@ -135,6 +141,12 @@ module tb_cfx_place;
       .pbuf_write_row    (pbuf_write_row),
       .pbuf_write_frame  (pbuf_write_frame),
       .m_pbuf_release_row(m_pbuf_release_row),
+      .m_free_valid      (m_free_valid),
+      .free_room         (free_room),
+      .m_free_start      (m_free_start),
+      .m_free_end        (m_free_end),
+      .free_go           (free_go),
+      .rows_in_use       (rows_in_use),
       .s_load_valid      (s_load_valid),
       .s_load_ready      (s_load_ready),
       .s_load_list_addr  (s_load_list_addr),
@@ -708,7 +720,7 @@ module tb_cfx_place;
     f = frames[id];
     rec = {`CFX_PLOP_W{1'b0}};
     rec[`CFX_PLOP_KIND] = `CFX_PL_FRAME;
-    rec[`CFX_PLOP_HANDLE] = 9'(f.handle);
+    rec[`CFX_PLOP_HANDLE] = 11'(f.handle);
     rec[`CFX_PLOP_DEST] = 2'(f.dest);
     rec[`CFX_PLOP_MODE] = f.hold;
     rec[`CFX_PLOP_ESB] = 12'(f.esb);
@@ -738,7 +750,7 @@ module tb_cfx_place;
     f = frames[id];
     rec = {`CFX_PLOP_W{1'b0}};
     rec[`CFX_PLOP_KIND] = `CFX_PL_VERDICT;
-    rec[`CFX_PLOP_HANDLE] = 9'(f.handle);
+    rec[`CFX_PLOP_HANDLE] = 11'(f.handle);
     rec[`CFX_PLOP_WRITE] = f.write;
     rec[`CFX_PLOP_LENGTH] = 12'(f.len);
     rec[`CFX_PLOP_RING_SLOT] = {f.phase, 12'((f.slot < 0) ? rnd(4096) : f.slot)};
@@ -759,9 +771,25 @@ module tb_cfx_place;
     int stored;
   } commit_t;
 
+  localparam int SLOTS = `CFX_PBUF_SLOTS;
+  localparam int POINTERS = 2 * SLOTS;
+  localparam int BUFFER_ROWS = `CFX_PBUF_ROWS;
+  localparam int FREE_RANGES = 32;
+
+  typedef struct {
+    int start;
+    int stop;
+  } free_range_t;
+
+  free_range_t free_ranges[$];
+  int free_ranges_went;
+  int free_room_rate = 95;
+  int cover_free_ranges;
+  bit slot_returned[SLOTS];
+
   int mac_queue[$];
   commit_t commits[$];
-  logic [511:0] pbuf_mem[256];
+  logic [511:0] pbuf_mem[SLOTS];
   int mac_frame;
   int mac_beat;
   longint mac_idle_until;
@@ -802,8 +830,8 @@ module tb_cfx_place;
       return;
     end
     beats = (f.len + 31) / 32;
-    row = (f.handle + mac_beat / 2) % 512;
-    if (((row - int'(m_pbuf_release_row)) & 511) >= 256) begin
+    row = (f.handle + mac_beat / 2) % POINTERS;
+    if (((row - int'(m_pbuf_release_row)) & (POINTERS - 1)) >= BUFFER_ROWS) begin
       mac_stalls++;
       return;
     end
@@ -811,13 +839,14 @@ module tb_cfx_place;
       beat[8*i+:8] = (32 * mac_beat + i < f.len) ? payload_byte(f.uid, 32 * mac_beat + i) :
           8'(rnd64());
     end
-    pbuf_mem[row%256][256*(mac_beat%2)+:256] = beat;
+    pbuf_mem[row%SLOTS][256*(mac_beat%2)+:256] = beat;
+    slot_returned[row%SLOTS] = 1'b0;
     if (mac_beat % 2 == 1 || mac_beat == beats - 1) begin
       if (mac_beat == beats - 1) begin
         stored_frames++;
-        alloc_row = (row + 1) % 512;
+        alloc_row = (row + 1) % POINTERS;
       end
-      commits.push_back('{cycle + INGRESS_DELAY, (row + 1) % 512, stored_frames});
+      commits.push_back('{cycle + INGRESS_DELAY, (row + 1) % POINTERS, stored_frames});
       row_visible[longint'(f.uid)*64+longint'(mac_beat/2)] = cycle + INGRESS_DELAY;
     end
     mac_beat++;
@@ -1221,7 +1250,12 @@ module tb_cfx_place;
       m_sr_ar_ready   <= 1'b0;
       m_sr_r_valid    <= 1'b0;
       m_event_ready   <= 1'b0;
-      pbuf_write_row  <= 9'd0;
+      pbuf_write_row  <= 11'd0;
+      free_room       <= 1'b0;
+      rows_in_use     <= '0;
+      free_ranges.delete();
+      free_ranges_went = 0;
+      foreach (slot_returned[slot]) slot_returned[slot] = 1'b0;
       pbuf_write_frame <= 16'd0;
       plop_hold = 1'b0;
       load_hold = 1'b0;
@@ -1235,6 +1269,34 @@ module tb_cfx_place;
       s_pbuf_rd_valid <= m_pbuf_rd_valid && m_pbuf_rd_ready;
       s_pbuf_rd_data  <= pbuf_mem[m_pbuf_rd_row];
       if (m_pbuf_rd_valid && m_pbuf_rd_ready) last_progress = cycle;
+      if (m_pbuf_rd_valid && m_pbuf_rd_ready && slot_returned[m_pbuf_rd_row]) begin
+        fail($sformatf("read of slot %0d after its rows were returned", m_pbuf_rd_row));
+      end
+
+      // rows returned ahead of the release row
+      if (m_free_valid) begin
+        if (free_ranges.size() >= FREE_RANGES) fail("range returned with no room");
+        free_ranges.push_back('{int'(m_free_start), int'(m_free_end)});
+        cover_free_ranges++;
+      end
+      if (free_go) begin
+        if (free_ranges_went >= free_ranges.size()) begin
+          fail("range return allowed with no range waiting");
+        end else begin
+          for (int slot = free_ranges[free_ranges_went].start;
+               slot != free_ranges[free_ranges_went].stop; slot = (slot + 1) % POINTERS) begin
+            slot_returned[slot%SLOTS] = 1'b1;
+          end
+          free_ranges_went++;
+        end
+      end
+      while (free_ranges.size() != 0 && free_ranges_went != 0 &&
+             ((free_ranges[0].start - int'(m_pbuf_release_row)) & (POINTERS - 1)) >= SLOTS) begin
+        void'(free_ranges.pop_front());
+        free_ranges_went--;
+      end
+      free_room   <= (free_ranges.size() < FREE_RANGES - 2) && chance(free_room_rate);
+      rows_in_use <= 9'((int'(pbuf_write_row) - int'(m_pbuf_release_row)) & (POINTERS - 1));
 
       // records
       if (s_plop_valid && s_plop_ready) begin
@@ -1262,7 +1324,7 @@ module tb_cfx_place;
 
       // ingress
       while (commits.size() != 0 && commits[0].due <= cycle) begin
-        pbuf_write_row   <= 9'(commits[0].row);
+        pbuf_write_row   <= 11'(commits[0].row);
         pbuf_write_frame <= 16'(commits[0].stored);
         void'(commits.pop_front());
       end
@@ -2569,6 +2631,7 @@ module tb_cfx_place;
     if (cover_limit_cut == 0) fail("no frame cut by its write limit");
     if (cover_early_events == 0) fail("no event between a frame and its verdict");
     if (cover_stops == 0) fail("no cut-through frame stopped in its window");
+    if (cover_free_ranges == 0) fail("no rows returned ahead of the release row");
     for (int i = 0; i < 5; i++)
     if (cover_shift[i] == 0) fail($sformatf("no frame in pages of %0d bytes", 4096 << i));
     $display(

@@ -11,7 +11,11 @@ module tb_cfx_rx_ingress #(
 
   localparam int MAX_BEATS = (MAX_PAYLOAD + 31) / 32;
   localparam int ROWS = 256;
-  localparam int POINTERS = 2 * ROWS;
+  localparam int SLOTS = `CFX_PBUF_SLOTS;
+  localparam int POINTERS = 2 * SLOTS;
+  // Released rows return to the free list one per cycle, the first of them
+  // at most this many cycles after the release row moves.
+  localparam int RETURN_LAG = 4;
   localparam int WATCHDOG = 2_000_000;
   localparam int STALL_LIMIT = 20_000;
 
@@ -74,12 +78,18 @@ module tb_cfx_rx_ingress #(
   logic [    `CFX_RXOP_W-1:0] m_op_data;
   logic                       s_pbuf_rd_valid;
   logic                       s_pbuf_rd_ready;
-  logic [`CFX_PBUF_ROW_W-1:0] s_pbuf_rd_row;
+  logic [`CFX_PBUF_SLOT_W-1:0] s_pbuf_rd_row;
   logic                       m_pbuf_rd_valid;
   logic [              511:0] m_pbuf_rd_data;
   logic [  `CFX_HANDLE_W-1:0] pbuf_write_row;
   logic [`CFX_FRAME_NUMBER_W-1:0] pbuf_write_frame;
   logic [  `CFX_HANDLE_W-1:0] s_pbuf_release_row;
+  logic                       s_free_valid;
+  logic                       free_room;
+  logic [  `CFX_HANDLE_W-1:0] s_free_start;
+  logic [  `CFX_HANDLE_W-1:0] s_free_end;
+  logic                       free_go;
+  logic [  `CFX_PBUF_ROW_W:0] rows_in_use;
   logic                       m_drop_valid;
   logic [    `CFX_DROP_W-1:0] m_drop_reason;
   logic                       busy;
@@ -148,6 +158,12 @@ module tb_cfx_rx_ingress #(
       .pbuf_write_row    (pbuf_write_row),
       .pbuf_write_frame  (pbuf_write_frame),
       .s_pbuf_release_row(s_pbuf_release_row),
+      .s_free_valid      (s_free_valid),
+      .free_room         (free_room),
+      .s_free_start      (s_free_start),
+      .s_free_end        (s_free_end),
+      .free_go           (free_go),
+      .rows_in_use       (rows_in_use),
       .m_drop_valid      (m_drop_valid),
       .m_drop_reason     (m_drop_reason),
       .busy              (busy)
@@ -327,6 +343,13 @@ module tb_cfx_rx_ingress #(
   int                     records_checked;
   int                     rows_checked;
 
+  // Slots of each stored frame, for rows returned ahead of the release row
+  typedef struct {
+    int start;
+    int stop;
+  } span_t;
+  span_t frame_spans[$];
+
   task automatic expect_frame(rx_frame frame);
     logic [`CFX_RXOP_W-1:0] record;
     logic [1:0] frame_class = class_of(frame);
@@ -352,7 +375,7 @@ module tb_cfx_rx_ingress #(
     record = '0;
     record[`CFX_RXOP_KIND] = `CFX_OP_HEADER;
     record[`CFX_RXOP_CLASS] = frame_class;
-    record[`CFX_RXOP_HANDLE] = 9'(model_handle);
+    record[`CFX_RXOP_HANDLE] = 11'(model_handle);
     record[`CFX_RXOP_FRAME] = 16'(model_frame);
     record[`CFX_RXOP_TAG_SET] = 11'(tag_set_of(frame.s_id, frame.ox_id));
     record[`CFX_RXOP_LOGIN_SET] = 8'(login_set_of(frame.s_id));
@@ -387,6 +410,9 @@ module tb_cfx_rx_ingress #(
       expected_rows.push_back(data);
     end
 
+    if (rows != 0) begin
+      frame_spans.push_back('{model_handle, (model_handle + rows) % POINTERS});
+    end
     model_frame  = (model_frame + 1) % 65536;
     model_handle = (model_handle + rows) % POINTERS;
   endtask
@@ -404,6 +430,11 @@ module tb_cfx_rx_ingress #(
   int            stall_cycles;
   int            stall_not_full;
   int            rows_allocated;
+  int            rows_taken_total;
+  int            rows_released_total;
+  int            rows_returned_model;
+  int            released_history[RETURN_LAG];
+  int            release_seen;
   int            max_rows_in_use;
   bit            check_full_stalls;
 
@@ -476,9 +507,15 @@ module tb_cfx_rx_ingress #(
       expected_records.delete();
       expected_drops.delete();
       expected_rows.delete();
+      frame_spans.delete();
       model_frame    = 0;
       model_handle   = 0;
       rows_allocated = 0;
+      rows_taken_total    = 0;
+      rows_released_total = 0;
+      rows_returned_model = 0;
+      release_seen        = 0;
+      foreach (released_history[index]) released_history[index] = 0;
       sending        = 1'b0;
       if (reset_frame != null) begin
         current    = reset_frame;
@@ -489,10 +526,21 @@ module tb_cfx_rx_ingress #(
         drive_idle();
       end
     end else begin
+      // The slowest return of released rows that the design may show
+      rows_released_total += (int'(s_pbuf_release_row) - release_seen + POINTERS) % POINTERS;
+      release_seen = int'(s_pbuf_release_row);
+      if (rows_returned_model < released_history[RETURN_LAG-1]) begin
+        rows_returned_model++;
+      end
+      for (int index = RETURN_LAG - 1; index > 0; index--) begin
+        released_history[index] = released_history[index-1];
+      end
+      released_history[0] = rows_released_total;
+
       if (s_rx_valid && !s_rx_ready && init_done && cfg_rx_enable) begin
         stall_cycles++;
         if (check_full_stalls && !(next_beat_takes_row() &&
-            (rows_allocated - int'(s_pbuf_release_row) + POINTERS) % POINTERS == ROWS)) begin
+            rows_taken_total - rows_returned_model >= ROWS)) begin
           stall_not_full++;
         end
       end
@@ -513,6 +561,7 @@ module tb_cfx_rx_ingress #(
         end
         if (next_beat_takes_row()) begin
           rows_allocated = (rows_allocated + 1) % POINTERS;
+          rows_taken_total++;
         end
         if (s_rx_last) begin
           sending = 1'b0;
@@ -608,11 +657,20 @@ module tb_cfx_rx_ingress #(
   int reader_percent;
   bit release_hold;
   int reads_in_flight;
+  int early_percent;
+  int early_waiting;
+  int early_returned;
+  bit pushed;
 
   always @(posedge clk) begin
     if (rst) begin
+      s_free_valid       <= 1'b0;
+      s_free_start       <= '0;
+      s_free_end         <= '0;
+      free_go            <= 1'b0;
+      early_waiting   = 0;
       s_pbuf_rd_valid    <= 1'b0;
-      s_pbuf_rd_row      <= 8'($urandom());
+      s_pbuf_rd_row      <= 10'($urandom());
       s_pbuf_release_row <= '0;
       read_pointer    = 0;
       release_pointer = 0;
@@ -637,10 +695,34 @@ module tb_cfx_rx_ingress #(
         end
         reads_in_flight--;
       end
-      if (!release_hold) begin
+      // Rows of a frame whose reads have all returned may go back ahead of
+      // the release row, which passes them no earlier than the next cycle.
+      pushed = 1'b0;
+      s_free_valid <= 1'b0;
+      free_go      <= 1'b0;
+      if (early_waiting != 0 && $urandom_range(99) < 50) begin
+        free_go <= 1'b1;
+        early_waiting--;
+      end
+      while (frame_spans.size() != 0 &&
+             ((frame_spans[0].start - release_pointer + POINTERS) % POINTERS) >= SLOTS) begin
+        void'(frame_spans.pop_front());
+      end
+      if (frame_spans.size() != 0 && free_room && $urandom_range(99) < early_percent &&
+          ((read_pointer - reads_in_flight - frame_spans[0].stop + 2 * POINTERS) % POINTERS) <
+          SLOTS) begin
+        s_free_valid <= 1'b1;
+        s_free_start <= 11'(frame_spans[0].start);
+        s_free_end   <= 11'(frame_spans[0].stop);
+        void'(frame_spans.pop_front());
+        early_waiting++;
+        early_returned++;
+        pushed = 1'b1;
+      end
+      if (!pushed && (!release_hold || (early_percent != 0 && cycle % 700 == 0))) begin
         release_pointer = (read_pointer - reads_in_flight + POINTERS) % POINTERS;
       end
-      s_pbuf_release_row <= 9'(release_pointer);
+      s_pbuf_release_row <= 11'(release_pointer);
 
       if (s_pbuf_rd_valid && s_pbuf_rd_ready) begin
         read_pointer = (read_pointer + 1) % POINTERS;
@@ -649,10 +731,10 @@ module tb_cfx_rx_ingress #(
       if (!(s_pbuf_rd_valid && !s_pbuf_rd_ready)) begin
         if (read_pointer != int'(pbuf_write_row) && $urandom_range(99) < reader_percent) begin
           s_pbuf_rd_valid <= 1'b1;
-          s_pbuf_rd_row   <= 8'(read_pointer);
+          s_pbuf_rd_row   <= 10'(read_pointer);
         end else begin
           s_pbuf_rd_valid <= 1'b0;
-          s_pbuf_rd_row   <= 8'($urandom());
+          s_pbuf_rd_row   <= 10'($urandom());
         end
       end
     end
@@ -831,6 +913,35 @@ module tb_cfx_rx_ingress #(
     release_hold      = 1'b0;
     set_traffic(0, 100, 60);
     wait_drained();
+  endtask
+
+  // Frames go back ahead of a release row held for long stretches, so the
+  // slot ring holds more frames than the buffer has rows.
+  task automatic phase_early_return();
+    int slots_reached;
+    phase = "early return";
+    set_traffic(0, 100, 100);
+    wait_drained();
+    early_returned = 0;
+    early_percent  = 60;
+    release_hold   = 1'b1;
+    max_rows_in_use = 0;
+    for (int i = 0; i < 300; i++) begin
+      frame_queue.push_back(make_frame(K_CONTEXT, $urandom_range(MAX_PAYLOAD, 64)));
+    end
+    repeat (6000) @(posedge clk);
+    slots_reached = max_rows_in_use;
+    release_hold  = 1'b0;
+    wait_drained();
+    early_percent = 0;
+    wait_drained();
+    $display("INFO tb_cfx_rx_ingress: %0d frames returned early, %0d slots in use at most",
+             early_returned, slots_reached);
+    if (early_returned < 100 || slots_reached <= ROWS) begin
+      $display("FAIL tb_cfx_rx_ingress: early return reached %0d frames and %0d slots",
+               early_returned, slots_reached);
+      errors++;
+    end
   endtask
 
   task automatic phase_enables();
@@ -1059,6 +1170,7 @@ module tb_cfx_rx_ingress #(
     phase_rate(128, 2000, 0.999);
     phase_rate(MAX_PAYLOAD, 100, 0.999);
     phase_buffer_full();
+    phase_early_return();
     phase_enables();
     phase_orphans();
     phase_random(4000);
@@ -1146,6 +1258,36 @@ bind cfx_rx_ingress cfx_rx_ingress_checker #(
     .fifo_ready(fifo_ready),
     .bubble(bubble),
     .alloc_row(alloc_row_reg)
+);
+
+bind cfx_rx_rows cfx_rx_rows_checker rows_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .alloc_take  (alloc_take),
+    .alloc_slot  (alloc_slot),
+    .alloc_row   (alloc_row),
+    .row_available(row_available),
+    .s_read_valid(s_read_valid),
+    .s_read_ready(s_read_ready),
+    .s_read_slot (s_read_slot),
+    .m_read_valid(m_read_valid),
+    .m_read_ready(m_read_ready),
+    .m_read_row  (m_read_row),
+    .return_valid(return_valid_reg),
+    .return_row  (return_row),
+    .exec_step   (exec_step),
+    .walk_step   (walk_step),
+    .return_slot (return_slot),
+    .walk        (walk_reg),
+    .release_row (release_row),
+    .range_push  (range_push),
+    .range_start (s_free_start),
+    .range_end   (s_free_end),
+    .range_room  (exec_in_ready && walk_in_ready),
+    .list_ready  (list_ready),
+    .list_valid  (list_valid),
+    .list_pop    (list_pop),
+    .rows_in_use (rows_in_use)
 );
 
 bind cfx_fifo cfx_fifo_checker #(

@@ -6,6 +6,7 @@ MODELS += rx_default rx_small rx_asap7
 
 rx_default_TOP     := tb_cfx_rx_ingress
 rx_default_SOURCES := dv/checkers/cfx_fifo_checker.sv dv/checkers/cfx_rx_ingress_checker.sv \
+                      dv/checkers/cfx_rx_rows_checker.sv \
                       dv/unit/rx/tb_cfx_rx_ingress.sv
 
 # Smallest exchange hash, a login hash with a padded last chunk, and a
