@@ -674,8 +674,9 @@ is written, but the rows of the cut-through frames behind it return as soon as
 they have been read (section 3.1), so it holds the rows of the buffer only for
 itself. A stream of cut-through frames that leaves too few free cycles fills
 the slot ring behind it instead. Once three quarters of the buffer's rows or
-of the slot ring are in use (``rows_in_use`` of 192 or more), the held frame
-is no longer throttled and takes the burst path ahead of the cut slot. The
+of the slot ring are in use (``rows_in_use`` of 192 or more), or the waiting
+count (below) is full, the held frame is no longer throttled and takes the
+burst path ahead of the cut slot. The
 last quarter takes the payload that arrives while it is written, so the link
 does not stall, and the cut-through frames behind it are delayed by its
 bursts until the write channel catches up.
@@ -751,7 +752,7 @@ cut-through frame that completes, or is stopped, while an older held frame is
 in planning adds to a waiting count and leaves its release row with the
 planner. The waiting frames directly follow the held frame in index order,
 because no frame enters the held slot until it is free. The held frame's
-completion then counts them all and releases their rows. A count of 14 holds
+completion then counts them all and releases their slots. A count of 14 holds
 the cut slot until the held frame completes.
 
 Each slot keeps its own queue of data burst owners, in index order, in one

@@ -2161,13 +2161,12 @@ it has been read, but every frame behind a held frame keeps its place in the
 receive order until the held frame is written. The payload buffer holds 16 KB,
 and the receive order holds 1,024 payload rows of 64 bytes (about 30 frames of
 2,112 bytes) from the oldest frame not yet written. When three quarters of
-either are in use, the held frame is written ahead of the cut-through frames,
-so the receive rate is kept and the cut-through frames that follow miss the
-target until the write channel has caught up. Once 14 cut-through frames have
-been written ahead of a held frame, the cut-through frames that follow also
-wait until the held frame has been written. Back-to-back frames of 2 KB leave
-about one free write cycle per frame, so a held frame in a long stream of them
-reaches both points.
+either are in use, or once 14 cut-through frames have been written ahead of
+it, the held frame is written ahead of the cut-through frames, so the receive
+rate is kept and the cut-through frames that follow miss the target until the
+write channel has caught up. Back-to-back frames of 2 KB leave about one free
+write cycle per frame, so a held frame in a long stream of them reaches this
+point.
 
 When the payload and ring writes of the received frames need more than the
 AXI write channel carries, the receive rate is set by the channel. Unaligned

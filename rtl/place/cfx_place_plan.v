@@ -414,7 +414,7 @@ module cfx_place_plan #(
   wire                     head_blocked;
   wire                     buffer_tight;
 
-  assign buffer_tight = ({2'b00, rows_in_use} >= TIGHT_ROWS);
+  assign buffer_tight = ({2'b00, rows_in_use} >= TIGHT_ROWS) || waiting_full;
   assign head_blocked = s_context_valid && (context_cut ? overlap_wait : held_valid);
   assign settling = (settle_reg != {SETTLE_W{1'b0}});
   assign throttle = (cut_valid || ((cut_coming || settling) && !head_blocked)) && !buffer_tight;

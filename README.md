@@ -119,8 +119,9 @@ The features below are built and run at the top level.
   masking of fill bytes and bytes past the buffer or the negotiated size,
   bursts split at 16 beats, pages and 4 KB, up to 32 data bursts in flight,
   cut-through for frames that match, also ahead of an older frame held until
-  its verdict, which takes the free write cycles and, once three quarters of
-  the payload buffer are in use, the write channel, and ahead of a held frame
+  its verdict, which takes the free write cycles and keeps only its own
+  payload rows, and, once three quarters of the payload rows or of the
+  receive order are in use, the write channel, and ahead of a held frame
   of another sequence of its exchange whose bytes it does not meet,
   completions released only after
   their data's write responses, and write errors reported on the result of
@@ -173,7 +174,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 30 to 32 | `make test-top_latency_held_first` |
 | Last beat to last W beat, frames 2 to 4 of a sequence whose first frame (2,088 or 1,528 bytes) is held 4,096 bytes past the next offset, every pattern of 0 to 3 idle cycles, write responses 20 to 128 cycles | 40 cycles | at most 39; the held frame itself 223 to 301 | `make test-top_order_latency_held_own`, `make test-top_latency_held_far` |
 | Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 36, behind a held ring frame 33 to 35, behind a held frame of another sequence of their own exchange with other bytes 34 to 36; behind two held frames in a row at most 39 | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two` |
-| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back 2,112-byte frames with held frames among them | 40 cycles | at most 85 and 93, receive rate 1.0000; held frames up to 410. Random rounds with more than about 12 KB of frames behind a held first frame up to 78 (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_stream_held`, `make test-top_order_latency_held_own` |
+| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back 2,112-byte frames with held frames among them | 40 cycles | at most 35 (held frame every 8) and 79 (one held frame), receive rate 1.0000; held frames up to 630 and 1,018. Random rounds of a held first frame up to 41 (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_stream_held`, `make test-top_order_latency_held_own` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 101 (known issue 9) | `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
@@ -275,25 +276,33 @@ their reasons.
    frames, because the host queues read ahead 64 entries less the commands
    held by the transmit sequencer, and the entries behind the first 64 are
    read one per sequence that ends.
-4. Latency behind a held frame in long loads: payload rows are released in
-   frame order, so a held frame pins the rows of every frame behind it. The
-   held frame takes only the write cycles that cut-through frames leave
-   free, and back-to-back frames of about 2 KB leave one per frame. Once
-   three quarters of the 256-row payload buffer are in use, about 12 KB of
-   frames behind the held frame, it takes the write channel to keep the
-   receive rate, and the cut-through frames that follow wait: 85 and 93
-   cycles in `top_order_latency_stream` and up to 78 in three random rounds
-   of `top_order_latency_held_own`. Releasing rows out of order, through a
-   row free list and a row map between the ingress and the placement, would
-   let a held frame pin only its own rows; it is not built. A cut-through
-   frame that meets the bytes of a held frame of another sequence of its own
-   exchange waits for it by the rule of section 10.2 and can miss the target
-   too. The margins elsewhere are thin: two held frames in a row reach 39
-   cycles, and the idle-cycle sweep of `top_order_latency_held_own` 39.
-   Held frames themselves take 223 to 420 cycles in these tests. The
-   buffer-full case of `place_held_hazards` no longer fills the buffer, so
-   its check that the held frame is written from a full buffer is not
-   reached in that unit test.
+4. Latency behind a held frame in long loads: the rows of a cut-through frame
+   return to the free list once they have been read, so a held frame keeps
+   only its own rows, but the frames behind it keep their places in the
+   1,024-slot receive order until it is written. The held frame takes only
+   the write cycles that cut-through frames leave free, and back-to-back
+   frames of about 2 KB leave one per frame, so a 2,112-byte held frame would
+   need about 66 such frames. Once 14 cut-through frames have completed
+   behind it, the cut slot stops and the held frame takes the write channel,
+   so the cut-through frames that follow wait: 79 cycles in the 240-frame
+   stream of `top_order_latency_stream`, with the held frame at 1,018 cycles,
+   and 84 and 85 in the 240-frame streams of `top_order_latency_many`, 89
+   with unaligned frames of mixed sizes and a held frame before every eighth.
+   Meeting the target there needs a receive order of about 2,300 slots, a row
+   map of that size in a RAM macro, and a planner that lets that many frames
+   complete behind a held frame. With a held frame every eight 2,112-byte
+   frames the streams meet it (35 to 40 cycles, held frames up to 631). The
+   throttled held frame's two-beat bursts, and the fetch again of a burst's
+   first row at each change of planning slot, still delay back-to-back
+   cut-through frames past the target at some sizes and offsets: 41 cycles in
+   random round 1 of `top_order_latency_held_own`, whose held frame takes 621
+   cycles. A cut-through frame that meets the bytes of a held frame of
+   another sequence of its own exchange waits for it by the rule of section
+   10.2 and can miss the target too. The margins elsewhere are thin: two held
+   frames in a row reach 39 cycles, and the idle-cycle sweep of
+   `top_order_latency_held_own` 39. The buffer-full case of
+   `place_held_hazards` does not fill the buffer, so its check that the held
+   frame is written from a full buffer is not reached in that unit test.
 5. Timing before placement: the whole-block run holds every change of this
    release except the last placement change. Every endpoint meets the 3.125
    ns period at the slow corner, the worst at 2,926 ps in the tracker's
