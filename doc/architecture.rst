@@ -173,11 +173,11 @@ A frame's payload starts at a new 512-bit row of the 256-row buffer. Rows are
 named through a ring of 1,024 slots: a frame takes consecutive slots, so its
 handle (the start slot with the wrap bit) locates every beat, beat ``k`` in
 slot ``handle + k/2``, half ``k mod 2``. As a slot is taken, ingress takes a
-row from the free list and writes the row number into the row map at the
-slot. Rows are written whole, and the final row of a frame is written at its
-last beat. A read names a slot, which the row map (a 1,024 by 8-bit register
-file with two read ports) turns into a row in the same cycle. Ingress
-takes no new payload beat when no row is free or every slot is in use.
+row from the free list and writes the row number into the row map at the slot.
+Rows are written whole, and the final row of a frame is written at its last
+beat. A read names a slot, which the row map (a 1,024 by 8-bit register file
+with two read ports) turns into a row in the same cycle. Ingress takes no new
+payload beat when no row is free or every slot is in use.
 
 The slot ring is released in frame order by ``s_pbuf_release_row``, and the
 rows follow in two ways, so that each row returns exactly once. A frame that
@@ -676,10 +676,9 @@ itself. A stream of cut-through frames that leaves too few free cycles fills
 the slot ring behind it instead. Once three quarters of the buffer's rows or
 of the slot ring are in use (``rows_in_use`` of 192 or more), or the waiting
 count (below) is full, the held frame is no longer throttled and takes the
-burst path ahead of the cut slot. The
-last quarter takes the payload that arrives while it is written, so the link
-does not stall, and the cut-through frames behind it are delayed by its
-bursts until the write channel catches up.
+burst path ahead of the cut slot. The last quarter takes the payload that
+arrives while it is written, so the link does not stall, and the cut-through
+frames behind it are delayed by its bursts until the write channel catches up.
 
 The return of a cut-through frame's rows is found on the burst path, where
 the bursts pass from the planner to the command stage. The cut slot plans one
