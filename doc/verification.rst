@@ -204,10 +204,11 @@ Some of these tests fail today and run as known failures, each listed with
 its reason. The transmit rate falls short of one transfer per cycle in the
 window that counts from the start in ``top_tx_rate_mixed``, and in
 ``top_tx_rate_short``, whose load needs more read beats than transfers.
-Cut-through frames miss the 40-cycle latency in ``top_order_latency_stream``
-and in three random rounds of ``top_order_latency_held_own``, where the
-frames behind a held frame fill three quarters of the payload buffer. The
-buffer-full case of ``place_held_hazards`` no longer fills the buffer. In
+Cut-through frames miss the 40-cycle latency in ``top_order_latency_stream``,
+where a held frame in a long stream of back-to-back frames takes the write
+channel, and in one random round of ``top_order_latency_held_own``, where the
+throttled held frame's bursts delay them. The buffer-full case of
+``place_held_hazards`` does not fill the buffer. In
 ``tx_start_contexts`` a command read ahead starts before older commands of
 other exchanges while every sequence context is in use.
 

@@ -522,7 +522,7 @@ task automatic drive_rx();
     xlu = '0;
     d[`CFX_RXOP_KIND] = op.header ? `CFX_OP_HEADER : `CFX_OP_END;
     d[`CFX_RXOP_CLASS] = op.f.cls;
-    d[`CFX_RXOP_HANDLE] = 9'(op.index);
+    d[`CFX_RXOP_HANDLE] = (`CFX_HANDLE_W)'(op.index);
     d[`CFX_RXOP_FRAME] = 16'(op.index);
     if (op.header) begin
       d[`CFX_RXOP_TAG_SET] = 11'(tag_set_of({op.f.s_id, op.f.ox_id}));
@@ -708,7 +708,7 @@ function automatic void expect_frame(int handle, int dest, int mode = ANY, int e
   bit [`CFX_PLOP_W-1:0] p;
   checks++;
   p = next_plop($sformatf("FRAME %0d", handle));
-  if (p[`CFX_PLOP_KIND] != `CFX_PL_FRAME || p[`CFX_PLOP_HANDLE] != 9'(handle) ||
+  if (p[`CFX_PLOP_KIND] != `CFX_PL_FRAME || p[`CFX_PLOP_HANDLE] != (`CFX_HANDLE_W)'(handle) ||
       p[`CFX_PLOP_DEST] != 2'(dest) || (mode != ANY && p[`CFX_PLOP_MODE] != 1'(mode)) ||
       (esb != ANY && dest != `CFX_DEST_DROP && p[`CFX_PLOP_ESB] != 12'(esb)) ||
       (offset != ANY && dest != `CFX_DEST_DROP && p[`CFX_PLOP_OFFSET] != 32'(offset)))
@@ -733,7 +733,7 @@ function automatic void expect_verdict(int handle, bit write, int length = ANY);
   bit [`CFX_PLOP_W-1:0] p;
   checks++;
   p = next_plop($sformatf("VERDICT %0d", handle));
-  if (p[`CFX_PLOP_KIND] != `CFX_PL_VERDICT || p[`CFX_PLOP_HANDLE] != 9'(handle) ||
+  if (p[`CFX_PLOP_KIND] != `CFX_PL_VERDICT || p[`CFX_PLOP_HANDLE] != (`CFX_HANDLE_W)'(handle) ||
       p[`CFX_PLOP_WRITE] != write || (length != ANY && p[`CFX_PLOP_LENGTH] != 12'(length)))
     fail($sformatf(
          "VERDICT %0d write %0d: got kind %0d handle %0d write %0d type %0h",

@@ -1404,7 +1404,7 @@ function automatic void take_frame_records(int handle, longint offset);
   for (int i = 0; i < plop_log.size(); i++) begin
     bit [`CFX_PLOP_W-1:0] p;
     p = plop_log[i];
-    if (p[`CFX_PLOP_HANDLE] == 9'(handle) && p[`CFX_PLOP_KIND] != `CFX_PL_EVENT) begin
+    if (p[`CFX_PLOP_HANDLE] == (`CFX_HANDLE_W)'(handle) && p[`CFX_PLOP_KIND] != `CFX_PL_EVENT) begin
       checks++;
       if (p[`CFX_PLOP_KIND] == `CFX_PL_FRAME &&
           (p[`CFX_PLOP_DEST] != `CFX_DEST_DATA || p[`CFX_PLOP_OFFSET] != 32'(offset)))
@@ -1566,7 +1566,7 @@ function automatic bit [`CFX_PLOP_W-1:0] take_plop(int kind, int cpl_type = ANY,
     e = plop_log[i][`CFX_PLOP_EVENT];
     if (plop_log[i][`CFX_PLOP_KIND] == 2'(kind) &&
         (cpl_type == ANY || e[`CFX_CPL_TYPE] == 8'(cpl_type)) &&
-        (handle == ANY || plop_log[i][`CFX_PLOP_HANDLE] == 9'(handle))) begin
+        (handle == ANY || plop_log[i][`CFX_PLOP_HANDLE] == (`CFX_HANDLE_W)'(handle))) begin
       take_plop = plop_log[i];
       plop_log.delete(i);
       return take_plop;
