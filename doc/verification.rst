@@ -101,7 +101,9 @@ every feature and are not repeated in each row.
        ``top_c5_first_frame_offset``, ``top_ci_first_missing_limit``,
        ``top_initiative_rejected_end``, ``top_model_s1`` to
        ``top_model_s12``, the ``top_park_`` tests,
-       ``top_seqcnt_charge_stale``
+       ``top_seqcnt_charge_stale``, and for the next SEQ_CNT carried by
+       gaps, ends and timeouts ``top_seqcnt_gap_pass``,
+       ``top_seqcnt_gap_orders`` and their ``top_min_`` forms
      - ``tracker_directed``, ``tracker_wrap``, ``tracker_random*``,
        ``tracker_reference*``, ``tracker_full``, ``tracker_park``,
        ``tracker_report``, ``tracker_seqcnt``
@@ -142,7 +144,9 @@ every feature and are not repeated in each row.
        ``top_min_quiesce_held``, and for frames written ahead of a held
        frame the ``top_order_`` and ``top_min_order_`` tests (completion
        order, write errors, stops, streams, ring slots, overlapping bytes),
-       ``top_fence_reject_over_accepted`` for a rejected frame whose range
+       ``top_fence_reject_over_accepted``, ``top_cut_reject_overwrite``,
+       ``top_mid_cut_reject_overwrite`` and
+       ``top_min_cut_reject_overwrite`` for a rejected frame whose range
        meets bytes that another sequence accepted
      - ``place_*`` (``place_held_hazards`` and ``place_small_held_hazards``
        for frames written ahead of a held frame, ``place_seq_errors``,
@@ -175,18 +179,20 @@ every feature and are not repeated in each row.
        ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
        ``top_order_latency_held_own``, ``top_order_latency_stream``,
+       ``top_order_latency_many``, ``top_order_latency_sweep``,
+       ``top_order_latency_sweep_sizes``,
        ``top_order_stream_held``, ``top_rx_rate_last_seq``,
        ``top_min_rx_rate_last_seq``, ``top_rx_rate_tx_last`` and
        ``top_min_rx_rate_tx_last`` (receive rate while last-sequence
        transmit sequences end)
-     - ``place_rows_race``, ``place_held_ahead``
+     - ``place_rows_race``, ``place_held_ahead``, ``place_held_tail``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
        fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
        latency and errors, abort, close, termination, reset, command errors,
        rate, random), ``top_tx_rate_short``, ``top_tx_rate_256``,
        ``top_min_tx_rate_256``, ``top_tx_rate_512``, ``top_tx_rate_2112``,
-       ``top_tx_rate_mixed``, ``top_tx_rate_exchanges``,
+       ``top_tx_rate_mixed``, ``top_tx_rate_sizes``, ``top_tx_rate_exchanges``,
        ``top_tx_abort_terminate``, ``top_tx_start_open_receive``, the
        ``top_tx_ahead_`` tests (order, state, SEQ_CNT after a peer's
        sequence, stops and read errors of a sequence read ahead), the
