@@ -182,12 +182,18 @@ payload beat when no row is free or every slot is in use.
 The slot ring is released in frame order by ``s_pbuf_release_row``, and the
 rows follow in two ways, so that each row returns exactly once. A frame that
 the placement engine has read completely, which is every cut-through frame,
-is sent as a range of slots. The range is queued before the release pointer
-can pass it, and its rows return at one a cycle once ``free_go`` allows it. A
-release walk follows the release pointer at one slot a cycle, returns the row
-of every slot it passes and steps over each queued range once that range has
-returned. A held frame therefore keeps only its own rows, and the frames
-behind it keep their slots but not their rows. The free list is a 256-entry
+is sent as a range of slots. The range is queued at the burst that ends the
+frame, at least two cycles before the release pointer can pass it, which
+relies on the fetch FIFO of the write generator having no fall-through. Its
+rows return at one a cycle once ``free_go`` allows it. A release walk follows
+the release pointer at one slot a cycle, returns the row of every slot it
+passes and steps over each queued range once that range has returned. A held
+frame therefore keeps only its own rows, and the frames behind it keep their
+slots but not their rows. The ingress does not check the walk before it takes
+a slot again. The walk stays within the 1,024 slots because at most about 800
+are in use (a held frame, the 14 frames that can complete behind it and the
+frames not yet placed) and the ingress takes at most half a slot per cycle,
+and the row checker fails a slot taken again before its row returned. The free list is a 256-entry
 FIFO that holds only returned rows, because every row above a fresh count is
 free from reset. A payload longer than ``MAX_PAYLOAD`` is stored up to
 ``MAX_PAYLOAD`` bytes and the rest is discarded, and the end pass has the

@@ -41,12 +41,14 @@ module cfx_rx_rows_checker #(
   // early must not be read again before it is allocated again.
   bit row_taken    [ROWS];
   bit slot_returned[SLOTS];
+  bit slot_pending [SLOTS];
   int rows_taken;
 
   always @(posedge clk) begin
     if (rst) begin
       foreach (row_taken[row]) row_taken[row] = 1'b0;
       foreach (slot_returned[slot]) slot_returned[slot] = 1'b0;
+      foreach (slot_pending[slot]) slot_pending[slot] = 1'b0;
       rows_taken = 0;
     end else begin
       if (return_valid) begin
@@ -58,6 +60,20 @@ module cfx_rx_rows_checker #(
       end
       if (exec_step) begin
         slot_returned[return_slot] = 1'b1;
+      end
+      // Each slot's row is returned once, by its range or by the walk,
+      // before the slot is taken again.
+      if (exec_step || walk_step) begin
+        if (!slot_pending[return_slot]) begin
+          $error("row of slot %0d returned with no row taken for it", return_slot);
+        end
+        slot_pending[return_slot] = 1'b0;
+      end
+      if (alloc_take) begin
+        if (slot_pending[alloc_slot]) begin
+          $error("slot %0d taken again before its row was returned", alloc_slot);
+        end
+        slot_pending[alloc_slot] = 1'b1;
       end
       if (alloc_take) begin
         if (row_taken[alloc_row]) begin
