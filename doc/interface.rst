@@ -1256,7 +1256,8 @@ The length of a frame is known only at its last beat, so a matching frame is
 checked over its whole possible range, from its offset up to the smaller of
 ``RX_SIZE`` and ``MAX_PAYLOAD`` in bytes. The check uses a record of the bytes
 that the exchange has accepted into its buffer, which is a low span from
-offset 0 and at most one island above it. The bytes of a frame that opens or
+offset 0 and at most one island above it. The record is empty when the
+exchange opens and is kept when a buffer is posted again. The bytes of a frame that opens or
 ends its sequence enter the record at its end pass. The bytes of the other
 frames of a sequence enter it when the sequence ends, by its last frame, by
 the start of another sequence or by a timeout. A span that starts at or below
@@ -2182,8 +2183,8 @@ which uses the write cycles that they leave free. A held frame keeps its own
 payload until it is written, and a cut-through frame's payload is freed once
 it has been read, but every frame behind a held frame keeps its place in the
 receive order until the held frame is written. The payload buffer holds 16 KB,
-and the receive order holds 1,024 payload rows of 64 bytes (about 30 frames of
-2,112 bytes) from the oldest frame not yet written. When three quarters of
+and the receive order holds 1,024 slots of 64 bytes (about 30 frames of 2,112
+bytes) from the oldest frame not yet written. When three quarters of
 either are in use, or once 14 cut-through frames have been written ahead of
 it, the held frame is written ahead of the cut-through frames, so the receive
 rate is kept and the cut-through frames that follow miss the target until the
