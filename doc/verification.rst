@@ -13,7 +13,9 @@ exchange and sequence state and the placed bytes, and gives every expected
 completion entry, counter and memory image. The hardest units have a
 testbench of their own, with the same model where the unit keeps protocol
 state. Handshakes, FIFOs and invariants are checked by concurrent assertions
-in checkers bound to the RTL, which are on in every test.
+in checkers bound to the RTL, which are on in every test. Latency is counted
+in clock cycles from the rising edge at which the last payload beat of a frame
+is accepted to the rising edge at which its last W beat is accepted.
 
 ``make test`` runs every test below. A test that fails for a known reason is
 still run, and the expected-failure list beside its testbench holds one line
