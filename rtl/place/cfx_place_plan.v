@@ -131,6 +131,77 @@ module cfx_place_plan #(
   reg                            cut_older_reg;
   reg  [            INDEX_W-1:0] next_index_reg;
 
+  // ---- Queued held frame -----------------------------------------------------
+  // A held, ring or dropped frame that finds the held slot busy waits here
+  // with its verdict, so the cut-through frames behind it can enter the cut
+  // slot. A ring frame takes its ring slot with the verdict. It enters the held slot when that slot's frame completes, and takes
+  // its stored verdict in the next cycle. queued_after_cut_reg is set while
+  // the cut slot's frame is older than the queued frame.
+  reg                            queued_valid_reg;
+  reg                            queued_after_cut_reg;
+  reg  [        `CFX_DEST_W-1:0] queued_dest_reg;
+  reg                            queued_mode_reg;
+  reg  [         SEQUENCE_W-1:0] queued_sequence_reg;
+  reg  [           `CFX_LEN_W:0] queued_limit_reg;
+  reg  [                    1:0] queued_fill_reg;
+  reg  [`CFX_FRAME_NUMBER_W-1:0] queued_number_reg;
+  reg  [      `CFX_HANDLE_W-1:0] queued_handle_reg;
+  reg  [        `CFX_ADDR_W-1:0] queued_addr_reg;
+  reg  [ `CFX_PAGE_NUMBER_W-1:0] queued_page1_reg;
+  reg                            queued_cross_reg;
+  reg  [           `CFX_LEN_W:0] queued_first_bytes_reg;
+  reg  [        `CFX_OFFSET_W:0] queued_range_start_reg;
+  reg  [        `CFX_OFFSET_W:0] queued_range_end_reg;
+  reg  [            INDEX_W-1:0] queued_index_reg;
+  reg                            queued_verdict_reg;
+  reg                            queued_write_reg;
+  reg  [         `CFX_LEN_W-1:0] queued_length_reg;
+  reg  [ `CFX_PAGE_NUMBER_W-1:0] queued_slot_page_reg;
+  reg                            held_stored_reg;
+
+  wire                           queued_load;
+  wire                           queued_take;
+  wire                           held_promote;
+  wire                           held_slot_load;
+  wire [        `CFX_DEST_W-1:0] held_in_dest;
+  wire                           held_in_mode;
+  wire [         SEQUENCE_W-1:0] held_in_sequence;
+  wire [           `CFX_LEN_W:0] held_in_limit;
+  wire [                    1:0] held_in_fill;
+  wire [`CFX_FRAME_NUMBER_W-1:0] held_in_number;
+  wire [      `CFX_HANDLE_W-1:0] held_in_handle;
+  wire [        `CFX_ADDR_W-1:0] held_in_addr;
+  wire [ `CFX_PAGE_NUMBER_W-1:0] held_in_page1;
+  wire                           held_in_cross;
+  wire [           `CFX_LEN_W:0] held_in_first_bytes;
+  wire [      `CFX_HANDLE_W-1:0] held_in_known_rows;
+  wire [            INDEX_W-1:0] held_in_index;
+  wire                           held_in_write;
+  wire [         `CFX_LEN_W-1:0] held_in_length;
+  wire [ `CFX_PAGE_NUMBER_W-1:0] held_in_slot_page;
+  wire                           held_ring_ready;
+  wire                           queued_ring_take;
+
+  // the select is the registered queue state, since a frame loads into the
+  // held slot from the context port only while the queue is empty
+  assign held_in_dest        = queued_valid_reg ? queued_dest_reg : s_context_dest;
+  assign held_in_mode        = queued_valid_reg ? queued_mode_reg : s_context_mode;
+  assign held_in_sequence    = queued_valid_reg ? queued_sequence_reg : s_context_sequence;
+  assign held_in_limit       = queued_valid_reg ? queued_limit_reg : s_context_limit;
+  assign held_in_fill        = queued_valid_reg ? queued_fill_reg : s_context_fill;
+  assign held_in_number      = queued_valid_reg ? queued_number_reg : s_context_number;
+  assign held_in_handle      = queued_valid_reg ? queued_handle_reg : s_context_handle;
+  assign held_in_addr        = queued_valid_reg ? queued_addr_reg : s_context_addr;
+  assign held_in_page1       = queued_valid_reg ? queued_page1_reg : s_context_page1;
+  assign held_in_cross       = queued_valid_reg ? queued_cross_reg : s_context_cross;
+  assign held_in_first_bytes = queued_valid_reg ? queued_first_bytes_reg : s_context_first_bytes;
+  assign held_in_known_rows  = queued_valid_reg ? {`CFX_HANDLE_W{1'b0}} : load_known_rows;
+  assign held_in_index       = queued_valid_reg ? queued_index_reg : next_index_reg;
+  assign held_in_write       = held_stored_reg ? queued_write_reg : s_verdict_write;
+  assign held_in_length      = held_stored_reg ? queued_length_reg : s_verdict_length;
+  assign held_in_slot_page   = held_stored_reg ? queued_slot_page_reg : slot_page;
+  assign held_ring_ready     = held_stored_reg || m_ring_ready;
+
   // ---- Slots -----------------------------------------------------------------
   // Cut-through data frames are planned in the cut slot and every other frame
   // in the held slot. Frames enter the slots in index order, so each slot
@@ -203,28 +274,28 @@ module cfx_place_plan #(
   ) held_slot (
       .clk                  (clk),
       .rst                  (rst),
-      .load                 (held_load),
-      .load_index           (next_index_reg),
-      .load_known_rows      (load_known_rows),
-      .s_context_dest       (s_context_dest),
-      .s_context_mode       (s_context_mode),
-      .s_context_sequence   (s_context_sequence),
-      .s_context_limit      (s_context_limit),
-      .s_context_fill       (s_context_fill),
-      .s_context_number     (s_context_number),
-      .s_context_handle     (s_context_handle),
-      .s_context_addr       (s_context_addr),
-      .s_context_page1      (s_context_page1),
-      .s_context_cross      (s_context_cross),
-      .s_context_first_bytes(s_context_first_bytes),
+      .load                 (held_slot_load),
+      .load_index           (held_in_index),
+      .load_known_rows      (held_in_known_rows),
+      .s_context_dest       (held_in_dest),
+      .s_context_mode       (held_in_mode),
+      .s_context_sequence   (held_in_sequence),
+      .s_context_limit      (held_in_limit),
+      .s_context_fill       (held_in_fill),
+      .s_context_number     (held_in_number),
+      .s_context_handle     (held_in_handle),
+      .s_context_addr       (held_in_addr),
+      .s_context_page1      (held_in_page1),
+      .s_context_cross      (held_in_cross),
+      .s_context_first_bytes(held_in_first_bytes),
       .last_write_row       (last_write_row_reg),
       .last_write_frame     (last_write_frame_reg),
       .verdict_valid        (held_verdict_valid),
       .take                 (held_take),
-      .verdict_write        (s_verdict_write),
-      .verdict_length       (s_verdict_length),
-      .verdict_slot_page    (slot_page),
-      .ring_ready           (m_ring_ready),
+      .verdict_write        (held_in_write),
+      .verdict_length       (held_in_length),
+      .verdict_slot_page    (held_in_slot_page),
+      .ring_ready           (held_ring_ready),
       .stop_hit             (1'b0),
       .hold_bursts          (held_hold_bursts),
       .hold_complete        (held_hold_complete),
@@ -322,6 +393,11 @@ module cfx_place_plan #(
   wire same_exchange;
   wire other_sequence;
   wire ranges_meet;
+  wire held_overlap;
+  wire queued_same_exchange;
+  wire queued_other_sequence;
+  wire queued_ranges_meet;
+  wire queued_overlap;
   wire overlap_wait;
   wire waiting_full;
   wire held_free;
@@ -333,25 +409,45 @@ module cfx_place_plan #(
                            s_context_sequence[SEQUENCE_W-1:ESB_W]);
   assign ranges_meet = (s_context_start < held_range_end_reg) &&
                        (held_range_start_reg < s_context_end);
-  assign overlap_wait = held_valid && held_data && same_exchange && other_sequence && ranges_meet;
+  assign held_overlap = held_valid && held_data && same_exchange && other_sequence && ranges_meet;
+  assign queued_same_exchange = (queued_sequence_reg[ESB_W-1:0] == s_context_sequence[ESB_W-1:0]);
+  assign queued_other_sequence = (queued_sequence_reg[SEQUENCE_W-1:ESB_W] !=
+                                  s_context_sequence[SEQUENCE_W-1:ESB_W]);
+  assign queued_ranges_meet = (s_context_start < queued_range_end_reg) &&
+                              (queued_range_start_reg < s_context_end);
+  assign queued_overlap = queued_valid_reg && (queued_dest_reg == `CFX_DEST_DATA) &&
+                          queued_same_exchange && queued_other_sequence && queued_ranges_meet;
+  assign overlap_wait = held_overlap || queued_overlap;
   assign held_free = !held_valid || held_complete;
   assign cut_free = !cut_valid || cut_complete;
 
   assign cut_load = s_context_valid && context_cut && cut_free && !overlap_wait;
-  assign held_load = s_context_valid && !context_cut && held_free;
-  assign s_context_ready = cut_load || held_load;
+  assign held_load = s_context_valid && !context_cut && held_free && !queued_valid_reg;
+  assign queued_load = s_context_valid && !context_cut && held_valid &&
+                       !held_complete && !queued_valid_reg;
+  assign held_promote = queued_valid_reg && held_free;
+  assign held_slot_load = held_load || held_promote;
+  assign s_context_ready = cut_load || held_load || queued_load;
 
   // ---- Verdicts --------------------------------------------------------------
-  // Verdicts come in index order, so each belongs to the older of the two
-  // frames still without one.
+  // Verdicts come in index order, so each belongs to the oldest frame still
+  // without one. The held slot's frame is older than the queued frame.
   wire held_needs;
+  wire queued_needs;
   wire cut_needs;
 
   assign held_needs = held_valid && !held_verdict_in;
+  assign queued_needs = queued_valid_reg && !queued_verdict_reg;
   assign cut_needs = cut_valid && !cut_verdict_in;
-  assign held_verdict_valid = s_verdict_valid && held_needs && !(cut_needs && cut_older_reg);
-  assign cut_verdict_valid = s_verdict_valid && cut_needs && !(held_needs && held_older_reg);
-  assign s_verdict_ready = held_take || cut_take;
+  assign held_verdict_valid = held_stored_reg ||
+                              (s_verdict_valid && held_needs && !(cut_needs && cut_older_reg));
+  assign queued_ring_take = (queued_dest_reg == `CFX_DEST_RING) && s_verdict_write;
+  assign queued_take = s_verdict_valid && queued_needs && !held_needs &&
+                       !(cut_needs && queued_after_cut_reg) &&
+                       (!queued_ring_take || m_ring_ready);
+  assign cut_verdict_valid = s_verdict_valid && cut_needs && !(held_needs && held_older_reg) &&
+                             !(queued_needs && !queued_after_cut_reg);
+  assign s_verdict_ready = (held_take && !held_stored_reg) || queued_take || cut_take;
 
   // ---- Stopped frames --------------------------------------------------------
   // A stopped frame emits no further burst and sends one mark down the burst
@@ -405,8 +501,9 @@ module cfx_place_plan #(
   // enter a slot before it completes.
   //
   // The record of the next frame reaches the intake about as late as the
-  // verdict of the frame before it, so the held slot stays throttled for 15
-  // cycles after its own verdict and after the cut slot empties. Full bursts
+  // verdict of the frame before it, so the held slot stays throttled while a
+  // queued frame waits for its verdict, and for 15 cycles after the verdict
+  // of the held or queued frame and after the cut slot empties. Full bursts
   // queued in those cycles would delay a cut-through frame that follows by
   // up to 64 cycles.
   reg  [     SETTLE_W-1:0] settle_reg;
@@ -420,9 +517,12 @@ module cfx_place_plan #(
 
   assign rows_in_use = last_write_row_reg - release_row;
   assign buffer_tight = (rows_in_use >= TIGHT_ROWS);
-  assign head_blocked = s_context_valid && (context_cut ? overlap_wait : held_valid);
+  assign head_blocked = s_context_valid &&
+                        (context_cut ? overlap_wait :
+                                       held_valid && queued_valid_reg);
   assign settling = (settle_reg != {SETTLE_W{1'b0}});
-  assign throttle = (cut_valid || ((cut_coming || settling) && !head_blocked)) && !buffer_tight;
+  assign throttle = (cut_valid || ((queued_needs || cut_coming || settling) && !head_blocked)) &&
+                    !buffer_tight && !cut_hold_complete;
   assign held_throttle = throttle && (held_data || held_ring);
   assign burst_sent = m_burst_valid && m_burst_ready && m_burst_write;
   assign path_empty = (path_bursts_reg == {PATH_W{1'b0}});
@@ -436,12 +536,18 @@ module cfx_place_plan #(
   // Completions reach the burst path in index order. A cut-through frame that
   // ends, or is stopped, while an older held frame is in planning adds to the
   // waiting count and leaves its release row, and the held frame's completion
-  // then counts them all and releases their rows. The frames waiting this way
-  // directly follow the held frame in index order, because no frame enters the
-  // held slot until it is free.
+  // then counts them all and releases their rows. The cut-through frames
+  // behind a queued frame wait in the queued count instead, which becomes the
+  // held slot's count when the queued frame enters the slot. The frames
+  // counted with a held frame so directly follow it in index order.
   reg  [      TALLY_W-1:0] waiting_count_reg;
   reg                      waiting_rows_reg;
   reg  [`CFX_HANDLE_W-1:0] waiting_release_reg;
+  reg  [      TALLY_W-1:0] queued_count_reg;
+  reg                      queued_rows_reg;
+  reg  [`CFX_HANDLE_W-1:0] queued_release_reg;
+  wire                     queued_full;
+  wire                     cut_to_queued;
 
   wire                     cut_defer;
   wire                     cut_counts;
@@ -449,7 +555,9 @@ module cfx_place_plan #(
 
   assign waiting_full = (waiting_count_reg == WAITING_MAX);
   assign cut_defer = held_older_reg;
-  assign cut_hold_complete = held_older_reg && waiting_full;
+  assign queued_full = (queued_count_reg == WAITING_MAX);
+  assign cut_to_queued = queued_valid_reg && !queued_after_cut_reg;
+  assign cut_hold_complete = held_older_reg && (cut_to_queued ? queued_full : waiting_full);
   assign cut_counts = cut_stop_mark || (cut_complete && !cut_counted);
   assign held_counts = held_complete && !held_counted;
 
@@ -486,7 +594,8 @@ module cfx_place_plan #(
   assign slot_page = cfg_uns_base[`CFX_ADDR_W-1:PAGE_OFFSET_W] +
                      {{(PAGE_W - SLOT_INDEX_W) {1'b0}}, slot_index};
 
-  assign m_ring_valid = held_take && held_ring && s_verdict_write;
+  assign m_ring_valid = (held_take && held_ring && s_verdict_write && !held_stored_reg) ||
+                        (queued_take && queued_ring_take);
   assign m_ring_slot = s_verdict_slot;
   assign m_ring_header = s_verdict_header;
   assign m_ring_length = s_verdict_length;
@@ -494,13 +603,13 @@ module cfx_place_plan #(
   assign m_ring_flags = s_verdict_flags;
   assign m_ring_class = s_verdict_class;
   assign m_ring_payload = (s_verdict_length != {`CFX_LEN_W{1'b0}});
-  assign m_ring_frame = held_index;
+  assign m_ring_frame = queued_take ? queued_index_reg : held_index;
 
   // ---- Discarded cut-through frames ------------------------------------------
   assign kill_valid = cut_take && !s_verdict_write && cut_emitted;
   assign kill_frame = cut_number;
 
-  assign busy = held_valid || cut_valid;
+  assign busy = held_valid || cut_valid || queued_valid_reg;
 
   wire unused_bits;
 
@@ -527,6 +636,12 @@ module cfx_place_plan #(
       cut_older_reg        <= 1'b0;
       waiting_count_reg    <= {TALLY_W{1'b0}};
       waiting_rows_reg     <= 1'b0;
+      queued_valid_reg     <= 1'b0;
+      queued_after_cut_reg <= 1'b0;
+      queued_verdict_reg   <= 1'b0;
+      held_stored_reg      <= 1'b0;
+      queued_count_reg     <= {TALLY_W{1'b0}};
+      queued_rows_reg      <= 1'b0;
       settle_reg           <= {SETTLE_W{1'b0}};
       path_bursts_reg      <= {PATH_W{1'b0}};
     end else begin
@@ -535,7 +650,7 @@ module cfx_place_plan #(
       end else if (burst_done && !burst_sent) begin
         path_bursts_reg <= path_bursts_reg - 1'b1;
       end
-      if (held_take || cut_valid) begin
+      if (held_take || queued_take || cut_valid) begin
         settle_reg <= {SETTLE_W{1'b1}};
       end else if (settle_reg != {SETTLE_W{1'b0}}) begin
         settle_reg <= settle_reg - 1'b1;
@@ -543,26 +658,56 @@ module cfx_place_plan #(
       if (write_frame != last_write_frame_reg) begin
         closed_valid_reg <= 1'b1;
       end
-      if (cut_load || held_load) begin
+      if (cut_load || held_load || queued_load) begin
         next_index_reg <= next_index_reg + 1'b1;
+      end
+
+      if (queued_load) begin
+        queued_valid_reg <= 1'b1;
+      end else if (held_promote) begin
+        queued_valid_reg <= 1'b0;
+      end
+      if (queued_load) begin
+        queued_after_cut_reg <= cut_valid && !cut_complete;
+      end else if (cut_complete) begin
+        queued_after_cut_reg <= 1'b0;
+      end
+      if (held_promote) begin
+        queued_verdict_reg <= 1'b0;
+      end else if (queued_take) begin
+        queued_verdict_reg <= 1'b1;
+      end
+      if (held_promote) begin
+        held_stored_reg <= queued_verdict_reg || queued_take;
+      end else if (held_take) begin
+        held_stored_reg <= 1'b0;
       end
       last_write_frame_reg <= write_frame;
       last_write_row_reg   <= write_row;
 
       if (cut_load) begin
-        held_older_reg <= held_valid && !held_complete;
+        held_older_reg <= (held_valid && !held_complete) || queued_valid_reg;
       end else if (held_complete) begin
-        held_older_reg <= 1'b0;
+        held_older_reg <= cut_to_queued;
       end
       if (held_load) begin
         cut_older_reg <= cut_valid && !cut_complete;
+      end else if (held_promote) begin
+        cut_older_reg <= queued_after_cut_reg;
       end else if (cut_complete) begin
         cut_older_reg <= 1'b0;
       end
 
       if (held_complete) begin
-        waiting_count_reg <= {TALLY_W{1'b0}};
-        waiting_rows_reg  <= 1'b0;
+        waiting_count_reg <= queued_valid_reg ? queued_count_reg : {TALLY_W{1'b0}};
+        waiting_rows_reg  <= queued_valid_reg && queued_rows_reg;
+        queued_count_reg  <= {TALLY_W{1'b0}};
+        queued_rows_reg   <= 1'b0;
+      end else if (cut_grant && cut_defer && cut_to_queued) begin
+        queued_count_reg <= queued_count_reg + {{(TALLY_W - 1) {1'b0}}, cut_counts};
+        if (cut_complete) begin
+          queued_rows_reg <= 1'b1;
+        end
       end else if (cut_grant && cut_defer) begin
         waiting_count_reg <= waiting_count_reg + {{(TALLY_W - 1) {1'b0}}, cut_counts};
         if (cut_complete) begin
@@ -577,12 +722,41 @@ module cfx_place_plan #(
       closed_frame_reg <= last_write_frame_reg;
       closed_row_reg   <= last_write_row_reg;
     end
-    if (cut_grant && cut_defer && cut_complete) begin
+    if (held_complete && queued_valid_reg) begin
+      waiting_release_reg <= queued_release_reg;
+    end else if (cut_grant && cut_defer && cut_complete && !cut_to_queued) begin
       waiting_release_reg <= cut_release_row;
     end
-    if (held_load) begin
+    if (cut_grant && cut_defer && cut_complete && cut_to_queued) begin
+      queued_release_reg <= cut_release_row;
+    end
+    if (held_promote) begin
+      held_range_start_reg <= queued_range_start_reg;
+      held_range_end_reg   <= queued_range_end_reg;
+    end else if (held_load) begin
       held_range_start_reg <= s_context_start;
       held_range_end_reg   <= s_context_end;
+    end
+    if (queued_load) begin
+      queued_dest_reg        <= s_context_dest;
+      queued_mode_reg        <= s_context_mode;
+      queued_sequence_reg    <= s_context_sequence;
+      queued_limit_reg       <= s_context_limit;
+      queued_fill_reg        <= s_context_fill;
+      queued_number_reg      <= s_context_number;
+      queued_handle_reg      <= s_context_handle;
+      queued_addr_reg        <= s_context_addr;
+      queued_page1_reg       <= s_context_page1;
+      queued_cross_reg       <= s_context_cross;
+      queued_first_bytes_reg <= s_context_first_bytes;
+      queued_range_start_reg <= s_context_start;
+      queued_range_end_reg   <= s_context_end;
+      queued_index_reg       <= next_index_reg;
+    end
+    if (queued_take) begin
+      queued_write_reg  <= s_verdict_write;
+      queued_length_reg <= s_verdict_length;
+      queued_slot_page_reg <= slot_page;
     end
   end
 

@@ -2060,6 +2060,50 @@ module tb_cfx_place;
                      1'b1);
   endtask
 
+  // ---- Cut-through frames behind two held frames -------------------------------
+  // Two held frames in a row, then three short cut-through frames, contiguous
+  // in a buffer of one 64 KB page and back to back at the MAC. The second held
+  // frame waits for the held slot while the cut-through frames are measured
+  // against the latency target.
+  task automatic held_two(int held_first, int held_second, int bytes);
+    int first;
+    int buffer;
+    int seq_id;
+    int lengths[5];
+    string name;
+    name = $sformatf("held frames of %0d and %0d bytes, cut-through frames of %0d bytes",
+                     held_first, held_second, bytes);
+    lengths = '{held_first, held_second, bytes, bytes, bytes};
+    force_pages = 1;
+    force_shift = 16;
+    force_first = 0;
+    new_buffer(1'b0);
+    force_pages = -1;
+    force_shift = -1;
+    force_first = -1;
+    buffer = buffers.size() - 1;
+    wait_loads();
+    if (!buffers[buffer].loaded) fail($sformatf("%s: buffer not loaded", name));
+    buffers[buffer].next_offset = 64'd4096;
+    seq_id = rnd(256);
+    first = frames.size();
+    @(negedge clk);
+    force_buffer = buffer;
+    force_seq_id = seq_id;
+    for (int k = 0; k < 5; k++) begin
+      force_length = lengths[k];
+      force_hold   = (k < 2) ? 1 : 0;
+      generate_frame();
+    end
+    force_buffer = -1;
+    force_seq_id = -1;
+    force_length = -1;
+    force_hold   = -1;
+    drain(name);
+    for (int k = first; k < first + 5; k++) frames[k].probe = !frames[k].hold;
+    report_latency(first, $sformatf("cut-through frames behind two held frames, %s", name), 1'b1);
+  endtask
+
   // ---- Held frame hazards ------------------------------------------------------
   // A held frame of one exchange followed at full rate by cut-through frames of
   // another exchange, which are planned and written ahead of it.
@@ -2410,6 +2454,33 @@ module tb_cfx_place;
       end
       if (errors == 0) begin
         $display("PASS tb_cfx_place: held tail, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("held_two")) begin
+      settings_default();
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      aw_rate           = 100;
+      w_rate            = 100;
+      mac_rate          = 100;
+      plop_rate         = 100;
+      read_rate         = 100;
+      verdict_delay     = 16;
+      b_latency_min     = 20;
+      b_latency_max     = 128;
+      held_two(1416, 320, 816);
+      held_two(1724, 584, 816);
+      held_two(2024, 1380, 224);
+      held_two(2112, 2112, 64);
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: held two, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end

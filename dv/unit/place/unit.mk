@@ -23,6 +23,7 @@ TESTS += place_default place_default_seed2 place_small place_asap7 place_span pl
          place_small_seq_errors \
          place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors \
          place_stop place_small_stop place_rows_race place_held_ahead place_held_tail \
+         place_held_two \
          place_held_hazards place_small_held_hazards
 
 place_default_seed2_MODEL := place_default
@@ -73,6 +74,11 @@ place_rows_race_ARGS  := +rows_race
 # latency target
 place_held_ahead_MODEL := place_default
 place_held_ahead_ARGS  := +held_ahead
+
+# Cut-through frames behind two held frames in a row, the second waiting for
+# the held slot, against the latency target
+place_held_two_MODEL := place_default
+place_held_two_ARGS  := +held_two
 
 # Three cut-through frames of a held first frame's own sequence, contiguous
 # behind it, at three frame sizes, every held frame lane in steps of four
