@@ -623,10 +623,15 @@ like every other entry, so they follow the earlier writes of their exchange.
 
 A frame command of mode cut-through starts writing as soon as rows of its
 payload are in the buffer. A held frame waits for its verdict. The planner has
-two frame slots. Cut-through data frames enter the cut slot, and every other
-frame (held, ring or dropped) enters the held slot. Frames enter the slots in
-index order, so a cut-through frame can be planned and written while an older
-held frame waits for its verdict or for the write channel. An event is
+two frame slots and a queue of one frame beside the held slot. Cut-through
+data frames enter the cut slot, and every other frame (held, ring or dropped)
+enters the held slot. Such a frame that finds the held slot busy waits in the
+queue, where it takes its verdict and, for a ring frame, its ring slot. It
+enters the held slot when the slot's frame has completed planning. Frames
+enter the slots and the queue in index order, so a cut-through frame can be
+planned and written while one or two older held frames wait for their
+verdicts or for the write channel. A third such frame waits at the entry of
+the planner, and the frames behind it wait with it. An event is
 released to the host queues only after every data and ring write of the
 frames before it has its response. A sequence result
 carries the write error flag when a data write of its own sequence failed,
@@ -636,11 +641,12 @@ every data burst keeps both until its response is applied.
 
 The cut slot has the burst path first. While a cut-through frame is in the cut
 slot or on its way through the intake and the address pipeline, and for 15
-cycles after the cut slot empties or a held frame takes its verdict, the held
-slot is throttled, unless the cut slot is empty and the next frame in line
-waits for the held slot or for the held frame (below). The record of the next
-frame reaches the placement about as late as the verdict of the frame before
-it, which the 15 cycles cover. A throttled held data or ring frame sends
+cycles after the cut slot empties or a held or queued frame takes its
+verdict, the held slot is throttled, unless the cut slot is empty and the
+next frame in line waits for the queue or for the held frame (below). It is
+also throttled while the queued frame waits for its verdict. The record of
+the next frame reaches the placement about as late as the verdict of the
+frame before it, which the 15 cycles cover. A throttled held data or ring frame sends
 bursts of at most two beats, and each only into an empty write path. The
 planner counts the write bursts that it has planned and that have not yet
 sent their last W beat, and the path is empty when the count is zero. A
@@ -666,14 +672,19 @@ it is written, so the link does not stall, and the cut-through frames behind
 it are delayed by its bursts until the write channel catches up.
 
 A held frame that is younger than the cut slot's frame waits until that frame
-has completed planning. Bursts of the two slots interleave on the W channel. A
+has completed planning. A cut-through frame that completes planning while an
+older held or queued frame is still in planning is counted with the youngest
+such frame and completes with it, so completion entries and row releases
+stay in index order. At most 14 frames are counted with one held frame. The
+cut slot then waits, and the held frame is no longer throttled. Bursts of the
+two slots interleave on the W channel. A
 burst that follows one of the other slot fetches its rows again from its own
 first row, because the row window then holds rows of another frame.
 
 Every frame carries its buffer range from the address pipeline, from its
 buffer position up to the position plus its write limit. A cut-through frame
-of the held frame's exchange and another SEQ_ID waits until the held frame has
-completed planning when the two ranges meet, so the writes of two sequences of
+of the exchange of the held or queued frame and another SEQ_ID waits until
+that frame has completed planning when the two ranges meet, so the writes of two sequences of
 one exchange keep frame order where they can share bytes. With disjoint
 ranges it is written ahead of the held frame like any other cut-through
 frame. The frames of one sequence never share bytes, because a cut-through
@@ -695,7 +706,7 @@ order a frame passes through them.
    * - ``cfx_place_load``
      - page list reads into the scatter RAM
    * - ``cfx_place_plan``
-     - held and cut slots, verdict routing, burst path order, completion order, stops
+     - held and cut slots, held frame queue, verdict routing, burst path order, completion order, stops
    * - ``cfx_place_frame``
      - one slot's frame: rows known to be stored, burst size at 512-byte and page boundaries, verdict, ring slot, discarded cut-through frames
    * - ``cfx_place_command``

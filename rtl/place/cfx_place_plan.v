@@ -179,6 +179,7 @@ module cfx_place_plan #(
   wire                           held_in_write;
   wire [         `CFX_LEN_W-1:0] held_in_length;
   wire [ `CFX_PAGE_NUMBER_W-1:0] held_in_slot_page;
+  wire [             PAGE_W-1:0] slot_page;
   wire                           held_ring_ready;
   wire                           queued_ring_take;
 
@@ -265,7 +266,6 @@ module cfx_place_plan #(
   wire                           cut_verdict_valid;
   wire                           throttle;
   wire                           held_throttle;
-  wire [             PAGE_W-1:0] slot_page;
 
   cfx_place_frame #(
       .MAX_PAYLOAD(MAX_PAYLOAD),
@@ -498,7 +498,8 @@ module cfx_place_plan #(
   // waiting longer would stall the link. The last quarter holds the payload
   // that arrives while it is written, at the cost of the latency of the
   // cut-through frames behind it. Nor is it throttled for frames that cannot
-  // enter a slot before it completes.
+  // enter a slot before it completes, or while a full waiting count (below)
+  // holds the cut slot until it completes.
   //
   // The record of the next frame reaches the intake about as late as the
   // verdict of the frame before it, so the held slot stays throttled while a
@@ -754,7 +755,7 @@ module cfx_place_plan #(
       queued_index_reg       <= next_index_reg;
     end
     if (queued_take) begin
-      queued_write_reg  <= s_verdict_write;
+      queued_write_reg <= s_verdict_write;
       queued_length_reg <= s_verdict_length;
       queued_slot_page_reg <= slot_page;
     end
