@@ -87,7 +87,12 @@ module cfx_place_checker #(
     input logic plan_write_burst,
     input logic plan_held_lane,
     input logic plan_throttle,
-    input logic writer_burst_done
+    input logic writer_burst_done,
+
+    input logic               plan_held_valid,
+    input logic [INDEX_W-1:0] plan_held_index,
+    input logic               plan_queued_valid,
+    input logic [INDEX_W-1:0] plan_queued_index
 );
 
   // ---- Previous cycle --------------------------------------------------------
@@ -422,6 +427,21 @@ module cfx_place_checker #(
   c_throttled_held_burst :
   cover property (@(posedge clk) disable iff (rst)
       plan_write_burst && plan_held_lane && plan_throttle);
+
+  // ---- Queued held frame -----------------------------------------------------
+  logic [INDEX_W-1:0] queued_distance;
+
+  assign queued_distance = plan_queued_index - plan_held_index;
+
+  a_queued_behind_held :
+  assert property (@(posedge clk) disable iff (rst)
+      plan_queued_valid |-> plan_held_valid && queued_distance != '0 &&
+                            !queued_distance[INDEX_W-1])
+  else $error("queued frame %0d is not younger than held frame %0d", plan_queued_index,
+              plan_held_index);
+
+  c_queued_frame :
+  cover property (@(posedge clk) disable iff (rst) plan_queued_valid);
 
   // ---- Coverage --------------------------------------------------------------
   c_write_bursts_in_flight :

@@ -2838,7 +2838,11 @@ bind cfx_place cfx_place_checker place_checker (
     .plan_write_burst  (plan.m_burst_valid && plan.m_burst_ready && plan.m_burst_write),
     .plan_held_lane    (!plan.m_burst_lane),
     .plan_throttle     (plan.throttle),
-    .writer_burst_done (writer.data_w_done || writer.ring_w_done)
+    .writer_burst_done (writer.data_w_done || writer.ring_w_done),
+    .plan_held_valid   (plan.held_valid),
+    .plan_held_index   (plan.held_index),
+    .plan_queued_valid (plan.queued_valid_reg),
+    .plan_queued_index (plan.queued_index_reg)
 );
 
 bind cfx_fifo cfx_fifo_checker #(
