@@ -87,6 +87,7 @@ module cfx_place_checker #(
     input logic plan_write_burst,
     input logic plan_held_lane,
     input logic plan_throttle,
+    input logic plan_settle_only,
     input logic writer_burst_done
 );
 
@@ -397,8 +398,11 @@ module cfx_place_checker #(
   // ---- Throttled held bursts -------------------------------------------------
   // A held burst planned while the held slot is throttled enters an empty
   // write path: every write burst planned before it has sent its last beat.
-  // The planner's own count of these bursts is five bits wide.
+  // While only the settle cycles throttle it, with the cut slot empty and no
+  // cut-through frame on its way, the path may hold up to three bursts. The
+  // planner's own count of these bursts is five bits wide.
   localparam int PATH_LIMIT = 31;
+  localparam int SETTLE_PATH = 3;
 
   int path_bursts;
 
@@ -416,7 +420,8 @@ module cfx_place_checker #(
 
   a_throttled_alone :
   assert property (@(posedge clk) disable iff (rst)
-      plan_write_burst && plan_held_lane && plan_throttle |-> path_bursts == 0)
+      plan_write_burst && plan_held_lane && plan_throttle |->
+      path_bursts == 0 || (plan_settle_only && path_bursts <= SETTLE_PATH))
   else $error("throttled held burst planned behind %0d write bursts", path_bursts);
 
   c_throttled_held_burst :

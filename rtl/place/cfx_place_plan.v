@@ -103,6 +103,7 @@ module cfx_place_plan #(
   localparam [`CFX_HANDLE_W-1:0] TIGHT_ROWS = `CFX_PBUF_ROWS - (`CFX_PBUF_ROWS >> 2);
   localparam SETTLE_W = 4;
   localparam PATH_W = 5;
+  localparam [PATH_W-1:0] SETTLE_PATH = 3;
 
   // ---- Registered buffer progress --------------------------------------------
   reg                            closed_valid_reg;
@@ -408,12 +409,15 @@ module cfx_place_plan #(
   // verdict of the frame before it, so the held slot stays throttled for 15
   // cycles after its own verdict and after the cut slot empties. Full bursts
   // queued in those cycles would delay a cut-through frame that follows by
-  // up to 64 cycles.
+  // up to 64 cycles. While only these cycles hold the throttle, a throttled
+  // burst may join a path of up to SETTLE_PATH bursts, so a short held frame
+  // is not paced by the round trip of every two-beat burst.
   reg  [     SETTLE_W-1:0] settle_reg;
   reg  [       PATH_W-1:0] path_bursts_reg;
   wire                     settling;
   wire                     burst_sent;
   wire                     path_empty;
+  wire                     path_open;
   wire                     head_blocked;
   wire                     buffer_tight;
 
@@ -424,7 +428,8 @@ module cfx_place_plan #(
   assign held_throttle = throttle && (held_data || held_ring);
   assign burst_sent = m_burst_valid && m_burst_ready && m_burst_write;
   assign path_empty = (path_bursts_reg == {PATH_W{1'b0}});
-  assign held_hold_bursts = cut_older_reg || (throttle && !path_empty);
+  assign path_open = (cut_valid || cut_coming) ? path_empty : (path_bursts_reg <= SETTLE_PATH);
+  assign held_hold_bursts = cut_older_reg || (throttle && !path_open);
   assign held_hold_complete = cut_older_reg;
 
   assign cut_grant = cut_want && !(buffer_tight && held_want) && m_burst_ready;
