@@ -507,9 +507,10 @@ module cfx_place_plan #(
   // queued frame waits for its verdict, and for 15 cycles after the verdict
   // of the held or queued frame and after the cut slot empties. Full bursts
   // queued in those cycles would delay a cut-through frame that follows by
-  // up to 64 cycles. While no cut-through frame is loaded or coming, a
-  // throttled burst may join a path of up to SETTLE_PATH bursts, so a short
-  // held frame is not paced by the round trip of every two-beat burst.
+  // up to 64 cycles. While only the cycles after a verdict hold the
+  // throttle, a throttled burst may join a path of up to SETTLE_PATH bursts,
+  // so a short held frame is not paced by the round trip of every two-beat
+  // burst.
   reg  [SETTLE_W-1:0] settle_reg;
   reg  [  PATH_W-1:0] path_bursts_reg;
   wire                settling;
@@ -529,7 +530,8 @@ module cfx_place_plan #(
   assign held_throttle = throttle && (held_data || held_ring);
   assign burst_sent = m_burst_valid && m_burst_ready && m_burst_write;
   assign path_empty = (path_bursts_reg == {PATH_W{1'b0}});
-  assign path_open = (cut_valid || cut_coming) ? path_empty : (path_bursts_reg <= SETTLE_PATH);
+  assign path_open = (cut_valid || cut_coming || queued_needs) ? path_empty :
+                     (path_bursts_reg <= SETTLE_PATH);
   assign held_hold_bursts = cut_older_reg || (throttle && !path_open);
   assign held_hold_complete = cut_older_reg;
 

@@ -2901,7 +2901,7 @@ bind cfx_place cfx_place_checker place_checker (
     .plan_write_burst  (plan.m_burst_valid && plan.m_burst_ready && plan.m_burst_write),
     .plan_held_lane    (!plan.m_burst_lane),
     .plan_throttle     (plan.throttle),
-    .plan_settle_only  (!plan.cut_valid && !plan.cut_coming),
+    .plan_settle_only  (!plan.cut_valid && !plan.cut_coming && !plan.queued_needs),
     .writer_burst_done (writer.data_w_done || writer.ring_w_done),
     .plan_held_valid   (plan.held_valid),
     .plan_held_index   (plan.held_index),
