@@ -725,9 +725,9 @@ bursts of at most two beats, and each only into an empty write path. The
 planner counts the write bursts that it has planned and that have not yet
 sent their last W beat, and the path is empty when the count is zero. A
 throttled held burst therefore starts a busy period of the write path alone.
-When the cut slot is empty and no cut-through frame is on its way, so that
-only the 15 cycles or a queued frame waiting for its verdict hold the
-throttle, a held burst may also join a path of up to three bursts, so a short held frame is written at nearly one beat per cycle
+When only the 15 cycles hold the throttle, with the cut slot empty, no
+cut-through frame on its way and no queued frame waiting for its verdict, a
+held burst may also join a path of up to three bursts, so a short held frame is written at nearly one beat per cycle
 after its verdict. A cut-through frame whose record arrives then waits at
 most for those four bursts, eight beats and the row fetch again at the two
 changes of slot.

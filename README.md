@@ -273,7 +273,10 @@ their reasons.
    goes out about 120 cycles after its payload is complete
    (`top_tx_rate_mixed`). No transmit latency is specified, and from the end
    of the 11th frame the rate meets its target with frames of 256 to 2,112
-   bytes (`top_tx_rate_sizes`, `top_tx_rate_mixed`, `tx_rate_mixed`).
+   bytes (`top_tx_rate_sizes`, `top_tx_rate_mixed`, `tx_rate_mixed`). The
+   wait is armed again after any cycle with no frame record queued, so a
+   one-frame response that follows a stream of other exchanges waits the
+   same way while their reads are in flight (design review record, row A14).
 4. Latency behind a held frame in long loads: the rows of a cut-through frame
    return to the free list once they have been read, so a held frame keeps
    only its own rows, but the frames behind it keep their places in the
@@ -325,17 +328,22 @@ their reasons.
    its parts: the two layouts and their checks with the gate-level test, then
    `make gate-test` again on the final RTL and `make gate-reset` after the
    synthesis.
-7. The transmit fields and the unread-record fields take the ESB row to 475
-   bits, which the RAM wrapper builds from 32 fakeram7_256x256 macros instead
-   of the 24 fakeram7_2048x39 of a 446-bit row. The SSB row grew from 150 to
-   168 bits for the highest SEQ_CNT anchor and the marks of the next
-   SEQ_CNT. The command entry buffer adds 19
-   fakeram7_64x28 macros to the host queues.
+7. The transmit fields, the unread-record fields and the record of accepted
+   bytes take the ESB row to 573 bits, which the RAM wrapper builds from
+   fakeram7_2048x39 macros (ESB_MACROS). The SSB row grew from 150 to 232
+   bits for the highest SEQ_CNT anchor, the marks of the next SEQ_CNT and the
+   span of accepted bytes. The command entry buffer adds 19 fakeram7_64x28
+   macros to the host queues.
 8. The transmit sequencer maps to 265,256 cells, 34,631 of them flops (`make
    synth`), most of them the 48 sequence contexts and the 64-entry frame
    queues in flops.
-9. Frames held until their CRC result and longer than about 30 beats miss the
-   40-cycle latency target (101 cycles measured), as the specification states.
+9. Frames held until their CRC result and longer than 512 bytes miss the
+   40-cycle latency target, as the specification states: 42 to 54 cycles for
+   576 to 960 bytes, 90 to 122 cycles for runs of 832 to 960-byte frames with
+   write responses of 4 to 128 cycles, whose cause was not found
+   (`top_latency_held_short`), and HELD2112 cycles for 2,112-byte frames
+   (`top_latency`). Frames of up to 512 bytes meet it (at most HELD512
+   cycles).
 10. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
     the default build, 0.8525 at the middle build and 0.8709 at the smallest.
 11. The timeout bound of section 9.3 assumes that sequences open no faster
@@ -445,3 +453,23 @@ their reasons.
     block refuse every receive frame and those phases do not load the write
     channel. The phases with receive traffic on 32 other exchanges carry
     accepted frames.
+30. A matching frame is written cut-through only when its whole possible
+    range, up to the smaller of `RX_SIZE` and `MAX_PAYLOAD`, meets no byte of
+    the exchange's record of accepted bytes (section 10.2). The record keeps a
+    low span and one island, so it can cover bytes that were never accepted,
+    and such a frame is then held and misses the latency target. The record
+    relies on the assumption of section 16 that a sequence places no frame
+    below its own first frame: a frame that breaks it while two sequences of
+    the exchange are open is not in the record, and a rejected cut-through
+    frame of the other sequence can then write over it.
+31. The row map of the receive order is a 1,024 by 8-bit register file in
+    flops (about 11,600 flops with the free list and the range queues), read
+    in the cycle of the fetch through a 1,024:1 multiplexer. A RAM macro with
+    the row looked up a cycle early would be smaller. The ingress does not
+    check the release walk before it takes a slot again; the bound that keeps
+    the walk ahead rests on the 14-frame waiting limit (design review record,
+    row A12), and the row checker fails a slot taken again before its row
+    returned.
+32. The planner queues one held frame beside the held slot, so three held
+    frames in a row ahead of cut-through frames still hold those frames back
+    until the first held frame completes planning. No test covers three.
