@@ -2174,7 +2174,7 @@ make target that measured it.
      - 320 MHz on ASAP7 at the slow and fast corners
 
 Frames that are held until their last beat (section 10.2) and carry more than
-448 bytes cannot meet the latency target, because their payload is written
+320 bytes cannot meet the latency target, because their payload is written
 only after their verdict. A cut-through frame that follows a held
 frame of another sequence of its own exchange and meets its bytes is written
 after that frame (section 10.2), so it can miss the target too. These are

@@ -1242,7 +1242,7 @@ class TestLib;
     $display("RESULT latency: %0d cut-through frames, at most %0d cycles, mean %0.1f",
              TbStats::latency_count, TbStats::latency_max,
              TbStats::latency_count ? real'(TbStats::latency_sum) / TbStats::latency_count : 0.0);
-    $display("RESULT latency: %0d held frames, at most %0d cycles (known miss past 448 bytes)",
+    $display("RESULT latency: %0d held frames, at most %0d cycles (known miss past 320 bytes)",
              TbStats::latency_held_count, TbStats::latency_held_max);
     env.check(TbStats::latency_count > 0, "no cut-through frame was measured");
     env.check(TbStats::latency_max <= 40, $sformatf(
