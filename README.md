@@ -118,12 +118,14 @@ The features below are built and run at the top level.
 - Placement through a per-exchange scatter list with realignment, WSTRB
   masking of fill bytes and bytes past the buffer or the negotiated size,
   bursts split at 16 beats, pages and 4 KB, up to 32 data bursts in flight,
-  cut-through for frames that match, also ahead of an older frame held until
-  its verdict, which takes the free write cycles and keeps only its own
-  payload rows, and, once three quarters of the payload rows or of the
-  receive order are in use, the write channel, and ahead of a held frame
-  of another sequence of its exchange whose bytes it does not meet,
-  completions released only after
+  cut-through for frames that match and whose possible range meets no byte
+  the exchange accepted before, also ahead of an older frame held until its
+  verdict and of a second held frame queued behind it, with the held frame
+  taking write cycles that leave the cut-through path empty and keeping only
+  its own payload rows, and, once three quarters of the payload rows or of
+  the receive order are in use or 14 frames have completed behind it, the
+  write channel, and ahead of a held frame of another sequence of its
+  exchange whose bytes it does not meet, completions released only after
   their data's write responses, and write errors reported on the result of
   the sequence whose bytes failed. A cut-through frame in its window when a
   close, abort or termination of its exchange arrives writes no byte after
@@ -136,7 +138,8 @@ The features below are built and run at the top level.
   interleave sequences frame by frame, a later sequence of an exchange waits
   in order while a single-frame one reads its payload ahead, the login's
   concurrent-sequence limit holds, payload is read ahead over AXI from any
-  byte address, and an abort, ABTS, close or termination stops a sequence at
+  byte address, a burst of frames starts once a 2,112-byte frame and a
+  margin are read ahead of the MAC, and an abort, ABTS, close or termination stops a sequence at
   a frame boundary, also one that has given its slot back and holds only
   frames read ahead.
 - Command ring (post buffer, send sequence, send frame, abort, close) read
@@ -281,29 +284,26 @@ their reasons.
    return to the free list once they have been read, so a held frame keeps
    only its own rows, but the frames behind it keep their places in the
    1,024-slot receive order until it is written. The held frame takes only
-   the write cycles that cut-through frames leave free, and back-to-back
-   frames of about 2 KB leave one per frame, so a 2,112-byte held frame would
-   need about 66 such frames. Once 14 cut-through frames have completed
-   behind it, the cut slot stops and the held frame takes the write channel,
-   so the cut-through frames that follow wait: 79 cycles in the 240-frame
-   stream of `top_order_latency_stream`, with the held frame at 1,018 cycles,
-   and 84 and 85 in the 240-frame streams of `top_order_latency_many`, 89
-   with unaligned frames of mixed sizes and a held frame before every eighth.
-   Meeting the target there needs a receive order of about 2,300 slots, a row
-   map of that size in a RAM macro, and a planner that lets that many frames
-   complete behind a held frame. With a held frame every eight 2,112-byte
-   frames the streams meet it (35 to 40 cycles, held frames up to 631). The
-   throttled held frame's two-beat bursts, and the fetch again of a burst's
-   first row at each change of planning slot, still delay back-to-back
-   cut-through frames past the target at some sizes and offsets: 41 cycles in
-   random round 1 of `top_order_latency_held_own`, whose held frame takes 621
-   cycles. A cut-through frame that meets the bytes of a held frame of
-   another sequence of its own exchange waits for it by the rule of section
-   10.2 and can miss the target too. The margins elsewhere are thin: two held
-   frames in a row reach 39 cycles, and the idle-cycle sweep of
-   `top_order_latency_held_own` 39. The buffer-full case of
-   `place_held_hazards` does not fill the buffer, so its check that the held
-   frame is written from a full buffer is not reached in that unit test.
+   write cycles that leave the path of the cut-through frames empty, and
+   back-to-back frames of about 2 KB leave about one per frame, so a
+   2,112-byte held frame would need about 66 such frames. Once 14 cut-through
+   frames have completed behind it, it takes the write channel, and the
+   cut-through frames that follow wait: up to 92 cycles in the 240-frame
+   stream of `top_order_latency_stream`, whose held frame takes 1,031 cycles,
+   and in `top_order_latency_many` 94 (55 of 240 frames over 40), 90 with the
+   held frame in the other sequence of their own exchange, 86 with unaligned
+   frames of 1,000 to 2,112 bytes behind one held frame, and 113 (129 of 160)
+   with such frames and a held frame before every eighth. Meeting the target
+   there needs a receive order of about 2,300 slots, a row map of that size in
+   a RAM macro, and a planner that lets that many frames complete behind a
+   held frame. With a held frame before every eight 2,112-byte frames the
+   streams meet it (32 to 35 cycles, held frames up to 1,236 cycles). A
+   cut-through frame that meets the bytes of a held frame of another sequence
+   of its own exchange waits for it by the rule of section 10.2 and can miss
+   the target too. The buffer-full case of `place_held_hazards` does not fill
+   the buffer, because its testbench models the payload buffer as a ring
+   released in frame order, so its check that the held frame is written from
+   a full buffer is not reached in that unit test.
 5. Timing before placement: the whole-block run holds every change of this
    release except the last placement change. Every endpoint meets the 3.125
    ns period at the slow corner, the worst at 2,926 ps in the tracker's
@@ -337,13 +337,13 @@ their reasons.
 8. The transmit sequencer maps to 265,256 cells, 34,631 of them flops (`make
    synth`), most of them the 48 sequence contexts and the 64-entry frame
    queues in flops.
-9. Frames held until their CRC result and longer than 512 bytes miss the
-   40-cycle latency target, as the specification states: 42 to 54 cycles for
-   576 to 960 bytes, 90 to 122 cycles for runs of 832 to 960-byte frames with
-   write responses of 4 to 128 cycles, whose cause was not found
-   (`top_latency_held_short`), and HELD2112 cycles for 2,112-byte frames
-   (`top_latency`). Frames of up to 512 bytes meet it (at most HELD512
-   cycles).
+9. Frames held until their CRC result and longer than 320 bytes miss the
+   40-cycle latency target, as the specification states: 44 to 82 cycles for
+   384 to 960 bytes in runs of held frames (`top_latency_held_short`), and
+   HELD2112 cycles with 2,112-byte frames (`top_latency`). While the next
+   frame of such a run waits for its verdict, the held frame is written in
+   two-beat bursts, each into an empty write path. Frames of up to 320 bytes
+   meet it (at most 38 cycles).
 10. The receive rate with unaligned buffers is 0.8774 transfers per cycle at
     the default build, 0.8525 at the middle build and 0.8709 at the smallest.
 11. The timeout bound of section 9.3 assumes that sequences open no faster
