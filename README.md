@@ -138,8 +138,9 @@ The features below are built and run at the top level.
   interleave sequences frame by frame, a later sequence of an exchange waits
   in order while a single-frame one reads its payload ahead, the login's
   concurrent-sequence limit holds, payload is read ahead over AXI from any
-  byte address, a burst of frames starts once a 2,112-byte frame and a
-  margin are read ahead of the MAC, and an abort, ABTS, close or termination stops a sequence at
+  byte address, a burst of frames starts once a frame of the build's
+  maximum payload and a margin are read ahead of the MAC or nothing more is
+  to be read, and an abort, ABTS, close or termination stops a sequence at
   a frame boundary, also one that has given its slot back and holds only
   frames read ahead.
 - Command ring (post buffer, send sequence, send frame, abort, close) read
