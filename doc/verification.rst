@@ -182,12 +182,13 @@ every feature and are not repeated in each row.
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
        ``top_order_latency_held_own``, ``top_order_latency_stream``,
        ``top_order_latency_many``, ``top_order_latency_sweep``,
-       ``top_order_latency_sweep_sizes``,
+       ``top_order_latency_sweep_sizes``, ``top_latency_held_short``,
        ``top_order_stream_held``, ``top_rx_rate_last_seq``,
        ``top_min_rx_rate_last_seq``, ``top_rx_rate_tx_last`` and
        ``top_min_rx_rate_tx_last`` (receive rate while last-sequence
        transmit sequences end)
-     - ``place_rows_race``, ``place_held_ahead``, ``place_held_tail``
+     - ``place_rows_race``, ``place_held_ahead``, ``place_held_tail``,
+       ``place_held_two``
    * - Transmit sequencing
      - ``top_r7_tx_interleave`` and the ``top_tx_`` tests (segmentation,
        fill, SEQ_CNT modes, initiative, order, limits, backpressure, read
@@ -211,16 +212,16 @@ every feature and are not repeated in each row.
 The reference model has a self-test of its own (``top_model_selftest``).
 
 Some of these tests fail today and run as known failures, each listed with
-its reason. The transmit rate falls short of one transfer per cycle in the
-window that counts from the start in ``top_tx_rate_mixed``, and in
+its reason. The transmit rate falls short of one transfer per cycle in
 ``top_tx_rate_short``, whose load needs more read beats than transfers.
-Cut-through frames miss the 40-cycle latency in ``top_order_latency_stream``,
-where a held frame in a long stream of back-to-back frames takes the write
-channel, and in one random round of ``top_order_latency_held_own``, where the
-throttled held frame's bursts delay them. The buffer-full case of
-``place_held_hazards`` does not fill the buffer. In
-``tx_start_contexts`` a command read ahead starts before older commands of
-other exchanges while every sequence context is in use.
+Cut-through frames miss the 40-cycle latency in ``top_order_latency_stream``
+and ``top_order_latency_many``, where a held frame in a long stream of
+back-to-back frames takes the write channel once 14 frames have completed
+behind it. Frames held until their CRC result miss it past 320 bytes in
+``top_latency_held_short``, as the Interface Specification (section 15)
+states. The buffer-full case of ``place_held_hazards`` does not fill the
+buffer. In ``tx_start_contexts`` a command read ahead starts before older
+commands of other exchanges while every sequence context is in use.
 
 1.3 Cover Points
 ----------------
