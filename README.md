@@ -173,13 +173,13 @@ otherwise. Targets are those of the interface specification, section 15.
 | Transmit rate at the top level, single-frame 128-byte sequences on 16 exchanges, payload reads at 128 cycles | 1 transfer per cycle | 0.8559 aligned, 0.7259 unaligned, 0.8570 on 64 exchanges; over a long run the read channel bounds this load at 0.83 (known issue 1) | `make test-top_tx_rate_short` |
 | Receive rate, 512-byte frames on 32 exchanges (256-byte on the smallest build) while 160 other exchanges each end with a 128-byte `SEND_SEQUENCE` with `LAST_SEQ`, commands posted back to back or 6 cycles apart | 1 transfer per cycle | 1.0000 on both builds while the transmit sequences run and over the whole traffic | `make test-top_rx_rate_tx_last`, `-top_min_rx_rate_tx_last`, `-top_rx_rate_last_seq`, `-top_min_rx_rate_last_seq` |
 | Command intake, one 64-byte entry per command, ring reads at 0, 16 and 128 cycles | one entry per 4 cycles | one entry per 3.00 cycles at each latency | `make test-host_queues_rate` |
-| Last beat to last W beat, cut-through frames | 40 cycles | at most 36, mean 31.1 | `make test-top_latency` |
-| Last beat to last W beat, two-frame sequences of 548 to 576 and 644 to 672 bytes, write-response latency 2 to 128 cycles | 40 cycles | at most 33 | `make test-top_latency_sizes` |
-| Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 30 to 32 | `make test-top_latency_held_first` |
-| Last beat to last W beat, frames 2 to 4 of a sequence whose first frame (2,088 or 1,528 bytes) is held 4,096 bytes past the next offset, every pattern of 0 to 3 idle cycles, write responses 20 to 128 cycles | 40 cycles | at most 39; the held frame itself 223 to 301 | `make test-top_order_latency_held_own`, `make test-top_latency_held_far` |
-| Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 36, behind a held ring frame 33 to 35, behind a held frame of another sequence of their own exchange with other bytes 34 to 36; behind two held frames in a row at most 39 | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two` |
-| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back 2,112-byte frames with held frames among them | 40 cycles | at most 35 (held frame every 8) and 79 (one held frame), receive rate 1.0000; held frames up to 630 and 1,018. Random rounds of a held first frame up to 41 (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_stream_held`, `make test-top_order_latency_held_own` |
-| Last beat to last W beat, frames held until their CRC result | 40 cycles | at most 101 (known issue 9) | `make test-top_latency` |
+| Last beat to last W beat, cut-through frames | 40 cycles | at most 37, mean 32.1 | `make test-top_latency` |
+| Last beat to last W beat, two-frame sequences of 548 to 576 and 644 to 672 bytes, write-response latency 2 to 128 cycles | 40 cycles | at most 34 | `make test-top_latency_sizes` |
+| Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 31 to 33 | `make test-top_latency_held_first` |
+| Last beat to last W beat, frames 2 to 4 of a sequence whose first frame is held past the next offset: 2,088 or 1,528 bytes 4,096 bytes past it with every pattern of 0 to 3 idle cycles and random rounds of other sequences; 1,528 to 2,112 bytes from offset 4,100 with the held offset modulo 32 from 0 to 28, every pattern of 0 to 3 idle cycles and write responses 20 to 128 cycles | 40 cycles | at most 37 in every case (9,216 sweep rounds); the held frame itself 202 to 664 | `make test-top_order_latency_held_own`, `make test-top_latency_held_far`, `make test-top_order_latency_sweep`, `make test-top_order_latency_sweep_sizes` |
+| Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 40 (behind a held ring frame 31 to 40); behind two held frames in a row at most 39 | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two` |
+| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back frames with held frames among them | 40 cycles | with a held frame before every eight 2,112-byte frames at most 35, held frames up to 1,236; behind one held frame up to 92 and 94 (55 of 240 over 40), 86 and 113 with frames of 1,000 to 2,112 bytes, receive rate 1.0000 in every case (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_latency_many`, `make test-top_order_stream_held` |
+| Last beat to last W beat, frames held until their CRC result | 40 cycles | up to 320 bytes at most 38; 384 to 960 bytes 44 to 82, 2,112 bytes 156 (known issue 9) | `make test-top_latency_held_short`, `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9983 while they drained | `make test-top_timeout_full_slot` |
@@ -188,11 +188,11 @@ otherwise. Targets are those of the interface specification, section 15.
 | Frames begun after an abort, ABTS, close or re-login reaches a transmit sequence, 47 stop points each | at most 2 | at most 1 | `make test-top_tx_stop` |
 | Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
-| Tests | | 345 pass, 5 known failures (`top_tx_rate_short`, `top_order_latency_stream`, `top_order_latency_held_own`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
+| Tests | | 359 pass, 6 known failures (`top_tx_rate_short`, `top_order_latency_stream`, `top_order_latency_many`, `top_latency_held_short`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers) | `make formal` |
 | Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 21) | `make coverage` |
-| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 21 min 51 s (134 min of user CPU) with a whole-block synthesis on the same machine, over the aim (known issue 25) | `.ci/run` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 19 min 1 s (116 min of user CPU) with a whole-block synthesis on the same machine, over the aim (known issue 25) | `.ci/run` |
 | Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 85 s | `make model` |
 | Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 57 s | `make model` |
 | Layout of the block on ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `cfx_regs` and `cfx_axi_manager` only: routed, 0 DRC, setup slack 1,430.55 ps or more, hold slack 29.70 ps or more; the other units not laid out (known issue 6) | `make pnr` |
@@ -341,7 +341,7 @@ their reasons.
 9. Frames held until their CRC result and longer than 320 bytes miss the
    40-cycle latency target, as the specification states: 44 to 82 cycles for
    384 to 960 bytes in runs of held frames (`top_latency_held_short`), and
-   HELD2112 cycles with 2,112-byte frames (`top_latency`). While the next
+   156 cycles with 2,112-byte frames (`top_latency`). While the next
    frame of such a run waits for its verdict, the held frame is written in
    two-beat bursts, each into an empty write path. Frames of up to 320 bytes
    meet it (at most 38 cycles).
@@ -425,14 +425,13 @@ their reasons.
     outcome, as the specification now allows, and no test forces it; a
     transmit load that mixes exchanges that read ahead with one long sequence
     is estimated to idle the MAC at every single-frame sequence.
-25. `.ci/run` took 21 min 51 s on a clean clone with 8 cores, over the
+25. `.ci/run` took 19 min 1 s on a clean clone with 8 cores, over the
     ten-minute aim, while a whole-block synthesis ran on the same machine.
-    An earlier run of the same tests, with a layout and a second synthesis
-    also running, failed on the 600 s wall-clock limit of
-    `top_timeout_tick_max`, which takes about 300 CPU seconds alone. Every
-    check runs in one job pool; the builds of the Verilator models take
-    about 3,700 CPU seconds of the run. The run was not measured on an idle
-    machine.
+    `top_timeout_tick_max` alone takes about 300 CPU seconds against its
+    600 s wall-clock limit, so a run on a heavily loaded machine can fail on
+    that limit. Every check runs in one job pool; the builds of the Verilator
+    models take about 3,700 CPU seconds of the run. The run was not measured
+    on an idle machine.
 26. Where a transmit start and a stop meet at the end of the sequence before
     (section 13 leaves the order to the pipeline), the transmit reference
     model follows the order the block shows. A close in that window is not
@@ -441,8 +440,8 @@ their reasons.
     that could meet it is in flight, and header passes of its exchange's tag
     set or RX_ID wait behind it. With 160 single-frame 128-byte last
     sequences posted back to back beside full-rate receive traffic, the last
-    transmit frame leaves 1,136 cycles after the first command on the default
-    build and 1,195 on the smallest (`top_rx_rate_tx_last`); the waits cost
+    transmit frame leaves 1,119 cycles after the first command on the default
+    build and 1,204 on the smallest (`top_rx_rate_tx_last`); the waits cost
     at least two cycles per such end.
 28. Found by reading, no test: at exactly 32,768 past the highest SEQ_CNT,
     the "ahead of" rule of the specification and the wrapped compare of the
