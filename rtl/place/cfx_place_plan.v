@@ -135,9 +135,10 @@ module cfx_place_plan #(
   // ---- Queued held frame -----------------------------------------------------
   // A held, ring or dropped frame that finds the held slot busy waits here
   // with its verdict, so the cut-through frames behind it can enter the cut
-  // slot. A ring frame takes its ring slot with the verdict. It enters the held slot when that slot's frame completes, and takes
-  // its stored verdict in the next cycle. queued_after_cut_reg is set while
-  // the cut slot's frame is older than the queued frame.
+  // slot. A ring frame takes its ring slot with the verdict. It enters the
+  // held slot when that slot's frame completes, and takes its stored verdict
+  // in the next cycle. queued_after_cut_reg is set while the cut slot's frame
+  // is older than the queued frame.
   reg                            queued_valid_reg;
   reg                            queued_after_cut_reg;
   reg  [        `CFX_DEST_W-1:0] queued_dest_reg;
