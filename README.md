@@ -318,17 +318,15 @@ their reasons.
    wire delay and the buffering of high-fanout nets are not in these figures.
 6. `make pnr` lays out `cfx_regs` and `cfx_axi_manager` only, and the other
    units have not been laid out, so the release criterion of a laid-out
-   block is not met. Both layouts are routed with 0 unrouted nets and 0
-   router DRC violations. Worst setup slack is 1,548.90 ps at WC and
-   1,950.60 ps at BC for `cfx_regs`, 1,430.55 ps and 1,583.16 ps for
-   `cfx_axi_manager`, and worst hold slack 35.48 and 29.70 ps, and 66.21 and
-   33.33 ps. `top_gate_smoke` passes with both routed netlists in the RTL of
-   this release (`make gate-test`). The reset check from X (`make
-   gate-reset`) passes on the whole-block netlist of the synthesis run
-   above, which predates the last placement change. `make pnr` was run as
-   its parts: the two layouts and their checks with the gate-level test, then
-   `make gate-test` again on the final RTL and `make gate-reset` after the
-   synthesis.
+   block is not met. Both layouts, rerun on this release (their RTL is
+   unchanged), are routed with 0 unrouted nets and 0 router DRC violations.
+   Worst setup slack is 1,548.90 ps at WC and 1,950.60 ps at BC for
+   `cfx_regs`, 1,430.55 ps and 1,583.16 ps for `cfx_axi_manager`, and worst
+   hold slack 35.48 and 29.70 ps, and 66.21 and 33.33 ps. `top_gate_smoke`
+   passes with both routed netlists in the RTL of this release (`make
+   gate-test`). `make pnr` was run as its parts: the two layouts and their
+   checks with the gate-level test, then `make gate-test` again on the final
+   RTL and `make gate-reset` on the netlist of the whole-block synthesis.
 7. The transmit fields, the unread-record fields and the record of accepted
    bytes take the ESB row to 573 bits, which the RAM wrapper builds from
    fakeram7_2048x39 macros (ESB_MACROS). The SSB row grew from 150 to 232
