@@ -196,7 +196,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 85 s | `make model` |
 | Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 57 s | `make model` |
 | Layout of the block on ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `cfx_regs` and `cfx_axi_manager` only: routed, 0 DRC, setup slack 1,430.55 ps or more, hold slack 29.70 ps or more; the other units not laid out (known issue 6) | `make pnr` |
-| Clock on ASAP7 | 320 MHz | whole block, before the last placement change: every endpoint meets before placement, worst 2,926 ps in the tracker, 81 over the 2.6 ns aim; placement engine of this release alone 2,692 ps, 5 over the aim (known issue 5) | `make synth`, `make synth SYNTH_TOP=cfx_place` |
+| Clock on ASAP7 | 320 MHz | not measured on this release; the RTL of the previous release: every endpoint meets before placement, worst 2,926 ps in the tracker, 81 over the 2.6 ns aim (known issue 5) | `make synth` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -205,43 +205,37 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
-The whole-block run below holds every change of this release except the last
-one to the placement engine (write credits of held frames, short bursts of
-ring frames and the byte-range check of another sequence).
+The whole-block run below is of the RTL of the previous release. The changes
+of this release (the return of payload rows out of order, the queue beside the
+held planning slot, the planner's burst rules, the record of accepted bytes,
+the marks of the next SEQ_CNT and the transmit lead) are not in it, and no
+synthesis of them had finished at release (known issue 5).
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
 | RX ingress | 9,438 | 6,859 | 1,916 | 2 | 1,131 | 2,448 | 0 | 0 |
 | Login table | 100,833 | 16,870 | 10,404 | 14 | 1,943 | 10,986 | 0 | 0 |
-| Exchange lookup | 42,468 | 28,957 | 5,123 | 7 | 1,330 | 5,406 | 0 | 0 |
+| Exchange lookup | 42,396 | 28,952 | 5,123 | 7 | 1,352 | 5,406 | 0 | 0 |
 | Sequence tracker | 136,906 | 115,797 | 10,516 | 40 | 2,926 | 19,220 | 0 | 81 |
-| Placement engine | 61,459 | 42,445 | 9,849 | 17 | 2,214 | 10,842 | 0 | 0 |
+| Placement engine | 63,354 | 42,717 | 10,252 | 17 | 2,316 | 11,245 | 0 | 0 |
 | AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
 | Host queues | 9,148 | 2,735 | 1,690 | 19 | 1,339 | 2,355 | 0 | 0 |
 | Registers | 7,112 | 987 | 1,135 | 0 | 1,461 | 1,134 | 0 | 0 |
 | Timer wheel | 14,955 | 7,858 | 1,368 | 4 | 1,338 | 2,424 | 0 | 0 |
 | Login reclaim | 9,300 | 2,747 | 402 | 5 | 869 | 612 | 0 | 0 |
-| Transmit sequencer | 265,256 | 42,354 | 34,631 | 4 | 1,844 | 35,689 | 0 | 0 |
-| Top and clock gates | 1,661 | 242 | 268 | 0 | 1,689 | 279 | 0 | 0 |
+| Transmit sequencer | 266,678 | 42,521 | 34,631 | 4 | 1,844 | 35,689 | 0 | 0 |
+| Top and clock gates | 1,681 | 245 | 268 | 0 | 1,717 | 279 | 0 | 0 |
 | Top-level ports | 0 | 0 | 0 | 0 | 1,085 | 947 | 0 | 0 |
-| Whole block | 667,741 | 269,054 | 78,762 | 112 | 2,926 | 93,802 | 0 | 81 |
+| Whole block | 671,006 | 269,491 | 79,165 | 112 | 2,926 | 94,205 | 0 | 81 |
 
 Area includes the macros: 16 fakeram7_2048x39, 40 fakeram7_256x256, 21
 fakeram7_256x32, 19 fakeram7_64x28, 7 fakeram7_64x256, 5 fakeram7_128x64 and
 4 fakeram7_256x34. The worst path runs in the tracker's event stage, from the
 delete index register to the event record register. Synthesis of the whole
-block took 1 hour 24 minutes on this machine while other work ran. The
-transmit fetch's 64-entry frame record queue (4,352 bits) stays in flops, so
-`syn/config.mk` accepts flop arrays up to 8,192 bits.
-
-The placement engine with the last change was synthesized and timed alone, as
-the top of the same flow with the block's constraints (`make synth
-SYNTH_TOP=cfx_place`). Its ports count among its endpoints and carry the
-block's port delays.
-
-| Unit alone | Cells | Area (um2) | Flops | Macros | Worst (ps) | Endpoints | Failing | Over aim |
-|---|---|---|---|---|---|---|---|---|
-| Placement engine (`cfx_place`) | 62,586 | 42,667 | 10,252 | 17 | 2,692 | 12,308 | 0 | 5 |
+block took 49 minutes on this machine while other work ran, and its netlist
+passes `make gate-reset`. The transmit fetch's 64-entry frame record queue
+(4,352 bits) stays in flops, so `syn/config.mk` accepts flop arrays up to
+8,192 bits.
 
 ## Known issues
 
@@ -305,17 +299,19 @@ their reasons.
    the buffer, because its testbench models the payload buffer as a ring
    released in frame order, so its check that the held frame is written from
    a full buffer is not reached in that unit test.
-5. Timing before placement: the whole-block run holds every change of this
-   release except the last placement change. Every endpoint meets the 3.125
-   ns period at the slow corner, the worst at 2,926 ps in the tracker's
-   event stage, and 81 tracker endpoints are after the 2.6 ns aim. The
-   placement engine with its last change was timed alone (`make synth
-   SYNTH_TOP=cfx_place`), so its ports carry the block's port delays and
-   paths between units are not timed as in the block: it meets the period at
-   2,692 ps, with 5 endpoints of its planner after the aim. The tracker's
-   decide stage still computes the whole end pass in one cycle; splitting it
-   is the fix and was not made. No layout of these units has been made, so
-   wire delay and the buffering of high-fanout nets are not in these figures.
+5. Timing of this release is not measured. The whole-block synthesis of its
+   RTL did not finish before release, so the figures above are of the RTL of
+   the previous release: every endpoint meets the 3.125 ns period at the slow
+   corner before placement, the worst at 2,926 ps in the tracker's event
+   stage, and 81 tracker endpoints are after the 2.6 ns aim. The changes of
+   this release add logic where timing is at risk: the 1,024:1 row map read on
+   the payload read address (design review record, row A12), the record of
+   accepted bytes on the accept decision of the tracker's end pass, already
+   the worst stage (row A13), and the planner's held-slot queue. The
+   tracker's decide stage still computes the whole end pass in one cycle;
+   splitting it is the fix and was not made. No layout of these units has
+   been made, so wire delay and the buffering of high-fanout nets are not in
+   any of these figures.
 6. `make pnr` lays out `cfx_regs` and `cfx_axi_manager` only, and the other
    units have not been laid out, so the release criterion of a laid-out
    block is not met. Both layouts, rerun on this release (their RTL is
@@ -329,7 +325,8 @@ their reasons.
    RTL and `make gate-reset` on the netlist of the whole-block synthesis.
 7. The transmit fields, the unread-record fields and the record of accepted
    bytes take the ESB row to 573 bits, which the RAM wrapper builds from
-   fakeram7_2048x39 macros (ESB_MACROS). The SSB row grew from 150 to 232
+   fakeram7_2048x39 macros instead of the 32 fakeram7_256x256 of a 475-bit
+   row; the macro count of this release is not measured (known issue 5). The SSB row grew from 150 to 232
    bits for the highest SEQ_CNT anchor, the marks of the next SEQ_CNT and the
    span of accepted bytes. The command entry buffer adds 19 fakeram7_64x28
    macros to the host queues.
