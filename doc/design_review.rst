@@ -238,12 +238,12 @@ are listed below.
    * - A12
      - The out-of-order return of payload rows (Coalinga-FC2 Microarchitecture, sections 3.1 and 3.5) was worked through these cases: a cut-through frame stopped by a quiesce, a discarded frame, a burst with a write error, ring frames, held and dropped frames, frames with no payload that share a handle, a last burst cut at the known-row bound, and two frames ended by one record. Each row returned exactly once. Nothing in the RTL stops the ingress from taking a slot again before the release walk has read its row, which would return a row in use and lose another. By count this cannot happen: at most about 800 of the 1,024 slots are in use (a held frame, 14 frames completed behind it, the rows of frames not yet placed), the walk needs about 60 cycles after the release pointer jumps, and the ingress takes at most half a slot per cycle. The row map is read in the cycle of the fetch, through a 1,024:1 multiplexer on the payload read address.
      - low
-     - The row checker now fails a slot taken again before its row was returned and a row returned twice for one slot. The bound rests on the 14-frame waiting limit and is not enforced in the RTL. The timing of the map read is in the synthesis figures of the release.
+     - The row checker now fails a slot taken again before its row was returned and a row returned twice for one slot. The bound rests on the 14-frame waiting limit and is not enforced in the RTL. The timing of the map read is not yet measured and is listed as a known issue.
      - rx_default, rx_small, rx_asap7 (early-return phase) and every top-level test, with the row checker bound
    * - A13
      - The record of accepted bytes (Interface Specification, section 10.2) was worked through every rejection of a cut-through frame (too long, past the buffer, bad CRC, offset, ring full), overlapping and adjacent spans, offsets near the top of the 32-bit range, a timeout, a parked sequence and an ESB row taken by a new exchange. No case let a rejected frame write a byte accepted before it, except the one that section 16 names: with two sequences of an exchange open, a frame of one placed below that sequence's first frame. The record adds 98 bits to the ESB row and 64 to the SSB row, and its update adds load to the accept decision of the end pass, which is the worst path of the tracker.
      - medium
-     - No change to the rule. The ESB row is 573 bits and is built from fakeram7_2048x39 macros. The timing of the end pass is in the synthesis figures of the release.
+     - No change to the rule. The ESB row is 573 bits and is built from fakeram7_2048x39 macros. The timing of the end pass is not yet measured and is listed as a known issue.
      - top_fence_reject_over_accepted, top_cut_reject_overwrite and its top_mid_ and top_min_ forms, top_order_overlap
    * - A14
      - The lead of the transmit frame builder was checked for a frame that never leaves: reserved rows are written even when their read returns an error, a dropped frame waits for its own rows, and a reset context leaves both counts consistent, so the lead is reached or the reads drain. The lead is armed again after any cycle with no frame record queued, so a one-frame response that follows a stream of other exchanges waits until 65 rows are written ahead of the MAC, about 120 cycles with 128-cycle reads.
