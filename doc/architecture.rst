@@ -190,12 +190,14 @@ the release pointer at one slot a cycle, returns the row of every slot it
 passes and steps over each queued range once that range has returned. A held
 frame therefore keeps only its own rows, and the frames behind it keep their
 slots but not their rows. The ingress does not check the walk before it takes
-a slot again. The walk stays within the 1,024 slots because at most about 800
-are in use (a held frame, the 14 frames that can complete behind it and the
-frames not yet placed) and the ingress takes at most half a slot per cycle,
-and the row checker fails a slot taken again before its row returned. The free list is a 256-entry
-FIFO that holds only returned rows, because every row above a fresh count is
-free from reset. A payload longer than ``MAX_PAYLOAD`` is stored up to
+a slot again. The walk stays ahead of the ingress because at most about 800
+of the 1,024 slots are in use (a held frame, the 14 frames that can complete
+behind it and the frames not yet placed), the walk needs about 60 cycles after
+the release pointer jumps, and the ingress takes at most half a slot per
+cycle. The row checker (Coalinga-FC2 Verification, section 3) fails a slot
+taken again before its row was returned. The free list is a 256-entry FIFO
+that holds only returned rows, because every row above a fresh count is free
+from reset. A payload longer than ``MAX_PAYLOAD`` is stored up to
 ``MAX_PAYLOAD`` bytes and the rest is discarded, and the end pass has the
 oversize flag set.
 
@@ -766,14 +768,9 @@ fit, waits a cycle. Rows of a frame that no burst fetched, such as fill-only
 rows and the rows of a discarded frame, return with the release walk.
 
 A held frame that is younger than the cut slot's frame waits until that frame
-has completed planning. A cut-through frame that completes planning while an
-older held or queued frame is still in planning is counted with the youngest
-such frame and completes with it, so completion entries and row releases
-stay in index order. At most 14 frames are counted with one held frame. The
-cut slot then waits, and the held frame is no longer throttled. Bursts of the
-two slots interleave on the W channel. A
-burst that follows one of the other slot fetches its rows again from its own
-first row, because the row window then holds rows of another frame.
+has completed planning. Bursts of the two slots interleave on the W channel.
+A burst that follows one of the other slot fetches its rows again from its
+own first row, because the row window then holds rows of another frame.
 
 Every frame carries its buffer range from the address pipeline, from its
 buffer position up to the position plus its write limit. A cut-through frame
@@ -826,12 +823,14 @@ marks, and every ring slot of those frames is filled.
 
 Completions go down the burst path in index order, because the slot ring is
 released in frame order and the events count completed frames. A
-cut-through frame that completes, or is stopped, while an older held frame is
-in planning adds to a waiting count and leaves its release row with the
-planner. The waiting frames directly follow the held frame in index order,
-because no frame enters the held slot until it is free. The held frame's
-completion then counts them all and releases their slots. A count of 14 holds
-the cut slot until the held frame completes.
+cut-through frame that completes planning, or is stopped, while an older held
+or queued frame is still in planning adds to the waiting count of the
+youngest such frame and leaves its release row with the planner, so
+completion entries and row releases stay in index order. The frames counted
+with a frame directly follow it in index order, and the count of the queued
+frame becomes the held slot's when that frame enters the slot. The held
+frame's completion then counts them all and releases their slots. A count of
+14 holds the cut slot until the held frame completes.
 
 Each slot keeps its own queue of data burst owners, in index order, in one
 half of the owner RAM. Write responses return in issue order, and a 64-entry
@@ -2042,16 +2041,17 @@ they start from nothing, and a frame of 2,112 bytes behind smaller ones would
 wait for its last rows. The frame builder avoids this with a lead. Once its
 record queue has run empty, the next frame that is not dropped is taken only
 when the rows written and not yet taken hold a frame of ``MAX_PAYLOAD`` and 32
-rows more (65 rows on the default build), or when no reserved row is still to
-be written. A flop records that the queue has run empty, and two counters
-hold the rows reserved by fetch and not yet written and the rows written and
-not yet taken. The 32 rows cover the command entries read on the same channel
-and the first frames of unaligned sequences, which read one beat more than
-they send. The 256 rows of the buffer hold the lead, 64 rows of reads in
-flight for a read latency of 128 cycles and the frame being sent. The lead
-delays the first frame of a burst by about 120 cycles once that frame is
-complete, and a burst shorter than the lead is sent once its last row is
-written.
+rows more (``CFX_TX_LEAD_MARGIN``, 65 rows on the default build), or when no
+reserved row is still to be written. A flop records that the queue has run
+empty, and two counters hold the rows reserved by fetch and not yet written
+and the rows written and not yet taken. The 32 rows cover the command entries
+read on the same channel and the first frames of unaligned sequences, which
+read one beat more than they send. The 256 rows of the buffer hold the lead,
+64 rows of reads in flight for a read latency of 128 cycles and the frame
+being sent. Read data fills at most one row every two cycles, so the lead
+delays the first frame of a burst by up to about 120 cycles once that frame is
+complete. This figure is counted from the read rate and is not measured by a
+test. A burst shorter than the lead is sent once its last row is written.
 
 3.12.6 End, stop and errors
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2188,8 +2188,7 @@ segments and 128 bytes to n segments long. The MAC is not held, and the rate
 is taken from the end of the 11th frame to the end of the 10th before the
 last. Three draws of the lengths, aligned and at offset 13, one draw with the
 start answer 80 cycles after the request and two with read bursts of 2 to 128
-cycles, served in order, all reach 1.000 transfers per cycle. Without the lead
-of section 3.12.5 the same load reached 0.997 to 0.998.
+cycles, served in order, all reach 1.000 transfers per cycle.
 
 An exchange starts its next sequence only after the end operation of the one
 before, so without the read ahead single-frame sequences of 128 bytes needed

@@ -229,24 +229,24 @@ are listed below.
      - Continuously increasing mode. Sequence A is open with expected SEQ_CNT 1000 when a transmit sequence ends with SEQ_CNT 999, so the exchange's next SEQ_CNT is 1000 and A is marked. A then receives 1000 to 34000 in order and ends. A marked sequence's end moves the value only to a SEQ_CNT ahead of it, and 34001 lies more than half the range past 1000, so the value stays 1000. The peer's next sequence, flagged at 34001, is behind it and dropped as stale with no loss reported. Gaps that span more than half the range, and a sequence marked because it opened behind the value, do the same.
      - low
      - A marked sequence counts the ESB's value until a frame of it is not behind that value. That frame sets a bit of ``CFX_SSB_REACHED`` in the SSB write it makes anyway, and from then on the sequence's expected SEQ_CNT is the value. A transmit end marks the place with its own bit (``CFX_SQ_TX_SET``), which selects the second bit, because it writes no SSB. Every counted frame is thus compared only with the value before it (Coalinga-FC2 Microarchitecture, section 3.4). Anchoring the value in the SSB was rejected: a transmit end that sets the ESB to the anchored value would look reached.
-     - tracker_seqcnt, top_seqcnt_gap_pass, top_seqcnt_gap_orders and their top_min_ forms (pass)
+     - tracker_seqcnt, top_seqcnt_gap_pass, top_seqcnt_gap_orders and their ``top_min_`` forms (pass)
    * - A11
      - The loss range of a sequence split by a frame behind its expected value, the later of two values exactly 32,768 apart, and the six-cycle delay bound of a throttled held frame (the bubble at a change of slot is not given a length) cannot be recomputed from the documents.
      - low
-     - The first is now stated in the Interface Specification (section 8.3). The second no longer arises in the header pass, which reads one value (row A10), and the compare at exactly 32,768 past the highest SEQ_CNT stays a known issue. For the third, a throttled held burst enters only an empty write path and delays the cut-through bursts behind it by at most its two beats and one row fetch again at each of the two changes of slot, once per busy period of the path (Coalinga-FC2 Microarchitecture, section 3.5).
+     - The first is stated in the Interface Specification (section 8.3). The second does not arise in the header pass, which reads one value (row A10), and the compare at exactly 32,768 past the highest SEQ_CNT is a known issue. For the third, a throttled held burst enters only an empty write path and delays the cut-through bursts behind it by at most its two beats and one row fetch again at each of the two changes of slot, once per busy period of the path (Coalinga-FC2 Microarchitecture, section 3.5).
      - place_held_tail (unit) and top_order_latency_held_own for the third
    * - A12
-     - The out-of-order return of payload rows (Coalinga-FC2 Microarchitecture, sections 3.1 and 3.5) was worked through these cases: a cut-through frame stopped by a quiesce, a discarded frame, a burst with a write error, ring frames, held and dropped frames, frames with no payload that share a handle, a last burst cut at the known-row bound, and two frames ended by one record. Each row returned exactly once. Nothing in the RTL stops the ingress from taking a slot again before the release walk has read its row, which would return a row in use and lose another. By count this cannot happen: at most about 800 of the 1,024 slots are in use (a held frame, 14 frames completed behind it, the rows of frames not yet placed), the walk needs about 60 cycles after the release pointer jumps, and the ingress takes at most half a slot per cycle. The row map is read in the cycle of the fetch, through a 1,024:1 multiplexer on the payload read address.
+     - The out-of-order return of payload rows (Coalinga-FC2 Microarchitecture, sections 3.1 and 3.5) was worked through these cases: a cut-through frame stopped by a quiesce, a discarded frame, a burst with a write error, ring frames, held and dropped frames, frames with no payload that share a handle, a last burst cut at the known-row bound, and two frames ended by one record. Each row returned exactly once. Nothing in the RTL stops the ingress from taking a slot again before the release walk has read its row, which would return a row in use and lose another. By count this cannot happen (Coalinga-FC2 Microarchitecture, section 3.1). The row map is read in the cycle of the fetch, through a 1,024:1 multiplexer on the payload read address.
      - low
-     - The row checker now fails a slot taken again before its row was returned and a row returned twice for one slot. The bound rests on the 14-frame waiting limit and is not enforced in the RTL. The timing of the map read is not yet measured and is listed as a known issue.
+     - The row checker fails a slot taken again before its row was returned and a row returned twice for one slot (Coalinga-FC2 Verification, section 3). The bound rests on the 14-frame waiting limit and is not enforced in the RTL. The timing of the map read is not measured and is listed as a known issue.
      - rx_default, rx_small, rx_asap7 (early-return phase) and every top-level test, with the row checker bound
    * - A13
      - The record of accepted bytes (Interface Specification, section 10.2) was worked through every rejection of a cut-through frame (too long, past the buffer, bad CRC, offset, ring full), overlapping and adjacent spans, offsets near the top of the 32-bit range, a timeout, a parked sequence and an ESB row taken by a new exchange. No case let a rejected frame write a byte accepted before it, except the one that section 16 names: with two sequences of an exchange open, a frame of one placed below that sequence's first frame. The record adds 98 bits to the ESB row and 64 to the SSB row, and its update adds load to the accept decision of the end pass, which is the worst path of the tracker.
      - medium
-     - No change to the rule. The ESB row is 573 bits and is built from fakeram7_2048x39 macros. The timing of the end pass is not yet measured and is listed as a known issue.
-     - top_fence_reject_over_accepted, top_cut_reject_overwrite and its top_mid_ and top_min_ forms, top_order_overlap
+     - No change to the rule. The wider ESB row is built from fakeram7_2048x39 macros. The timing of the end pass is not measured and is listed as a known issue.
+     - top_fence_reject_over_accepted, top_cut_reject_overwrite and its ``top_mid_`` and ``top_min_`` forms, top_order_overlap
    * - A14
-     - The lead of the transmit frame builder was checked for a frame that never leaves: reserved rows are written even when their read returns an error, a dropped frame waits for its own rows, and a reset context leaves both counts consistent, so the lead is reached or the reads drain. The lead is armed again after any cycle with no frame record queued, so a one-frame response that follows a stream of other exchanges waits until 65 rows are written ahead of the MAC, about 120 cycles with 128-cycle reads.
+     - The lead of the transmit frame builder was checked for a frame that never leaves: reserved rows are written even when their read returns an error, a dropped frame waits for its own rows, and a reset context leaves both counts consistent, so the lead is reached or the reads drain. The lead is armed again after any cycle with no frame record queued, so a one-frame response that follows a stream of other exchanges waits for the whole lead (Coalinga-FC2 Microarchitecture, section 3.12.5).
      - low
      - No change. No transmit latency is specified, and the wait is listed as a known issue.
      - tx_rate_mixed, top_tx_rate_sizes, top_tx_rate_mixed

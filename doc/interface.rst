@@ -377,7 +377,7 @@ the header fields listed below.
    * - SEQ_ID
      - the SEQ_ID of the exchange's previous transmitted sequence plus one, wrapping from FFh to 00h; the first transmitted sequence of an exchange has 01h
    * - SEQ_CNT
-     - first frame as in section 8.3, then one more per frame, wrapping from FFFFh to 0000h
+     - first frame as given below, then one more per frame, wrapping from FFFFh to 0000h
    * - OX_ID
      - the OX_ID of the exchange
    * - RX_ID
@@ -388,10 +388,9 @@ the header fields listed below.
      - set on the first frame
 
 In normal SEQ_CNT mode the first frame has SEQ_CNT 0. In continuously
-increasing mode it has the exchange's next SEQ_CNT, which is one counter for
-both directions. It is one more than the last SEQ_CNT received or sent on the
-exchange, and the first sequence of an exchange starts at 0. The F_CTL bits of
-a ``SEND_SEQUENCE`` frame are listed below. Every other F_CTL bit is zero.
+increasing mode it has the exchange's next SEQ_CNT (section 8.2), which is one
+counter for both directions. The F_CTL bits of a ``SEND_SEQUENCE`` frame are
+listed below. Every other F_CTL bit is zero.
 
 .. list-table::
    :header-rows: 1
@@ -820,7 +819,7 @@ exchange is discarding, aborting or ended are not counted, so under Discard
 Exchange the value stays at the frames counted until the exchange was
 discarded. A counted frame whose SEQ_CNT is not ahead of the highest value
 leaves the value, and so does the end of that frame's sequence. The end of a
-transmit sequence sets the value (section 13), and received frames and the
+transmit sequence sets the value (section 11.2), and received frames and the
 timeout of a sequence (section 9.3) move it only forward from there.
 
 An exchange also keeps one refused SEQ_ID (section 8.1). A later frame of that
@@ -1238,51 +1237,49 @@ boundaries. Up to 32 data bursts are in flight. Completion and unsolicited
 ring writes use their own IDs and trackers.
 
 A frame whose SEQ_CNT and offset match the expected values is written as it
-arrives (cut-through) when its range holds no accepted byte, as given below.
+arrives (cut-through) when its possible range holds no accepted byte (below).
 Every other frame, every frame in random offset mode, every frame written to
 the unsolicited ring, and the first frame of a sequence whose offset differs
 from the exchange's next offset or that arrives while another sequence of the
 exchange is open, is held until its last beat and written only when it is
 accepted. A cut-through frame that is then rejected can only have written
-bytes inside its own expected range. That range starts at the frame's expected
-offset, holds at most the smallest of its payload length, ``RX_SIZE`` and
-``MAX_PAYLOAD`` in bytes, lies inside the buffer and never includes a byte
-accepted before the frame. A frame between its header and end pass when a
-close, abort or termination of its exchange arrives writes no byte after the
+bytes of its payload inside its write range (below), and never a byte accepted
+before the frame. A frame between its header and end pass when a close, abort
+or termination of its exchange arrives writes no byte after the
 ``COMMAND_DONE``, ``ABORTED`` or ``TERMINATED`` entry, and that entry does not
 wait for the frame's remaining payload.
 
 The length of a frame is known only at its last beat, so a matching frame is
-checked over its whole possible range, from its offset up to the smaller of
-``RX_SIZE`` and ``MAX_PAYLOAD`` in bytes. The check uses a record of the bytes
-that the exchange has accepted into its buffer, which is a low span from
-offset 0 and at most one island above it. The record is empty when the
-exchange opens and is kept when a buffer is posted again. The bytes of a frame that opens or
+checked over its possible range, the bytes from its offset up to, but not
+including, its offset plus the smaller of ``RX_SIZE`` and ``MAX_PAYLOAD``. The
+check uses a record of the bytes that the exchange has accepted into its
+buffer, which is a low span from offset 0 and at most one island above it. The
+record is empty when the exchange opens. The bytes of a frame that opens or
 ends its sequence enter the record at its end pass. The bytes of the other
 frames of a sequence enter it when the sequence ends, by its last frame, by
 the start of another sequence or by a timeout. A span that starts at or below
 the end of the low span extends the low span, which takes in the island once
 the two meet. Any other span widens the island to cover it. A matching frame
-is held when its range meets the record, when its own sequence has an accepted
-byte at or past its offset, or while another sequence of the exchange is open,
-unless its range lies below the island and the other sequence's first frame
-started the island, which has not met the low span since. The bytes of an open
-sequence's later frames are not in the record, so they are taken to lie at or
-above its first frame (section 16). Because the record widens spans, a frame
-whose bytes would not have met an accepted byte can still be held.
+is held when its possible range meets the record, when its own sequence has an
+accepted byte at or past its offset, or while another sequence of the exchange
+is open, unless its possible range lies below the island and the other
+sequence's first frame started the island, which has not met the low span
+since. The bytes of an open sequence's later frames are not in the record, so
+they are taken to lie at or above its first frame (section 16). Because the
+record widens spans, a frame whose bytes would not have met an accepted byte
+can still be held.
 
 A cut-through frame can be written ahead of an older held frame, and the held
 frame is then written in the cycles that the cut-through frames leave on the
-write channel. Frames of one sequence never place the same bytes, and a
-SEQ_ID is not reused while frames of its earlier sequence can still arrive
-(section 16). Each frame can write the buffer bytes from its offset up to, but
-not including, its offset plus the smallest of ``RX_SIZE``, ``MAX_PAYLOAD``
-and the bytes left in the buffer. A
-cut-through frame of the held frame's exchange and another SEQ_ID whose bytes
-meet the held frame's is written after the held frame, so where two sequences
-of an exchange place the same bytes, the bytes of the frame that arrived later
-remain. Where the buffers of two exchanges share host bytes, the order of their
-writes is free.
+write channel. Frames of one sequence never place the same bytes, and a SEQ_ID
+is not reused while frames of its earlier sequence can still arrive (section
+16). The write range of a frame runs from its offset up to, but not including,
+its offset plus the smallest of ``RX_SIZE``, ``MAX_PAYLOAD`` and the bytes
+left in the buffer. A cut-through frame of the held frame's exchange and
+another SEQ_ID whose write range meets the held frame's is written after the
+held frame, so where two sequences of an exchange place the same bytes, the
+bytes of the frame that arrived later remain. Where the buffers of two
+exchanges share host bytes, the order of their writes is free.
 
 A completion entry is written only after the write responses of all the data
 it reports have returned. The exchange's next offset, which decides the
@@ -2038,7 +2035,7 @@ it, so the frame sees the tag deleted.
    * - a received frame while the port holds the initiative or sends a sequence of the exchange
      - handled by sections 8 and 9 as any other frame; the initiative stays with the port and the transmit sequence goes on
    * - received frames and transmit ends in continuously increasing SEQ_CNT mode
-     - one next SEQ_CNT per exchange; a received frame moves it as in section 8.2, the end of a transmit sequence sets it to the sequence's last SEQ_CNT plus one, in pipeline order
+     - one next SEQ_CNT per exchange, which a received frame moves (section 8.2) and the end of a transmit sequence sets (section 11.2), in pipeline order
    * - ``SEND_SEQUENCE`` and an open received sequence in continuously increasing SEQ_CNT mode
      - the start fails (``STATE``), because the exchange's next SEQ_CNT is known only when the received sequence ends; a peer that holds no initiative sends no sequence, so this meets only a protocol error of the peer
    * - 17 or more exchanges with transmit sequences
@@ -2175,22 +2172,21 @@ make target that measured it.
 
 Frames that are held until their last beat (section 10.2) and carry more than
 320 bytes cannot meet the latency target, because their payload is written
-only after their verdict. A cut-through frame that follows a held
-frame of another sequence of its own exchange and meets its bytes is written
-after that frame (section 10.2), so it can miss the target too. These are
-known misses. Every other cut-through frame is written ahead of a held frame,
-which uses the write cycles that they leave free. A held frame keeps its own
-payload until it is written, and a cut-through frame's payload is freed once
-it has been read, but every frame behind a held frame keeps its place in the
-receive order until the held frame is written. The payload buffer holds 16 KB,
-and the receive order holds 1,024 slots of 64 bytes (about 30 frames of 2,112
-bytes) from the oldest frame not yet written. When three quarters of
-either are in use, or once 14 cut-through frames have been written ahead of
-it, the held frame is written ahead of the cut-through frames, so the receive
-rate is kept and the cut-through frames that follow miss the target until the
-write channel has caught up. Back-to-back frames of 2 KB leave about one free
-write cycle per frame, so a held frame in a long stream of them reaches this
-point.
+only after their verdict. A cut-through frame whose write range meets that of
+a held frame of another sequence of its own exchange is written after that
+frame (section 10.2), so it can miss the target too. These are known misses.
+Every other cut-through frame is written ahead of a held frame (section 10.2).
+A held frame keeps its own payload until it is written, and a cut-through
+frame's payload is freed once it has been read, but every frame behind a held
+frame keeps its place in the receive order until the held frame is written.
+The payload buffer holds 16 KB, and the receive order holds 1,024 slots of 64
+bytes (about 30 frames of 2,112 bytes) from the oldest frame not yet written.
+When three quarters of either are in use, or once 14 cut-through frames have
+been written ahead of it, the held frame is written ahead of the cut-through
+frames. The receive rate is kept, and the cut-through frames that follow miss
+the target until the write channel has caught up. Back-to-back frames of 2 KB
+leave about one free write cycle per frame, so a held frame in a long stream
+of them reaches this point.
 
 When the payload and ring writes of the received frames need more than the
 AXI write channel carries, the receive rate is set by the channel. Unaligned
@@ -2204,8 +2200,9 @@ starts only after the active one ends and only a single-frame one reads ahead
 ==============================================
 
 The rules above detect every loss that the received frames reveal. Some
-losses leave no trace, and the engine relies on the assumptions below, found
-by the protocol model.
+losses leave no trace, and the record of accepted bytes (section 10.2) does
+not follow every frame, so the engine relies on the assumptions below. All
+but the last were found by the protocol model.
 
 .. list-table::
    :header-rows: 1

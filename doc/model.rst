@@ -271,6 +271,13 @@ The parts of the design that neither model covers are listed below.
    * - Transmit sequences and sequence initiative
      - The exchange's SEQ_CNT is started at 13 to stand for a range already
        used by the transmit side
+   * - The marks of the exchange's next SEQ_CNT
+     - The sequence rules model keeps the next SEQ_CNT as one ESB value
+       that every counted frame moves. The design keeps it in the open
+       sequence's SSB and marks a sequence that opened behind the ESB's value
+       or met a transmit end (Coalinga-FC2 Microarchitecture, section 3.4).
+       The marks are covered by ``tracker_seqcnt`` and the ``top_seqcnt_``
+       tests
    * - Timer wheel slots and ticks
      - A timeout is an event allowed once the sequence's frames are all
        delivered or lost (sequence rules model). In the pipeline model a

@@ -155,7 +155,8 @@ every feature and are not repeated in each row.
        ``place_ring_errors`` and
        ``place_empty_errors`` for write errors, ``place_stop`` and
        ``place_small_stop`` for stops in a frame's window),
-       ``axi_manager*``
+       ``rx_default``, ``rx_small`` and ``rx_asap7`` for payload rows
+       returned ahead of the release pointer, ``axi_manager*``
    * - Host rings
      - ``top_commands``, ``top_cmd_precedence``, ``top_c2_command_reuse``,
        ``top_ring_full``, ``top_cpl_ring_full``
@@ -211,17 +212,18 @@ every feature and are not repeated in each row.
 
 The reference model has a self-test of its own (``top_model_selftest``).
 
-Some of these tests fail today and run as known failures, each listed with
-its reason. The transmit rate falls short of one transfer per cycle in
+Some of these tests fail and run as known failures, each listed with its
+reason. The transmit rate falls short of one transfer per cycle in
 ``top_tx_rate_short``, whose load needs more read beats than transfers.
-Cut-through frames miss the 40-cycle latency in ``top_order_latency_stream``
-and ``top_order_latency_many``, where a held frame in a long stream of
-back-to-back frames takes the write channel once 14 frames have completed
-behind it. Frames held until their CRC result miss it past 320 bytes in
-``top_latency_held_short``, as the Interface Specification (section 15)
-states. The buffer-full case of ``place_held_hazards`` does not fill the
-buffer. In ``tx_start_contexts`` a command read ahead starts before older
-commands of other exchanges while every sequence context is in use.
+Cut-through frames behind a held frame in a long stream of back-to-back frames
+miss the 40-cycle latency in ``top_order_latency_stream`` and
+``top_order_latency_many``, and frames held until their CRC result miss it
+past 320 bytes in ``top_latency_held_short``. Both are known misses of the
+Interface Specification (section 15). The buffer-full case of
+``place_held_hazards`` does not fill the buffer, because the held frame takes
+the write channel once three quarters of the buffer are in use. In
+``tx_start_contexts`` a command read ahead starts before older commands of
+other exchanges while every sequence context is in use.
 
 1.3 Cover Points
 ----------------
@@ -311,6 +313,9 @@ reclaim must be renamed there too.
    * - ``c_recheck_read``
      - timer wheel
      - a row read again, ahead of the due slots, for an arm that came after its due count was taken
+   * - ``c_lag_past_revolution``
+     - timer wheel
+     - the drain lagging the tick by more than one revolution
    * - ``c_bucket_and_cam_full``
      - exchange lookup
      - an open refused because its hash bucket and the CAM are both full
@@ -326,6 +331,12 @@ reclaim must be renamed there too.
    * - ``c_write_bursts_in_flight``
      - placement
      - 32 data write bursts in flight
+   * - ``c_queued_frame``
+     - placement
+     - a held, ring or dropped frame waiting in the queue beside the held slot
+   * - ``c_throttled_held_burst``
+     - placement
+     - a write burst of a throttled held frame planned
    * - ``c_update_during_walk``
      - login reclaim
      - a login map update offered while the pass walks the map
@@ -374,6 +385,12 @@ reclaim must be renamed there too.
    * - ``c_queue_full``
      - transmit sequencer
      - a transmit command waits for a free queue entry
+   * - ``c_lead_wait``
+     - transmit sequencer
+     - a complete frame at the head of the record queue waiting for the lead
+   * - ``c_lead_none_left``
+     - transmit sequencer
+     - a frame taken before the lead is reached, because no reserved row is left to arrive
 
 2 Coverage
 ==========
@@ -432,15 +449,17 @@ statement, and excluding it also removes the lines that the statement spans.
 2.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` on the RTL of this
-release before its last changes: the command intake, the late arms of the
-timer wheel, the hold of key lookups behind a close, the sequence tracker's
-changes to the drop precedence, the login counters, the timeout of a
-discarding sequence and the highest SEQ_CNT, the start order and start check
-of the transmit side, and the write errors of strobe-free bursts. The run has not been repeated
-since. All 250 tests of that time ran, 9 of them on the expected-failure
-lists, and every test left its data. The run took 36 minutes with three jobs
-on a machine shared with other work.
+The figures below were measured with ``make coverage`` on the RTL of an
+earlier release, without the command intake, the late arms of the timer
+wheel, the hold of key lookups behind a close, the sequence tracker's changes
+to the drop precedence, the login counters, the timeout of a discarding
+sequence and the highest SEQ_CNT, the start order and start check of the
+transmit side, the write errors of strobe-free bursts, the return of payload
+rows ahead of the release pointer, the held frame queue, the record of
+accepted bytes, the marks of the next SEQ_CNT and the transmit lead. The run
+has not been repeated on this RTL. All 250 tests of that time ran, 9 of them
+on the expected-failure lists, and every test left its data. The run took 36
+minutes with three jobs on a machine shared with other work.
 
 The target failed in that run on two checks that are not figures: the
 transmit sequencer's top file had no exclusion, and the cover point
@@ -517,8 +536,10 @@ again.
      - 1,513
      - 99.21%
 
-Every cover point of section 1.3 was reached. The points that no test reaches
-are listed below.
+Every cover point of the plan of that run was reached. The cover points
+``c_lag_past_revolution``, ``c_queued_frame``, ``c_throttled_held_burst``,
+``c_lead_wait`` and ``c_lead_none_left`` of section 1.3 were not in it. The
+points that no test reached are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -575,7 +596,11 @@ that no header pass that could meet a transmit end listed by the sequence
 tracker (its tag set by key, its ESB index by RX_ID) is issued, and that
 ``meet_ahead`` is high exactly one cycle after a cycle in which such a pass
 was between its issue and the tracker (``a_header_after_tx_end``,
-``a_meet_ahead``, ``a_header_count``).
+``a_meet_ahead``, ``a_header_count``). The row checker
+(``cfx_rx_rows_checker``), bound in the RX unit tests and every top-level
+test, fails a slot taken again before its row was returned, a row returned
+while free or twice for one slot, and a read of a slot whose row has
+returned.
 
 The checkers that carry the proved properties are listed below.
 
@@ -786,6 +811,11 @@ The free lists are proved with four indices. Their RAM and staging queues
 wrap at this size, but the staging queue of the SSB free list never fills,
 because there are no more indices than entries. The ESB free list staging
 bound is proved at 16 indices with the index values left free.
+
+The payload rows of the receive path and their return ahead of the release
+pointer (Coalinga-FC2 Microarchitecture, section 3.1) have no proof. The row
+checker of section 3 covers them in simulation, and the bound that keeps the
+release walk ahead of the ingress rests on a count, not on a proof.
 
 The proofs read the behavioural model of ``cfx_ram_sp``, which is the view of
 every simulation build without ``CFX_ASAP7``. The macro view is covered by the

@@ -117,18 +117,18 @@ The features below are built and run at the top level.
   with the ESB index kept until the close.
 - Placement through a per-exchange scatter list with realignment, WSTRB
   masking of fill bytes and bytes past the buffer or the negotiated size,
-  bursts split at 16 beats, pages and 4 KB, up to 32 data bursts in flight,
-  cut-through for frames that match and whose possible range meets no byte
-  the exchange accepted before, also ahead of an older frame held until its
-  verdict and of a second held frame queued behind it, with the held frame
-  taking write cycles that leave the cut-through path empty and keeping only
-  its own payload rows, and, once three quarters of the payload rows or of
-  the receive order are in use or 14 frames have completed behind it, the
-  write channel, and ahead of a held frame of another sequence of its
-  exchange whose bytes it does not meet, completions released only after
-  their data's write responses, and write errors reported on the result of
-  the sequence whose bytes failed. A cut-through frame in its window when a
-  close, abort or termination of its exchange arrives writes no byte after
+  bursts split at 16 beats, pages and 4 KB, and up to 32 data bursts in
+  flight. A frame that matches, and whose possible range meets no byte the
+  exchange accepted before, is written cut-through, also ahead of an older
+  frame held until its verdict, of a second held frame queued behind it and
+  of a held frame of another sequence of its exchange whose bytes it does
+  not meet. A held frame keeps only its own payload rows and takes the write
+  cycles that leave the cut-through path empty, or the write channel once
+  three quarters of the payload rows or of the receive order are in use or
+  14 frames have completed behind it. Completions are released only after
+  their data's write responses, and write errors are reported on the result
+  of the sequence whose bytes failed. A cut-through frame in its window when
+  a close, abort or termination of its exchange arrives writes no byte after
   the entry that hands the buffer back, and that entry does not wait for
   payload the MAC still holds.
 - Transmit sequencer: `SEND_SEQUENCE` segments a host buffer at the smaller of
@@ -178,7 +178,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 31 to 33 | `make test-top_latency_held_first` |
 | Last beat to last W beat, frames 2 to 4 of a sequence whose first frame is held past the next offset: 2,088 or 1,528 bytes 4,096 bytes past it with every pattern of 0 to 3 idle cycles and random rounds of other sequences; 1,528 to 2,112 bytes from offset 4,100 with the held offset modulo 32 from 0 to 28, every pattern of 0 to 3 idle cycles and write responses 20 to 128 cycles | 40 cycles | at most 37 in every case (9,216 sweep rounds); the held frame itself 202 to 664 | `make test-top_order_latency_held_own`, `make test-top_latency_held_far`, `make test-top_order_latency_sweep`, `make test-top_order_latency_sweep_sizes` |
 | Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 40 (behind a held ring frame 31 to 40); behind two held frames in a row at most 39 | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two` |
-| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back frames with held frames among them | 40 cycles | with a held frame before every eight 2,112-byte frames at most 35, held frames up to 1,236; behind one held frame up to 92 and 94 (55 of 240 over 40), 86 and 113 with frames of 1,000 to 2,112 bytes, receive rate 1.0000 in every case (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_latency_many`, `make test-top_order_stream_held` |
+| Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back frames with held frames among them | 40 cycles | with a held frame before every eight 2,112-byte frames at most 35, held frames up to 1,236; behind one held frame up to 92 and 94 (55 of 240 over 40), 90 behind a held frame of their own exchange's other sequence, 86 and 113 with frames of 1,000 to 2,112 bytes, receive rate 1.0000 in every case (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_latency_many`, `make test-top_order_stream_held` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | up to 320 bytes at most 38; 384 to 960 bytes 44 to 82, 2,112 bytes 156 (known issue 9) | `make test-top_latency_held_short`, `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
@@ -264,41 +264,34 @@ their reasons.
    order only at the 48-place bound, and no longer checks the 16 slots or
    round-robin interleaving.
 3. First frame of a transmit burst: once the frame record queue of the
-   transmit sequencer has run empty, the next frame waits until 65 rows
-   (4,160 bytes) are written ahead of the MAC or no reserved row is left to
-   arrive, so that every later frame, of any size, is complete when its turn
-   comes. With 128-cycle payload reads the first frame of a burst therefore
-   goes out about 120 cycles after its payload is complete
-   (`top_tx_rate_mixed`). No transmit latency is specified, and from the end
-   of the 11th frame the rate meets its target with frames of 256 to 2,112
-   bytes (`top_tx_rate_sizes`, `top_tx_rate_mixed`, `tx_rate_mixed`). The
-   wait is armed again after any cycle with no frame record queued, so a
+   transmit sequencer has run empty, the next frame waits for the lead of
+   the Coalinga-FC2 Microarchitecture (section 3.12.5), so that every later
+   frame, of any size, is complete when its turn comes. That section gives
+   the delay this adds to the first frame, which no test measures. The wait
+   is armed again after any cycle with no frame record queued, so a
    one-frame response that follows a stream of other exchanges waits the
-   same way while their reads are in flight (design review record, row A14).
-4. Latency behind a held frame in long loads: the rows of a cut-through frame
-   return to the free list once they have been read, so a held frame keeps
-   only its own rows, but the frames behind it keep their places in the
-   1,024-slot receive order until it is written. The held frame takes only
-   write cycles that leave the path of the cut-through frames empty, and
-   back-to-back frames of about 2 KB leave about one per frame, so a
-   2,112-byte held frame would need about 66 such frames. Once 14 cut-through
-   frames have completed behind it, it takes the write channel, and the
-   cut-through frames that follow wait: up to 92 cycles in the 240-frame
-   stream of `top_order_latency_stream`, whose held frame takes 1,031 cycles,
-   and in `top_order_latency_many` 94 (55 of 240 frames over 40), 90 with the
-   held frame in the other sequence of their own exchange, 86 with unaligned
-   frames of 1,000 to 2,112 bytes behind one held frame, and 113 (129 of 160)
-   with such frames and a held frame before every eighth. Meeting the target
-   there needs a receive order of about 2,300 slots, a row map of that size in
-   a RAM macro, and a planner that lets that many frames complete behind a
-   held frame. With a held frame before every eight 2,112-byte frames the
-   streams meet it (32 to 35 cycles, held frames up to 1,236 cycles). A
-   cut-through frame that meets the bytes of a held frame of another sequence
-   of its own exchange waits for it by the rule of section 10.2 and can miss
-   the target too. The buffer-full case of `place_held_hazards` does not fill
-   the buffer, because its testbench models the payload buffer as a ring
-   released in frame order, so its check that the held frame is written from
-   a full buffer is not reached in that unit test.
+   same way while their reads are in flight (design review record, row
+   A14). No transmit latency is specified, and from the end of the 11th
+   frame the rate meets its target with frames of 256 to 2,112 bytes
+   (`top_tx_rate_sizes`, `top_tx_rate_mixed`, `tx_rate_mixed`).
+4. Latency behind a held frame in long loads: a held frame in a stream of
+   back-to-back frames takes the write channel once 14 cut-through frames
+   have completed behind it, as section 15 of the Interface Specification
+   gives, and the cut-through frames that follow wait: up to 92 cycles in
+   the 240-frame stream of `top_order_latency_stream`, whose held frame takes
+   1,031 cycles, and in `top_order_latency_many` 94 (55 of 240 frames over
+   40), 90 with the held frame in the other sequence of their own exchange,
+   86 with unaligned frames of 1,000 to 2,112 bytes behind one held frame,
+   and 113 (129 of 160) with such frames and a held frame before every
+   eighth. Back-to-back frames of about 2 KB leave about one free write cycle
+   per frame, so a 2,112-byte held frame would need about 66 of them.
+   Meeting the target there needs a receive order of about 2,300 slots, a
+   row map of that size in a RAM macro, and a planner that lets that many
+   frames complete behind a held frame. With a held frame before every eight
+   2,112-byte frames the streams meet it (32 to 35 cycles, held frames up to
+   1,236 cycles, `top_order_latency_stream`). A cut-through frame whose
+   write range meets that of a held frame of another sequence of its own
+   exchange waits for it (section 10.2) and can miss the target too.
 5. Timing of this release is not measured. The whole-block synthesis of its
    RTL did not finish before release, so the figures above are of the RTL of
    the previous release: every endpoint meets the 3.125 ns period at the slow
@@ -323,13 +316,13 @@ their reasons.
    gate-test`). `make pnr` was run as its parts: the two layouts and their
    checks with the gate-level test, then `make gate-test` again on the final
    RTL and `make gate-reset` on the netlist of the whole-block synthesis.
-7. The transmit fields, the unread-record fields and the record of accepted
-   bytes take the ESB row to 573 bits, which the RAM wrapper builds from
-   fakeram7_2048x39 macros instead of the 32 fakeram7_256x256 of a 475-bit
-   row; the macro count of this release is not measured (known issue 5). The SSB row grew from 150 to 232
-   bits for the highest SEQ_CNT anchor, the marks of the next SEQ_CNT and the
-   span of accepted bytes. The command entry buffer adds 19 fakeram7_64x28
-   macros to the host queues.
+7. The transmit fields, the unread records and the record of accepted bytes
+   widen the ESB row, and the highest-SEQ_CNT anchor, the marks of the next
+   SEQ_CNT and the span of accepted bytes widen the SSB row (Coalinga-FC2
+   Microarchitecture, section 3.4). The RAM wrapper builds the ESB RAM from
+   fakeram7_2048x39 macros, and the macro count and area of both RAMs are
+   not measured (known issue 5). The command entry buffer of the host queues
+   takes 19 fakeram7_64x28 macros.
 8. The transmit sequencer maps to 265,256 cells, 34,631 of them flops (`make
    synth`), most of them the 48 sequence contexts and the 64-entry frame
    queues in flops.
@@ -390,16 +383,17 @@ their reasons.
 19. The unit tests of the RAM macro view run with ungated clocks, because the
     ASAP7 clock-gate cell has no simulation model here. The command fetch
     checker is bound in the host unit test only.
-20. The Murphi models contain the rules of this and the previous release.
-    The context pipeline model keeps one SSB per exchange, the sequence rules
+20. The context pipeline model keeps one SSB per exchange, the sequence rules
     model lets only the first sequence have three frames and keeps no record
     of a parked sequence, so no model checks the SEQ_CNT state of a parked
     sequence. The sequence rules model writes a `LIMIT` entry for an
     unflagged frame refused at the limit under Discard Exchange in normal
     mode, where the specification (sections 9.2 and 12.2), the reference model
-    and the design write none. Neither model contains transmit sequences, so
-    the next SEQ_CNT that a transmit end sets (section 13) and the later
-    received frames that meet it are checked only in simulation.
+    and the design write none. Neither model contains transmit sequences or
+    the marks of the next SEQ_CNT (Coalinga-FC2 Protocol and Pipeline
+    Models, section 3), so the next SEQ_CNT that a transmit end sets
+    (section 11.2) and the later received frames that meet it are checked
+    only in simulation.
 21. `make coverage` is not in CI, because it runs every test a second time
     with instrumented models. Its figures (99.70% of lines, 99.21% of
     branches, every cover point reached) were measured on the RTL of an
@@ -448,23 +442,30 @@ their reasons.
     block refuse every receive frame and those phases do not load the write
     channel. The phases with receive traffic on 32 other exchanges carry
     accepted frames.
-30. A matching frame is written cut-through only when its whole possible
-    range, up to the smaller of `RX_SIZE` and `MAX_PAYLOAD`, meets no byte of
-    the exchange's record of accepted bytes (section 10.2). The record keeps a
-    low span and one island, so it can cover bytes that were never accepted,
-    and such a frame is then held and misses the latency target. The record
-    relies on the assumption of section 16 that a sequence places no frame
-    below its own first frame: a frame that breaks it while two sequences of
-    the exchange are open is not in the record, and a rejected cut-through
-    frame of the other sequence can then write over it.
+30. The record of accepted bytes (section 10.2) keeps a low span and one
+    island, so it can cover bytes that were never accepted, and a matching
+    frame whose possible range meets such bytes is held and misses the
+    latency target. The record relies on the assumption of section 16 that a
+    sequence places no frame below its own first frame. A frame that breaks
+    it while two sequences of the exchange are open is not in the record, and
+    a rejected cut-through frame of the other sequence can then write over
+    it.
 31. The row map of the receive order is a 1,024 by 8-bit register file in
-    flops (about 11,600 flops with the free list and the range queues), read
-    in the cycle of the fetch through a 1,024:1 multiplexer. A RAM macro with
-    the row looked up a cycle early would be smaller. The ingress does not
-    check the release walk before it takes a slot again; the bound that keeps
-    the walk ahead rests on the 14-frame waiting limit (design review record,
-    row A12), and the row checker fails a slot taken again before its row
-    returned.
+    flops (about 11,600 flops with the free list and the range queues,
+    counted from their widths), read in the cycle of the fetch through a
+    1,024:1 multiplexer. A RAM macro with the row looked up a cycle early
+    would be smaller. The ingress does not check the release walk before it
+    takes a slot again. The bound that keeps the walk ahead (Coalinga-FC2
+    Microarchitecture, section 3.1) rests on the 14-frame waiting limit and
+    is not enforced in the RTL (design review record, row A12).
 32. The planner queues one held frame beside the held slot, so three held
     frames in a row ahead of cut-through frames still hold those frames back
     until the first held frame completes planning. No test covers three.
+33. `place_held_hazards`: its buffer-full case expects the payload buffer to
+    fill behind a held frame at full W rate, but the held frame takes the
+    write channel once three quarters of the buffer are in use (Interface
+    Specification, section 15), so the buffer does not fill and the check
+    that the held frame is written from a full buffer is not reached in that
+    unit test. The top-level phase of `top_order_stream_held` with WREADY at
+    half rate runs the full-buffer load and checks its data and completions,
+    but not that the buffer fills.
