@@ -289,9 +289,10 @@ their reasons.
    row map of that size in a RAM macro, and a planner that lets that many
    frames complete behind a held frame. With a held frame before every eight
    2,112-byte frames the streams meet it (32 to 35 cycles, held frames up to
-   1,236 cycles, `top_order_latency_stream`). A cut-through frame whose
-   write range meets that of a held frame of another sequence of its own
-   exchange waits for it (section 10.2) and can miss the target too.
+   1,236 cycles, `top_order_latency_stream` and `top_order_stream_held`). A
+   cut-through frame whose write range meets that of a held frame of
+   another sequence of its own exchange waits for it (section 10.2) and can
+   miss the target too.
 5. Timing of this release is not measured. The whole-block synthesis of its
    RTL did not finish before release, so the figures above are of the RTL of
    the previous release: every endpoint meets the 3.125 ns period at the slow
