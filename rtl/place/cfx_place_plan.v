@@ -495,9 +495,10 @@ module cfx_place_plan #(
   // also while the next cut-through frame waits for it.
   //
   // Once three quarters of the payload buffer are in use, the held frame
-  // takes the burst path ahead of the cut slot at full speed. Its rows, and
-  // those of every frame behind it, are released only after it is written, so
-  // waiting longer would stall the link. The last quarter holds the payload
+  // takes the burst path ahead of the cut slot at full speed. Its rows are
+  // released only after it is written, and the frames behind it keep their
+  // places in the receive order until then, so waiting longer would stall
+  // the link. The last quarter holds the payload
   // that arrives while it is written, at the cost of the latency of the
   // cut-through frames behind it. Nor is it throttled for frames that cannot
   // enter a slot before it completes, or while a full waiting count (below)
