@@ -149,7 +149,9 @@ every feature and are not repeated in each row.
        ``top_fence_reject_over_accepted``, ``top_cut_reject_overwrite``,
        ``top_mid_cut_reject_overwrite`` and
        ``top_min_cut_reject_overwrite`` for a rejected frame whose range
-       meets bytes that another sequence accepted
+       meets bytes that another sequence accepted, and
+       ``top_fence_below_first`` for bytes that the other sequence placed
+       below its own first frame
      - ``place_*`` (``place_held_hazards`` and ``place_small_held_hazards``
        for frames written ahead of a held frame, ``place_seq_errors``,
        ``place_ring_errors`` and
@@ -180,7 +182,8 @@ every feature and are not repeated in each row.
        ``top_latency_sizes``, ``top_r11_write_latency``, ``top_idle``,
        ``top_min_rate``, ``top_mid_rate``, ``top_rate_timeouts``,
        ``top_order_latency_held_other``, ``top_order_latency_held_two``,
-       ``top_order_latency_held_own``, ``top_order_latency_stream``,
+       ``top_order_latency_held_own``, ``top_order_latency_held_three``,
+       ``top_order_latency_stream``,
        ``top_order_latency_many``, ``top_order_latency_sweep``,
        ``top_order_latency_sweep_sizes``, ``top_latency_held_short``,
        ``top_order_stream_held``, ``top_rx_rate_last_seq``,

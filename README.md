@@ -177,7 +177,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Last beat to last W beat, two-frame sequences of 548 to 576 and 644 to 672 bytes, write-response latency 2 to 128 cycles | 40 cycles | at most 34 | `make test-top_latency_sizes` |
 | Last beat to last W beat, cut-through frames behind a frame held until its verdict | 40 cycles | 31 to 33 | `make test-top_latency_held_first` |
 | Last beat to last W beat, frames 2 to 4 of a sequence whose first frame is held past the next offset: 2,088 or 1,528 bytes 4,096 bytes past it with every pattern of 0 to 3 idle cycles and random rounds of other sequences; 1,528 to 2,112 bytes from offset 4,100 with the held offset modulo 32 from 0 to 28, every pattern of 0 to 3 idle cycles and write responses 20 to 128 cycles | 40 cycles | at most 37 in every case (9,216 sweep rounds); the held frame itself 202 to 664 | `make test-top_order_latency_held_own`, `make test-top_latency_held_far`, `make test-top_order_latency_sweep`, `make test-top_order_latency_sweep_sizes` |
-| Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 40 (behind a held ring frame 31 to 40); behind two held frames in a row at most 39 | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two` |
+| Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 40 (behind a held ring frame 31 to 40); behind two held frames in a row at most 39; behind three held frames of 2,112 or of 256 bytes at most 33, behind a 2,112-byte held frame and two of 256 bytes up to 81 (known issue 32) | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two`, `make test-top_order_latency_held_three` |
 | Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back frames with held frames among them | 40 cycles | with a held frame before every eight 2,112-byte frames at most 35, held frames up to 1,236; behind one held frame up to 92 and 94 (55 of 240 over 40), 86 and 113 with frames of 1,000 to 2,112 bytes, receive rate 1.0000 in every case (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_latency_many`, `make test-top_order_stream_held` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | up to 320 bytes at most 38; 384 to 960 bytes 44 to 82, 2,112 bytes 156 (known issue 9) | `make test-top_latency_held_short`, `make test-top_latency` |
 | Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
@@ -457,6 +457,11 @@ their reasons.
     below its own first frame: a frame that breaks it while two sequences of
     the exchange are open is not in the record, and a rejected cut-through
     frame of the other sequence can then write over it.
+    `top_fence_below_first` shows it: 8 bytes that a sequence placed at
+    offset 1,088, below its first frame at 32,768, with no relative offset
+    or at its Parameter after a SEQ_CNT gap, are written again by a rejected
+    cut-through frame of the other sequence at offset 1,024 (2,116 bytes, or
+    1,024 bytes with a bad CRC), in all four cases.
 31. The row map of the receive order is a 1,024 by 8-bit register file in
     flops (about 11,600 flops with the free list and the range queues), read
     in the cycle of the fetch through a 1,024:1 multiplexer. A RAM macro with
@@ -467,4 +472,12 @@ their reasons.
     returned.
 32. The planner queues one held frame beside the held slot, so three held
     frames in a row ahead of cut-through frames still hold those frames back
-    until the first held frame completes planning. No test covers three.
+    until the first held frame completes planning
+    (`top_order_latency_held_three`). Three held frames of 2,112 bytes, or
+    of 256 bytes, ahead of or between cut-through frames of 2,112 and 1,024
+    bytes keep every cut-through frame within 33 cycles. A 2,112-byte held
+    frame followed by two of 256 bytes has not completed planning when the
+    third arrives, and the cut-through frames then take up to 73 cycles
+    (16 of 16 over 40) with the held frames ahead of them, 73 (12 of 16)
+    with them in a row between, and 81 (10 of 16) with one after each of
+    the first three cut-through frames.
