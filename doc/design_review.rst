@@ -139,7 +139,7 @@ The cases found by the later reading are listed below.
    * - C8
      - The Interface Specification counts only a frame of the sequence as activity (sections 9.3 and 13). Continuously increasing mode, Process, ``E_D_TOV`` 10 ticks. A (SEQ_ID 1) takes frame 2 at tick 100 and loses frame 3. Frame 4 (flagged, SEQ_ID 2, 2,112 bytes) reads the ESB and A's SSB at its header pass, and A's check reaches the pipeline at tick 111, before frame 4's end pass. By the specification A times out (``LOSS`` timeout, 1, 3 to 3), and frame 4 then opens B with a new SSB, which is four accesses. The context pipeline model counts frame 4 as activity of A because the held frame read A's SSB, so A ends by frame 4's gap loss (reason 1, not 4). The reference model suspends every timeout of an exchange while any frame of it is in its window, so in normal mode a middle frame of B also keeps A from timing out.
      - high
-     - The parked opening states for sections 9.3 and 13 of the Interface Specification that a frame counts as activity of every sequence whose SSB or parked record its header pass read, from its header pass to its end pass, and of none when its header pass drops it for its login or its exchange. The timer check of the Coalinga-FC2 Microarchitecture (section 3.11.2) states the same rule. The context pipeline model already applied exactly this rule and is unchanged. The reference model is not yet aligned with it.
+     - The parked opening states for sections 9.3 and 13 of the Interface Specification that a frame counts as activity of every sequence whose SSB or parked record its header pass read, from its header pass to its end pass, and of none when its header pass drops it for its login or its exchange. The timer check of the Coalinga-FC2 Microarchitecture (section 3.11.2) states the same rule. The context pipeline model and the reference model apply the same rule.
      - the reference model counts a start frame in its window as activity of the open sequence; no top-level race test
    * - C9
      - Under Discard Sequence a gap charged to a discarding open sequence is not reported (Interface Specification, section 12.2), and the range can hold whole sequences. Continuously increasing mode: A (SEQ_ID 1) is 0 to 3, Z (SEQ_ID 2) is 4, B (SEQ_ID 3) is 5 to 7. Frame 1 is oversize and rejected, so A is discarding and frame 2 is dropped. Frames 3, 4 and 5 are lost. Frame 6 arrives without the start flag, so ``b`` is 5. A's range 3 to 4 is not reported, A gets ``SEQ_DISCARDED`` and B reports ``LOSS`` (first missing, 3, 5 to 5). SEQ_CNT 4, all of Z, is in no ``LOSS`` entry, against the requirement that a missing frame is always reported. The earlier rule reported 3 to 5 as B's first missing loss. With frame 5 arriving flagged the same gap was already hidden before the scheme. The sequence rules model cannot find it, because it reports a sequence lost whole whatever the policy and allows two faults.
@@ -147,9 +147,9 @@ The cases found by the later reading are listed below.
      - The parked opening has section 8.3 of the Interface Specification write the gap charged at a sequence start in a ``LOSS`` entry with the charged sequence's SEQ_ID and the whole range, also when that sequence is discarding. Its text for section 12.2 names this as the one loss a discarding sequence still reports, and the end pass of the Coalinga-FC2 Microarchitecture (section 3.11.2) writes it.
      - top_park_boundary_lost (discarding A, range 3 to 4 reported), top_park_second_loss (discarding parked B) (pass)
    * - C10
-     - Continuously increasing mode, Process, ``CONCURRENT_SEQ`` 1 (or all SSBs open across the exchanges). A is open on SSB k and its last frame 3 is lost. Frame 4 (flagged, good) starts B. Section 8.1 of the Interface Specification refuses B, because the login already has ``CONCURRENT_SEQ`` open sequences (or no SSB is free), so a good frame is lost and B is later delivered with ``LOSS``. The microarchitecture parks B on k with no free-list pop, and the completion order of section 11.2 puts A's result before ``LIMIT``. The sequence tracker today counts the ended sequence for the login and free-SSB checks but not for the exchange's own limit. The outcome is not specified.
+     - Continuously increasing mode, Process, ``CONCURRENT_SEQ`` 1 (or all SSBs open across the exchanges). A is open on SSB k and its last frame 3 is lost. Frame 4 (flagged, good) starts B. Section 8.1 of the Interface Specification refuses B, because the login already has ``CONCURRENT_SEQ`` open sequences (or no SSB is free), so a good frame is lost and B is later delivered with ``LOSS``. The microarchitecture parks B on k with no free-list pop, and the completion order of section 11.2 puts A's result before ``LIMIT``. The sequence tracker of the plan counts the ended sequence for the login and free-SSB checks but not for the exchange's own limit. The outcome is not specified.
      - medium
-     - The parked opening states for section 8.1 of the Interface Specification that a sequence ended by the same frame gives up its place in all three limits (exchange, ``CONCURRENT_SEQ``, free SSBs) before the check, so the sequence the frame opens is never refused, and that the park leaves the login's count unchanged. The Coalinga-FC2 Microarchitecture (sections 3.11 and 3.11.2) counts the ended sequence as gone in the exchange's limit too and no longer lists a refused parked opening.
+     - The parked opening states for section 8.1 of the Interface Specification that a sequence ended by the same frame gives up its place in all three limits (exchange, ``CONCURRENT_SEQ``, free SSBs) before the check, so the sequence the frame opens is never refused, and that the park leaves the login's count unchanged. The Coalinga-FC2 Microarchitecture (sections 3.11 and 3.11.2) counts the ended sequence as gone in the exchange's limit too and lists no refused parked opening.
      - top_park_limit (CONCURRENT_SEQ 1, exchange limit 1, no free SSB) (passes)
    * - C11
      - ABTS or ``ABORT_EXCHANGE`` finds B parked on SSB k with ``PARK_WHEEL`` 17, while row k still holds A's wheel slot 9. The operation table (Coalinga-FC2 Microarchitecture, section 3.11.2) gives only the highest SEQ_CNT for a parked sequence. An abort that disarms at the wheel slot of the SSB row, as it does for an unparked sequence, clears slot 9 and leaves bit 17 set. That bit's check later wakes the wheel and the tracker after traffic has stopped. The return of k to the free list and the per-login decrement are not stated either.
@@ -157,9 +157,9 @@ The cases found by the later reading are listed below.
      - The parked opening has section 9.4 of the Interface Specification release every open sequence at an abort, parked ones included, as a close does, and a termination follows it through section 9.5. The operation table of the Coalinga-FC2 Microarchitecture (section 3.11.2) releases a parked sequence at a close, an abort and a reclaim terminate with k returned to the free list, the login's counter decremented and the wheel disarmed at ``PARK_WHEEL``, and section 3.11.5 gives the reason for that slot.
      - top_park_close (close, ABORT_EXCHANGE, ABTS and re-login with B parked; TIMER_CHECKS with no sequence open, login count free again) (passes). As built, the wheel slot of every open sequence is kept in its ESB slot, so a parked slot holds its own wheel slot and no PARK_WHEEL field is needed
    * - C12
-     - No model checks the SEQ_CNT state of a parked sequence. In the sequence rules model a sequence has at most two frames, so a frame that opens a sequence without the start flag is its last and nothing is parked after it, and the split ranges and ``FIRST_BACK`` are never reached. The context pipeline model has no SEQ_CNT, so the SEQ_CNT fields of the parked record are checked in neither model, and the case of the Coalinga-FC2 Microarchitecture, section 3.11.5, is reachable in neither. The Protocol and Pipeline Models document does not list this among what the models leave out.
+     - No model checks the SEQ_CNT state of a parked sequence. In the sequence rules model a sequence has at most two frames, so a frame that opens a sequence without the start flag is its last and nothing is parked after it, and the split ranges and ``FIRST_BACK`` are never reached. The context pipeline model has no SEQ_CNT, so the SEQ_CNT fields of the parked record are checked in neither model, and the case of the Coalinga-FC2 Microarchitecture, section 3.11.5, is reachable in neither.
      - low
-     - The Protocol and Pipeline Models document (section 3) now lists the SEQ_CNT state of a parked sequence among what the models leave out, together with its wheel slot, per-login count and free-list use. The directed tests of the worked cases under each policy are not yet written.
+     - The Protocol and Pipeline Models document (section 3) lists the SEQ_CNT state of a parked sequence among what the models leave out, together with its wheel slot, per-login count and free-list use, and names the tests that cover them.
      - the reference model self-test works the cases of the Coalinga-FC2 Microarchitecture, section 3.11.5, and top_park_* runs them under each policy (pass)
 
 4 Architecture Changes
@@ -183,8 +183,8 @@ are listed below.
    * - A1
      - Set 9 and the overflow CAM are full, and CAM entry 3 holds the tag of exchange X, whose key falls in set 4. X's last frame (end of sequence, last sequence) is followed at once by an FCP command whose key falls in set 9. The command's header pass is in another set, so it is not held behind X's end pass (Coalinga-FC2 Microarchitecture, section 3.3). It finds set 9 and the CAM full and is refused (``REFUSED``, table full), although X's end pass reaches the context pipeline first and frees CAM entry 3. By the pipeline order of the Interface Specification (section 13) the command opens in that entry. Section 7.2 does not say when a deleted way or CAM entry can be taken by a key of another set.
      - medium
-     - The specification now states the window: a deleted way or CAM entry is free for lookups after the delete is written to the tag table, and an open of another key that meets it before that may take the entry or be refused (Interface Specification, sections 7.2 and 13). The block is not changed.
-     - none yet; no test forces the window
+     - The Interface Specification (sections 7.2 and 13) states the window. A deleted way or CAM entry is free for lookups after the delete is written to the tag table, and an open of another key that meets it before that may take the entry or be refused. No change to the block.
+     - none; no test forces the window
    * - A2
      - The timer wheel changes (Interface Specification, section 9.3, and Coalinga-FC2 Microarchitecture, section 3.10) were worked through these cases: ``TICK_PERIOD`` 1 with ``E_D_TOV`` 1, where every arm is late and marked and the loss comes within 67 + 8n cycles, an arm compared in the cycle its empty slot comes due, an arm's read and write against a drain read of the same row, a lag past 64 with a full 1,024-bit row in the drain register, the step of the lag from 128 to 65 with arms due between the old and new take position, a marked row that also holds arms due one revolution later (read early and armed again), and a disarm that empties a marked row. No arm was lost or checked later than the bound.
      - none
@@ -198,32 +198,32 @@ are listed below.
    * - A4
      - Process, normal mode, completion ring full. A (SEQ_ID 1) completes with every write good, and its ``SEQ_DELIVERED`` waits in the event queue for ``m_event_ready``. B (SEQ_ID 2) follows, then C starts with SEQ_ID 1 again (start flag), and a data burst of C returns SLVERR. Only events wait for earlier bursts, so the response of C's burst is applied while A's event still waits, and SEQ_ID 1 is marked. When the ring drains, A's event finds SEQ_ID 1 marked, carries ``WRITE_ERROR`` and removes the mark, and C is delivered without ``WRITE_ERROR``. The failed write is charged to A, and C is reported good with data missing from its buffer (Interface Specification, section 4.4).
      - high
-     - Does not occur. A data response is applied to the marks only after every event ahead of its frame has left, so the failed burst of C waits until the ``SEQ_DELIVERED`` of A has left without ``WRITE_ERROR``, and C carries it. Responses of later frames wait while the ring is full, which the suggested fix would avoid. The Coalinga-FC2 Microarchitecture (section 3.5) now states this order.
+     - Does not occur. A data response is applied to the marks only after every event ahead of its frame has left, so the failed burst of C waits until the ``SEQ_DELIVERED`` of A has left without ``WRITE_ERROR``, and C carries it. Responses of later frames wait while the ring is full, which the suggested fix would avoid. The Coalinga-FC2 Microarchitecture (section 3.5) states this order.
      - place_ring_errors and place_small_ring_errors, a SEQ_ID used again behind a full ring with early, late and mixed responses (pass). place_ring_errors fails when responses are applied ahead of a waiting event.
    * - A5
      - The Coalinga-FC2 Microarchitecture (section 3.5) holds that a third marked SEQ_ID needs a cut-through frame dropped for a bad CRC. With the completion ring full, A (SEQ_ID 1) and B (SEQ_ID 2) each complete with a failed burst, and their results wait in the event queue with their marks still set. A failed burst of C (SEQ_ID 3) then sets the overflow bit. After the ring drains, every later result of the exchange carries ``WRITE_ERROR`` until an abort, termination or close, although its own writes were good.
      - medium
-     - Does not occur. The failed bursts of B and C are applied only after the results before them have left, so A's mark is removed before B's is set and the overflow bit is not reached. The Coalinga-FC2 Microarchitecture (section 3.5) now states that the bound of two SEQ_IDs holds while results wait for a full ring.
+     - Does not occur. The failed bursts of B and C are applied only after the results before them have left, so A's mark is removed before B's is set and the overflow bit is not reached. The Coalinga-FC2 Microarchitecture (section 3.5) states that the bound of two SEQ_IDs holds while results wait for a full ring.
      - place_ring_errors and place_small_ring_errors, three failed sequences in turn behind a full ring, then two good results without ``WRITE_ERROR`` (pass)
    * - A6
      - Exchanges 6 and 7 share row 3 of the write error marks. The ``SEQ_DELIVERED`` of exchange 6 reads row 3 for its flag and is offered while the completion ring is full, and its data cannot change before the transfer. A data burst of exchange 7 (SEQ_ID 2) fails, and its mark update reads row 3 and writes it back with SEQ_ID 2 marked. When the ring drains, the event leaves and writes row 3 from its earlier read, because the RAM has no write mask, so the mark of exchange 7 is lost and its sequence is delivered without ``WRITE_ERROR``. The Coalinga-FC2 Microarchitecture (section 3.5) states no stall or merge of a mark update between the read and the write of a release. The same holds for a later sequence of exchange 6 itself.
      - high
-     - Does not occur, because the mark processor stalls. The release reads the row as it leaves the idle state and keeps the read on the RAM output, and no mark update starts until the event is accepted, so the row it writes is the row it read. The failed burst of exchange 7 is then applied after the event of exchange 6 has left. The Coalinga-FC2 Microarchitecture (section 3.5) now states the stall, and that later responses wait in the 256-entry data burst table while the ring is full.
+     - Does not occur, because the mark processor stalls. The release reads the row as it leaves the idle state and keeps the read on the RAM output, and no mark update starts until the event is accepted, so the row it writes is the row it read. The failed burst of exchange 7 is then applied after the event of exchange 6 has left. The Coalinga-FC2 Microarchitecture (section 3.5) states the stall, and that later responses wait in the 256-entry data burst table while the ring is full.
      - place_ring_errors and place_small_ring_errors, results of both exchanges of a row waiting behind a full ring with failed bursts of one of them between (pass); place_seq_errors (neighbouring exchange, ring not full)
    * - A7
      - Exchange W sends a long sequence of 128-byte frames (``RX_SIZE`` 128), which alone keeps the MAC at one transfer per cycle. Exchange Z has single-frame 128-byte ``SEND_SEQUENCE`` commands queued. Each Z command is handed over early as soon as the one before has chosen its frame, so its frame is chosen one or two W frames behind the previous Z frame. At the head of the frame queue it is held for the end of that sequence and its own start, and the W frames behind it wait too, because frames leave in the order they are chosen. The stages the Coalinga-FC2 Microarchitecture lists (end register, end issue, parked hand-over, start issue, E, S and D, answer, header queue) take about 13 cycles with an idle pipeline, more when transmit operations wait for issue, against 5 to 10 cycles of W frames between. The MAC idles for the difference at every Z frame, where without the read ahead W filled those cycles. The transmit rate target (Interface Specification, section 15) is missed for this load, and the measured rates of section 3.12.7 cover only loads in which every exchange reads ahead.
      - medium
      - not fixed; listed as a known issue of the release
-     - none yet; the measured transmit rates cover loads where every exchange reads ahead
+     - none; the measured transmit rates cover loads where every exchange reads ahead
    * - A8
-     - The Interface Specification (section 11.1) still says that command reading stalls while the transmit sequencer holds 32 commands. With 32 commands held and 40 more ``SEND_SEQUENCE`` entries posted, that sentence reads no entry and leaves ``CMD_CONSUMER`` unchanged, and the read ahead of the same section reads all 40 and advances ``CMD_CONSUMER`` by 40. A test written from the specification cannot tell which is right. The rest of the intake was worked through and holds: one-entry bursts as ``CMD_PRODUCER`` moves by one, bursts at the ring end and at a 512-byte boundary with a ring base aligned only to 64 bytes, 64 credits against a read latency of 128 cycles with the executor at one entry in three cycles (about 43 in flight needed), entry writes every other cycle against reads, and a read error on the second beat of one entry of an eight-entry burst.
+     - The Interface Specification (section 11.1) says that command reading stalls while the transmit sequencer holds 32 commands. With 32 commands held and 40 more ``SEND_SEQUENCE`` entries posted, that sentence reads no entry and leaves ``CMD_CONSUMER`` unchanged, and the read ahead of the same section reads all 40 and advances ``CMD_CONSUMER`` by 40. A test written from the specification cannot tell which is right. The rest of the intake was worked through and holds: one-entry bursts as ``CMD_PRODUCER`` moves by one, bursts at the ring end and at a 512-byte boundary with a ring base aligned only to 64 bytes, 64 credits against a read latency of 128 cycles with the executor at one entry in three cycles (about 43 in flight needed), entry writes every other cycle against reads, and a read error on the second beat of one entry of an eight-entry burst.
      - low
-     - The sentence now says that execution stalls while the sequencer is full and reading goes on until 64 entries are buffered (Interface Specification, section 11.1).
-     - none yet; the read-ahead with a full sequencer is not tested on its own
+     - Reading is bounded by the read ahead alone, and execution stalls while the sequencer is full. The commands that the sequencer holds count against the 64 entries read ahead, down to a floor of 16 (Interface Specification, section 11.1).
+     - none; the read ahead with a full sequencer is not tested on its own
    * - A9
-     - The hold of a last-sequence transmit end, now narrowed to the header passes of its tag set and RX_ID, was worked through these cases: a pass issued in the cycle the end is first offered, the one-cycle-late report of passes in flight, two ends listed with a third waiting, two exchanges whose tags share a set, and a close while the sequence is active. Each frame was handled on one side of the end. The other changes held as well: byte ranges of two sequences of one exchange that meet in part or lie near the buffer end, a ring frame during a stop, the widened frame context queue, and the command read-ahead at its floor of 16 with the transmit sequencer full (up to 80 commands held).
+     - The hold of a last-sequence transmit end, which covers only the header passes of its tag set and RX_ID, was worked through these cases: a pass issued in the cycle the end is first offered, the one-cycle-late report of passes in flight, two ends listed with a third waiting, two exchanges whose tags share a set, and a close while the sequence is active. Each frame was handled on one side of the end. The other changes held as well: byte ranges of two sequences of one exchange that meet in part or lie near the buffer end, a ring frame during a stop, the entry width of the frame context queue (Coalinga-FC2 Microarchitecture, section 3.5), and the command read-ahead at its floor of 16 with the transmit sequencer full (up to 80 commands held).
      - none
-     - No change needed. The Interface Specification (sections 10.2 and 11.1) and the Coalinga-FC2 Microarchitecture (section 3.3) now state the first cycle of the hold, the half-open byte ranges with the assumption of section 16 they rest on, and the count of held transmit commands.
+     - No change needed. The Interface Specification (sections 10.2 and 11.1) and the Coalinga-FC2 Microarchitecture (section 3.3) state the first cycle of the hold, the half-open byte ranges with the assumption of section 16 they rest on, and the count of held transmit commands.
      - top_rx_rate_tx_last, top_last_seq_tx_key_sweep, lookup phase tx_end_other, top_order_overlap, top_tx_rate_256
    * - A10
      - Continuously increasing mode. Sequence A is open with expected SEQ_CNT 1000 when a transmit sequence ends with SEQ_CNT 999, so the exchange's next SEQ_CNT is 1000 and A is marked. A then receives 1000 to 34000 in order and ends. A marked sequence's end moves the value only to a SEQ_CNT ahead of it, and 34001 lies more than half the range past 1000, so the value stays 1000. The peer's next sequence, flagged at 34001, is behind it and dropped as stale with no loss reported. Gaps that span more than half the range, and a sequence marked because it opened behind the value, do the same.
