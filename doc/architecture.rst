@@ -1533,95 +1533,14 @@ error of the frame is reported with the frame's sequence.
 3.11.3 Accesses per frame class
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every frame class of a received data frame and its accesses are listed below.
-A frame that changes no state makes at most two (ESB read and SSB read). A
-dropped frame of a discarding sequence, which advances the expected SEQ_CNT,
-makes the accesses of the class it would have without the drop.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Frame class
-     - ESB r
-     - ESB w
-     - SSB r
-     - SSB w
-     - Login r
-     - Total
-   * - middle of a sequence
-     - 1
-     - 0
-     - 1
-     - 1
-     - 0
-     - 3
-   * - opens a sequence that continues (no other open, or normal mode)
-     - 1
-     - 1
-     - 0
-     - 1
-     - 0
-     - 3
-   * - opens a sequence while another is open (continuously increasing), continues or not
-     - 1
-     - 1
-     - 1
-     - 0
-     - 0
-     - 3
-   * - the same, the open sequence parked
-     - 1
-     - 1
-     - 0
-     - 0
-     - 0
-     - 2
-   * - middle frame of a parked sequence
-     - 1
-     - 1
-     - 0
-     - 1
-     - 0
-     - 3
-   * - closes a sequence
-     - 1
-     - 1
-     - 1
-     - 0
-     - 0
-     - 3
-   * - closes a parked sequence
-     - 1
-     - 1
-     - 0
-     - 0
-     - 0
-     - 2
-   * - single-frame sequence (no other open, or normal mode)
-     - 1
-     - 1
-     - 0
-     - 0
-     - 0
-     - 2
-   * - opens an exchange, single frame
-     - 0
-     - 1
-     - 0
-     - 0
-     - 1
-     - 2
-   * - opens an exchange, sequence continues
-     - 0
-     - 1
-     - 0
-     - 1
-     - 1
-     - 3
-
-A frame that finds a loss under Discard Exchange writes the ESB instead of
-the SSB, so its total stays at three or below. A frame refused at a limit
-writes the ESB only.
+The context accesses of every class of accepted data frame are given in the
+access table of the Interface Specification, section 14. The header pass
+makes the reads and the end pass the writes (section 3.11.2). A frame that
+changes no state makes at most two (ESB read and SSB read). A dropped frame of
+a discarding sequence, which advances the expected SEQ_CNT, makes the
+accesses of the class it would have without the drop. A frame that finds a
+loss under Discard Exchange writes the ESB instead of the SSB, so its total
+stays at three or below. A frame refused at a limit writes the ESB only.
 
 3.11.4 Pipeline hazards
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1700,10 +1619,10 @@ deadline check and frame 4 meet, their order in the pipeline decides. Frame
 with the gap loss 3 to 3, or finds A timed out and reads no SSB.
 
 Discard Exchange with a held delivery. A held delivery needs two open
-sequences, which continuously increasing mode no longer has, so the case is in
-normal mode and is unchanged by the park. In continuously increasing mode under
-Discard Exchange, B's first frame (4) reads SSB k, finds the gap 3 to 3, and
-discards the exchange at once with ``LOSS`` (gap, 1, 3 to 3) and
+sequences, which continuously increasing mode never has, so the case arises
+only in normal mode, where no sequence is parked. In continuously increasing
+mode under Discard Exchange, B's first frame (4) reads SSB k, finds the gap 3
+to 3, and discards the exchange at once with ``LOSS`` (gap, 1, 3 to 3) and
 ``SEQ_DISCARDED`` for 1 (1, 1, 1, 0).
 
 Close that finds a parked sequence. After the first case the host closes the
@@ -2191,27 +2110,24 @@ start answer 80 cycles after the request and two with read bursts of 2 to 128
 cycles, served in order, all reach 1.000 transfers per cycle.
 
 An exchange starts its next sequence only after the end operation of the one
-before, so without the read ahead single-frame sequences of 128 bytes needed
-about 30 exchanges with commands waiting to cover the read latency (0.51
-transfers per cycle on 16 exchanges). With the read ahead the payload of the
-next sequences of an exchange is read while the one before sends, and 16
-exchanges reach the full rate. A single exchange is still bounded by the round
-trip of its end and start operations, because its next frame waits for its
-start answer. Frames whose last 64-byte row holds a single 32-byte beat use
-every cycle of the single buffer port, and the realigner's write pattern still
-costs an occasional cycle. Single-frame sequences of 160 bytes on 16
-exchanges reach 0.994 transfers per cycle from aligned buffers and those of
-200 bytes 0.988, measured with the MAC held while the buffer fills. With 64
-frames of reads outstanding when the MAC is released, the realigner's row
-writes meet more of the frame builder's row reads on the single buffer port
-(0.995 and 0.986 with 32-entry frame queues). The read ahead adds 558 flops to the unit (21,403 against 20,845
-in a Yosys count of the elaborated unit before mapping), most of them the
-segment bits of the contexts and the context index of each queue entry.
+before, but the payload of its next sequences is read while the one before
+sends (section 3.12.1), so single-frame sequences of 128 bytes reach the full
+rate on 16 exchanges. A single exchange is bounded by the round trip of its
+end and start operations, because its next frame waits for its start answer.
+Frames whose last 64-byte row holds a single 32-byte beat use every cycle of
+the single buffer port, and the realigner's write pattern costs an occasional
+cycle. With 64 frames of reads outstanding when the MAC is released, the
+realigner's row writes also meet the frame builder's row reads on that port.
+``make test-tx_rate_small`` measures single-frame sequences of 160 bytes on 16
+exchanges at 0.994 transfers per cycle from aligned buffers and those of 200
+bytes at 0.988, with the MAC held while the buffer fills.
 
-The unit was also synthesized alone by the flow of ``make synth``, with
-``TOP`` and ``DESIGN_NAME`` set to ``cfx_tx`` and the RAMs on fakeram7 macros,
-and its netlist was timed with the same timing script. The results at the slow
-corner, before placement, are listed below.
+The unit has been synthesized alone only from an earlier RTL, which lacks the
+read ahead, the 64-entry frame queues, the shared beat and the lead of section
+3.12.5. That run used the flow of ``make synth`` (``make synth
+SYNTH_TOP=cfx_tx``) with the RAMs on fakeram7 macros, and its netlist was
+timed with the same timing script. The results at the slow corner, before
+placement, are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2225,17 +2141,17 @@ corner, before placement, are listed below.
    * - worst setup slack at 3,125 ps
      - +1,166 ps (start answer port to the context fields)
 
-These figures predate the read ahead, the 64-entry frame queues and the
-shared beat, after which the whole unit was not synthesized again. The frame
-queues add 3,296 flops (64 entries of 68, 29 and 1 bits against 32 of 68, 24
-and 1) and the slot registers of the realigner 4,096, counted from the
-widths. The slot register read is a 16-way multiplexer on the data input of
-the realigner's byte shifter, beside the shift selection from the same job
-queue head, and was not timed. The four modules it changed were synthesized each alone by
-the same flow, with the port delays of the constraint file on their own ports.
-Every endpoint meets the period, the worst with 596 ps of slack (an output of
-``cfx_tx_sched``), and ``cfx_tx_context`` mapped to 115,991 cells with 13,539
-flops. Its stop match came later and adds about 1,600 cells, 21 of them
+The frame queues hold 64 entries of 68, 29 and 1 bits, and the slot
+registers of the realigner hold 4,096 flops, counted from the widths. The slot
+register read is a 16-way multiplexer on the data input of the realigner's
+byte shifter, beside the shift selection from the same job queue head, and it
+is not timed. The four modules that carry the read ahead were synthesized
+each alone by the same flow (``make synth`` with ``SYNTH_TOP`` set to the
+module), with the port delays of the constraint file on their own ports, from
+an RTL that lacks the frame queues, the shared beat, the lead and the stop
+match of ``cfx_tx_context``. Every endpoint meets the period, the worst with 596 ps of
+slack (an output of ``cfx_tx_sched``), and ``cfx_tx_context`` maps to 115,991
+cells with 13,539 flops. The stop match maps to about 1,600 cells, 21 of them
 flops, in a synthesis of that logic alone with Yosys and ABC on the ASAP7
 cells. The 48 sequence contexts hold about 13,000 flops. On the rate test a build
 with 32 contexts also reaches 1.000 transfers per cycle for 128-byte

@@ -413,7 +413,8 @@ model, and each has to go into the specification.
        without the start flag and also when no SEQ_CNT is missing. An
        unflagged frame splits the missing range, the last SEQ_CNT going to its
        own sequence (``FIRST_MISSING``) and the rest to the open sequence.
-       Under Discard Exchange an unflagged frame keeps the earlier rule.
+       Under Discard Exchange an unflagged frame reports the whole range as
+       its own ``FIRST_MISSING`` loss (Interface Specification, section 8.3).
    * - D16
      - In normal mode a flagged frame whose SEQ_ID is open is a copy of that
        sequence's first frame.

@@ -71,7 +71,7 @@ equals the errors it printed, and it hit no watchdog or time-out
 (`scripts/test_summary.py`). Any other failure of a listed test fails the run.
 The block is far past 40,000 cells, and its transmit sequencer alone maps to
 265,256 cells at the default size, so `make pnr` lays out units one at a
-time. This release lays out the register unit `cfx_regs` (7,218 cells) and
+time. By default it lays out the register unit `cfx_regs` (7,218 cells) and
 the AXI manager `cfx_axi_manager` (9,205 cells), because a layout of about
 30,000 cells takes an hour on this machine. `make synth`
 needs `FLOW_HOME` to point at the OpenROAD flow scripts. It maps module by
@@ -261,8 +261,8 @@ their reasons.
    waiting commands of other exchanges, which breaks the ring order of section
    11.1. Waiting for a free place instead could deadlock, because the places
    are freed only behind the frame read ahead. The transmit model checks ring
-   order only at the 48-place bound, and no longer checks the 16 slots or
-   round-robin interleaving.
+   order only at the 48-place bound, and it checks neither the 16 slots nor
+   the round-robin interleaving.
 3. First frame of a transmit burst: once the frame record queue of the
    transmit sequencer has run empty, the next frame waits for the lead of
    the Coalinga-FC2 Microarchitecture (section 3.12.5), so that every later
@@ -378,9 +378,10 @@ their reasons.
     drives no port and no RAM), and M012 of the exchange lookup is waived (the
     age of a merged write-buffer row only sets when it drains). Both waivers
     rest on reading, not on a proof. M036, M040 and M048 survive and are
-    proved equivalent in each run of `make mutants`. M015's line changed with
-    the placement engine, and the row now mutates the row a burst restarts
-    from. A mutant stops at the first test of its target that fails.
+    proved equivalent in each run of `make mutants`. The line drawn for M015
+    is gone from the placement engine, and its row mutates the line in its
+    place, which loads the row a burst restarts from. A mutant stops at the
+    first test of its target that fails.
 19. The unit tests of the RAM macro view run with ungated clocks, because the
     ASAP7 clock-gate cell has no simulation model here. The command fetch
     checker is bound in the host unit test only.
@@ -412,9 +413,9 @@ their reasons.
     sequence, followed by a termination; no test hits it.
 24. Review rows A1 and A7 (design review record, section 4): a delete and an
     open of another set may meet on the last free CAM entry with either
-    outcome, as the specification now allows, and no test forces it; a
-    transmit load that mixes exchanges that read ahead with one long sequence
-    is estimated to idle the MAC at every single-frame sequence.
+    outcome, as section 7.2 of the specification allows, and no test forces
+    it; a transmit load that mixes exchanges that read ahead with one long
+    sequence is estimated to idle the MAC at every single-frame sequence.
 25. `.ci/run` took 19 min 1 s on a clean clone with 8 cores, over the
     ten-minute aim, while a whole-block synthesis ran on the same machine.
     `top_timeout_tick_max` alone takes about 300 CPU seconds against its
