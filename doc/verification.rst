@@ -105,7 +105,10 @@ every feature and are not repeated in each row.
        ``top_model_s12``, the ``top_park_`` tests,
        ``top_seqcnt_charge_stale``, and for the next SEQ_CNT carried by
        gaps, ends and timeouts ``top_seqcnt_gap_pass``,
-       ``top_seqcnt_gap_orders`` and their ``top_min_`` forms
+       ``top_seqcnt_gap_orders`` and their ``top_min_`` forms, and
+       ``top_rand_seqcnt_next`` with random gaps, refused sequences,
+       transmit ends and timeouts on three seeds of the default and the
+       smallest build
      - ``tracker_directed``, ``tracker_wrap``, ``tracker_random*``,
        ``tracker_reference*``, ``tracker_full``, ``tracker_park``,
        ``tracker_report``, ``tracker_seqcnt``
@@ -149,7 +152,10 @@ every feature and are not repeated in each row.
        ``top_fence_reject_over_accepted``, ``top_cut_reject_overwrite``,
        ``top_mid_cut_reject_overwrite`` and
        ``top_min_cut_reject_overwrite`` for a rejected frame whose range
-       meets bytes that another sequence accepted
+       meets bytes that another sequence accepted, and ``top_rand_fence``
+       with random interleaved and adjacent ranges of two open sequences and
+       every rejection of a matching frame, on three seeds of the default and
+       the smallest build
      - ``place_*`` (``place_held_hazards`` and ``place_small_held_hazards``
        for frames written ahead of a held frame, ``place_seq_errors``,
        ``place_ring_errors`` and

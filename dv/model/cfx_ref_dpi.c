@@ -180,6 +180,13 @@ int ref_dpi_exchange_find(int s_id, int ox_id) {
 }
 int ref_dpi_exchange_rx_id(int exch) { return ref_exchange_rx_id(exch); }
 int ref_dpi_exchange_live(int exch) { return ref_exchange_live(exch); }
+int ref_dpi_last_cut(void) { return ref_last_cut(); }
+/* The exchange's next SEQ_CNT, or -1 before its first counted SEQ_CNT */
+int ref_dpi_exchange_next_cnt(int exch) {
+  ref_exch_view_t view;
+  if (ref_exch_view(exch, &view) != 0 || !view.cnt_started) return -1;
+  return (int)view.next_cnt;
+}
 int ref_dpi_exchange_count(void) { return ref_exchange_count(); }
 int ref_dpi_bind_rx_id(int exch, int rx_id) {
   return ref_bind_rx_id(exch, (uint16_t)rx_id);

@@ -1563,6 +1563,10 @@ static void time_out(int id, seq_t *s) {
   timing_not_after = bound_high(e, s);
   e->timeout_valid = 1;
   e->timeout_seq_id = s->seq_id;
+  /* a transmit end can have set the next SEQ_CNT behind the sequence, and
+   * the timeout moves it forward past the sequence again */
+  if (LP_SEQCNT_CI(e->param) && e->cnt_started && cnt_ahead(s->exp_cnt, e->next_cnt))
+    e->next_cnt = s->exp_cnt;
   take_pending(e, s);
   /* under Discard Sequence a discarding sequence still reports its timeout,
    * which covers the SEQ_CNTs up to the next flagged frame */
@@ -2313,6 +2317,8 @@ static int exchange_frame(int id, const uint8_t *payload, unsigned length,
   }
   return sequence_frame(id, payload, length, 0, v);
 }
+
+int ref_last_cut(void) { return win.cut; }
 
 int ref_rx_end(const uint8_t *payload, unsigned length, int crc_good,
                ref_verdict_t *out) {

@@ -316,6 +316,9 @@ int ref_rx_frame(const ref_header_t *header, const uint8_t *payload,
 void ref_rx_begin(const ref_header_t *header);
 int ref_rx_end(const uint8_t *payload, unsigned length, int crc_good,
                ref_verdict_t *out);
+/* The last frame was decided cut-through at its header pass, whatever its
+ * verdict */
+int ref_last_cut(void);
 
 /* ---- Time --------------------------------------------------------------- */
 /* Time in cycles, never moving back. A sequence may time out only after

@@ -1846,6 +1846,33 @@ static void next_cnt_tx_end_open(void) {
          {REF_CPL_SEQ_DELIVERED, ANY, 3, 40002, 40002, 0, REF_FLAG_LOSS});
 }
 
+/* A transmit end sets the next SEQ_CNT to 13 while sequence 2 is open past
+ * 20000. The timeout of sequence 2 moves it forward past the sequence again,
+ * so a new sequence at 20002 reports no gap and one at 20001 is stale. */
+static void next_cnt_tx_end_timeout(void) {
+  int x;
+  ref_exch_view_t view;
+  begin("timeout of a received sequence after a transmit end");
+  setup_login(16, 2, 0, 1, 1);
+  ref_advance_time(10);
+  x = open_exchange(0x430, 16, PROCESS);
+  post(16, 0);
+  skip_entries(3);
+  CHECK(fx(2, 1, 0, 1, 0, 64) == REF_ACCEPT);
+  CHECK(fx(2, 20000, 0, 0, 64, 64) == REF_ACCEPT);
+  CHECK(fx(2, 20001, 0, 0, 128, 64) == REF_ACCEPT);
+  ref_exch_tx_end(x, 13, 0);
+  CHECK(ref_exch_view(x, &view) == 0 && view.next_cnt == 13);
+  ref_advance_time(10 + 2000);
+  CHECK(ref_exch_view(x, &view) == 0 && view.next_cnt == 20002);
+  CHECK(fx(3, 20001, ES, 1, 256, 64) == REF_DROP_STALE);
+  CHECK(fx(3, 20002, ES, 1, 256, 64) == REF_ACCEPT);
+  EXPECT(W_LOSS(REF_LOSS_GAP, 2, 2, 19999),
+         W_LOSS(REF_LOSS_TIMEOUT, 2, 20002, 20002),
+         {REF_CPL_SEQ_DELIVERED, ANY, 2, 1, 20001, REF_FLAG_LOSS, 0},
+         {REF_CPL_SEQ_DELIVERED, ANY, 3, 20002, 20002, 0, REF_FLAG_LOSS});
+}
+
 /* Gaps carry an open sequence over more than half the counter range, and a
  * flagged frame at its next SEQ_CNT ends it and opens. */
 static void next_cnt_chain_open(void) {
@@ -1871,6 +1898,7 @@ static void test_next_cnt_behind(void) {
   next_cnt_charge(PROCESS);
   next_cnt_charge(DISCARD_SEQ);
   next_cnt_tx_end_open();
+  next_cnt_tx_end_timeout();
   next_cnt_chain_open();
 }
 

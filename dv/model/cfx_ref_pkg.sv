@@ -123,6 +123,8 @@ package cfx_ref_pkg;
   );
   import "DPI-C" function int ref_dpi_exchange_rx_id(int exch);
   import "DPI-C" function int ref_dpi_exchange_live(int exch);
+  import "DPI-C" function int ref_dpi_exchange_next_cnt(int exch);
+  import "DPI-C" function int ref_dpi_last_cut();
   import "DPI-C" function int ref_dpi_exchange_count();
   import "DPI-C" function int ref_dpi_bind_rx_id(
     int exch,

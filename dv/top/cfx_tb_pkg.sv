@@ -256,5 +256,6 @@ package cfx_tb_pkg;
   `include "cfx_tb_tests_verify.svh"
   `include "cfx_tb_tests_verify_rate.svh"
   `include "cfx_tb_tests_heldshort.svh"
+  `include "cfx_tb_tests_randrules.svh"
 
 endpackage

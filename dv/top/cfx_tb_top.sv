@@ -283,6 +283,7 @@ module cfx_tb_top #(
     if (!extra) VerifyTests::run(env, test_name, extra);
     if (!extra) VerifyRateTests::run(env, test_name, extra);
     if (!extra) HeldShortTests::run(env, test_name, extra);
+    if (!extra) RandRulesTests::run(env, test_name, extra);
     if (!extra) TestLib::run(env, test_name);
     env.finish();
   end
