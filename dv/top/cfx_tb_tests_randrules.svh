@@ -508,7 +508,7 @@ class RandRulesTests;
       policy = policy_draw();
       above = chance(reason == REJECT_PAST_BUFFER ? 50 : 70);
       rejected_first = chance(50);
-      interleave = (random || policy == POLICY_PROCESS) && chance(40);
+      interleave = (random || policy == POLICY_PROCESS) && chance(50);
     end
 
     // ---- Layout ----
@@ -689,7 +689,7 @@ class RandRulesTests;
     Login bounded;
     Login removed;
     Login random;
-    int rounds = 4;
+    int rounds = 8;
     int index = 0;
     reject_e reasons[$] = '{
         REJECT_TOO_LONG,
@@ -713,7 +713,7 @@ class RandRulesTests;
     for (int round = 0; round < rounds; round++) begin
       foreach (reasons[i]) begin
         Login l = chance(50) ? full : bounded;
-        if (round > 0 && chance(25)) l = random;
+        if (round > 0 && chance(30)) l = random;
         if (reasons[i] == REJECT_REMOVE) l = removed;
         fence_case(env, l, reasons[i], round == 0, index++);
       end
