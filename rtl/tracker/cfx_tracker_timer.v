@@ -50,6 +50,7 @@ module cfx_tracker_timer (
   reg [               1:0] decrements;
   reg [               1:0] owner;
   reg                      current;
+  reg                      moves_next;
   reg                      has_ssb;
   reg                      delete_valid;
 
@@ -84,6 +85,8 @@ module cfx_tracker_timer (
     // and the bit came from the slot of its latest arm.
     owner = operand_slot(esb_row, 1'b1, ssb_index);
     owner_record = owner[0] ? slot1 : slot0;
+    moves_next = holds_next(owner_record, ssb_row) ||
+        ahead(ssb_row[`CFX_SSB_EXPECTED], esb_row[`CFX_ESB_NEXT_SEQ_CNT]);
     current = op_index_ok && esb_row[`CFX_ESB_VALID] && owner[1] &&
               owner_record[`CFX_SQ_WHEEL] == op_check_slot;
 
@@ -106,8 +109,10 @@ module cfx_tracker_timer (
         set_base(esb, op_esb_index);
         close_with_loss(owner[0], `CFX_END_TIMEOUT);
         esb[`CFX_ESB_RECENT] = owner[0];
-        // the sequence hands the exchange's next SEQ_CNT to the ESB
-        if (esb[`CFX_ESB_SEQCNT_CI] && holds_next(owner_record, ssb_row))
+        // The sequence hands the exchange's next SEQ_CNT to the ESB. A
+        // marked one moves it only forward, because a transmit end may have
+        // set it behind frames the sequence counted before that end.
+        if (esb[`CFX_ESB_SEQCNT_CI] && moves_next)
           esb[`CFX_ESB_NEXT_SEQ_CNT] = ssb_row[`CFX_SSB_EXPECTED];
       end
     end

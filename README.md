@@ -484,13 +484,3 @@ their reasons.
     unit test. The top-level phase of `top_order_stream_held` with WREADY at
     half rate runs the full-buffer load and checks its data and completions,
     but not that the buffer fills.
-34. `top_rand_seqcnt_next` (seeds 1 and 3) and `top_min_rand_seqcnt_next`
-    (seeds 1 to 3): when a received sequence is still open at the end of a
-    transmit sequence of its exchange and then times out, the block keeps
-    the next SEQ_CNT that the transmit end set. Sections 8.2 and 9.3 of the
-    specification move it forward past the timed-out sequence. The next
-    flagged frame then reports the SEQ_CNTs from the transmit end up to the
-    timed-out sequence's last frame as a gap, although they were counted and
-    the timeout already reported its loss, and a transmit sequence started
-    after the timeout would reuse SEQ_CNTs that the peer already sent. Seed 2
-    of the default build does not meet the case and passes.
