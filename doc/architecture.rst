@@ -485,16 +485,27 @@ sequence takes the slot. Each kept SSB counts as taken in the limit check
 The record of accepted bytes of the Interface Specification (section 10.2) is
 kept in the ESB, in the fields listed below. An SSB keeps the span of the
 bytes that its sequence's middle frames accepted (``CFX_SSB_SPAN_START`` and
-``CFX_SSB_SPAN_END``, bits 199:168 and 231:200), because a middle frame writes
-only its SSB. The end pass takes the span of a sequence that ends into the
-record, then the frame's own bytes when the frame opens or ends its sequence.
-Both results are computed from the held registers, so the late acceptance only
-selects between them. A timeout takes the span of the SSB it read. The header
-pass compares the frame's offset candidates (the Parameter, the SSB's byte
-count and zero) with the record and the SSB's span in parallel with the
-sequence lookup, and a failed check turns the frame command into a held one
-after the header plan. The rebuilt row of a parked sequence has an empty span,
-because its first frame's bytes entered the record when it opened.
+``CFX_SSB_SPAN_END``, bits 199:168 and 231:200), because a middle frame
+normally writes only its SSB. The end pass takes the span of a sequence that
+ends into the record, then the frame's own bytes when the frame opens or ends
+its sequence. Both results are computed from the held registers, so the late
+acceptance only selects between them. A middle frame of a marked place whose
+offset lies below the start of the island, or that finds no island, clears the
+mark and writes the ESB as a fourth context access, unless its plan does not
+write it, its offset failed the check or the exchange is in random offset
+mode. Its test compares held registers only, so the decision gains a bit
+select on the record and a term of the ESB write enable. A frame that writes
+the ESB sets its SSB's anchor to its own SEQ_CNT, as a frame of a parked
+sequence does. A timeout takes the span of the SSB it read. The header pass
+compares the frame's offset candidates (the Parameter, the SSB's byte count
+and zero) with the record and the SSB's span in parallel with the sequence
+lookup, and a failed check turns the frame command into a held one after the
+header plan. The other place of the check is the one that does not hold the
+frame's SEQ_ID. A frame that opens a sequence while another is open is held by
+the header plan in any case, so the check of zero for a first frame without
+relative offset leaves the other place out. The rebuilt row of a parked
+sequence has an empty span, because its first frame's bytes entered the record
+when it opened.
 
 .. list-table::
    :header-rows: 1
@@ -504,7 +515,7 @@ because its first frame's bytes entered the record when it opened.
      - Meaning
    * - ``CFX_ESB_ABOVE``
      - 476:475
-     - per sequence place, the open sequence's first bytes started the island
+     - per sequence place, the open sequence's bytes lie at or above the start of the island
    * - ``CFX_ESB_LOW_END``
      - 508:477
      - end of the low span, which starts at offset 0
@@ -1555,6 +1566,13 @@ makes the accesses of the class it would have without the drop.
      - 1
      - 0
      - 3
+   * - middle of a sequence, clears its mark in the record of accepted bytes
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 4
    * - opens a sequence that continues (no other open, or normal mode)
      - 1
      - 1

@@ -1263,11 +1263,16 @@ the two meet. Any other span widens the island to cover it. A matching frame
 is held when its possible range meets the record, when its own sequence has an
 accepted byte at or past its offset, or while another sequence of the exchange
 is open, unless its possible range lies below the island and the other
-sequence's first frame started the island, which has not met the low span
-since. The bytes of an open sequence's later frames are not in the record, so
-they are taken to lie at or above its first frame (section 16). Because the
-record widens spans, a frame whose bytes would not have met an accepted byte
-can still be held.
+sequence is marked as lying above it. A sequence is marked when its first
+frame starts or widens the island. The mark is cleared when the island meets
+the low span, and by a later frame of the sequence that carries payload to be
+written to the buffer, passed the offset check, and has an offset below the
+start of the island or finds no island. The bytes of an open sequence's later
+frames are not in the record, so the mark stands only while all of them lie at
+or above the start of the island. A frame that clears the mark writes the ESB
+(section 14). In random offset mode every frame is held, so the mark is not
+used and no frame clears it. Because the record widens spans, a frame whose
+bytes would not have met an accepted byte can still be held.
 
 A cut-through frame can be written ahead of an older held frame, and the held
 frame is then written in the cycles that the cut-through frames leave on the
@@ -2054,11 +2059,14 @@ A context access is one read or one write of one row of the login RAM, the
 ESB RAM or the SSB RAM. Accesses of the login index, the tag table and their
 CAMs, the free lists, the timer wheel, the scatter table and the payload
 buffers are not context accesses. They are counted and reported beside the
-context figure. A received data frame makes at most three context accesses.
-The accepted frames of the classes below make exactly the accesses listed. A
-frame that starts a sequence and ends another is the frame of section 8.3 in
-continuously increasing mode, and the sequence it opens is parked
-(section 8.1) until its next frame.
+context figure. A received data frame makes at most three context accesses,
+except a middle frame that clears its sequence's mark in the record of
+accepted bytes (section 10.2), which also writes the ESB and makes four. This
+exceeds the target of three accesses and is a known issue. The accepted frames
+of the classes below make exactly the accesses listed. A frame that starts a
+sequence and ends another is the frame of section 8.3 in continuously
+increasing mode, and the sequence it opens is parked (section 8.1) until its
+next frame.
 
 .. list-table::
    :header-rows: 1
@@ -2077,6 +2085,13 @@ continuously increasing mode, and the sequence it opens is parked
      - 1
      - 0
      - 3
+   * - middle of a sequence, clears its mark (section 10.2)
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 4
    * - opens a sequence that continues and ends none
      - 1
      - 1
@@ -2200,9 +2215,8 @@ starts only after the active one ends and only a single-frame one reads ahead
 ==============================================
 
 The rules above detect every loss that the received frames reveal. Some
-losses leave no trace, and the record of accepted bytes (section 10.2) does
-not follow every frame, so the engine relies on the assumptions below. All
-but the last were found by the protocol model.
+losses leave no trace, so the engine relies on the assumptions below, which
+were found by the protocol model.
 
 .. list-table::
    :header-rows: 1
@@ -2219,5 +2233,3 @@ but the last were found by the protocol model.
      - it opens a new exchange, which firmware resolves
    * - In continuously increasing SEQ_CNT mode the initiator sends the last frame of a sequence before the first frame of the next, and gives every frame of an exchange its own SEQ_CNT.
      - the next sequence's first frame ends a sequence of which no SEQ_CNT is missing, with an empty ``LOSS`` range
-   * - A frame of a sequence is placed at or above the offset of the sequence's first frame.
-     - while two sequences of an exchange are open, a rejected cut-through frame of one can write over bytes that a frame of the other placed below that sequence's first frame

@@ -14,7 +14,7 @@ class HeldRunTests;
   localparam int PlaceInside = 1;
   localparam int PlaceApart = 2;
 
-  // Frames of one exchange below its first frame, by section 16
+  // Frames of one exchange below its first frame
   localparam int HighOffset = 32768;
   localparam int HighBytes = 1088;
   localparam int LowBytes = 1024;
@@ -192,10 +192,9 @@ class HeldRunTests;
   // first frame, either with no relative offset (the running byte count of
   // its sequence is HighBytes) or at its Parameter after a SEQ_CNT gap.
   // Those bytes stay out of the record while sequence 1 is open. The next
-  // frame of sequence 2 matches at LowBytes and its range of 2,112 bytes lies
-  // below the island, so it is written as it arrives and then rejected. Its
-  // expected range may not hold the bytes of sequence 1 (Interface
-  // Specification, sections 10.2 and 16).
+  // frame of sequence 2 matches at LowBytes, its range of 2,112 bytes lies
+  // below the island, and it is rejected. It may not write the bytes of
+  // sequence 1 (Interface Specification, section 10.2).
   static task below_case(Env env, Login l, bit [15:0] ox_id, bit after_gap, int length, bit crc_bad,
                          int reason, string what);
     Xchg  x;

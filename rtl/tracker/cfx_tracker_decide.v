@@ -152,6 +152,7 @@ module cfx_tracker_decide #(
   wire                                  end_arm_valid;
   wire [         `CFX_WHEEL_SLOT_W-1:0] end_arm_slot;
   wire                                  end_disarm_valid;
+  wire                                  fence_end_write;
 
   cfx_tracker_end end_pass (
       .op_length      (op_length),
@@ -169,6 +170,7 @@ module cfx_tracker_decide #(
       .held_flags     (held_flags),
       .held_esb       (held_esb),
       .held_ssb       (held_ssb),
+      .record_write   (fence_end_write),
       .uns_probe      (end_uns_probe),
       .esb_we         (end_esb_we),
       .esb_write_index(end_esb_write_index),
@@ -331,6 +333,7 @@ module cfx_tracker_decide #(
       .held_ssb    (held_ssb),
       .end_record  (fence_end_record),
       .end_span    (fence_end_span),
+      .end_write   (fence_end_write),
       .timeout     (|timer_rec_valid),
       .timer_record(fence_timer_record)
   );

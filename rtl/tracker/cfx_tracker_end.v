@@ -25,6 +25,7 @@ module cfx_tracker_end (
     input  wire [              `CFX_FLAGS_W-1:0] held_flags,
     input  wire [            `CFX_ESB_ROW_W-1:0] held_esb,
     input  wire [            `CFX_SSB_ROW_W-1:0] held_ssb,
+    input  wire                                  record_write,
     // result
     output reg                                   uns_probe,
     output reg                                   esb_we,
@@ -548,7 +549,7 @@ module cfx_tracker_end (
             // The anchor is the exchange's value that the chain is ahead of:
             // this frame's own SEQ_CNT when the frame writes the ESB, else the
             // value it passed, which a middle frame leaves in the ESB.
-            if (held_plan[`CFX_PLAN_NEW_SEQ] || held_plan[`CFX_PLAN_PARKED])
+            if (held_plan[`CFX_PLAN_NEW_SEQ] || held_plan[`CFX_PLAN_PARKED] || record_write)
               ssb[`CFX_SSB_ANCHOR] = seq_cnt;
             else if (ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]))
               ssb[`CFX_SSB_ANCHOR] = esb[`CFX_ESB_HIGH_SEQ_CNT];
@@ -678,6 +679,7 @@ module cfx_tracker_end (
               end else begin
                 ssb_we = 1'b1;
                 unpark;
+                if (record_write) esb_we = 1'b1;
               end
             end
           end

@@ -26,6 +26,7 @@ module cfx_tracker_fence #(
     input  wire [`CFX_SSB_ROW_W-1:0] held_ssb,
     output reg  [              97:0] end_record,
     output reg  [              63:0] end_span,
+    output reg                       end_write,
     // timer check
     input  wire                      timeout,
     output reg  [              97:0] timer_record
@@ -161,7 +162,10 @@ module cfx_tracker_fence #(
   // ---- End pass ------------------------------------------------------------------
   // The record takes the span that a sequence ending here kept in its SSB,
   // then the frame's own bytes when the frame opens or ends its sequence. A
-  // middle frame adds its bytes to its SSB's span.
+  // middle frame adds its bytes to its SSB's span. A middle frame that can
+  // place bytes below the island while its place is marked ABOVE clears the
+  // mark and writes the ESB, because the other sequence's frames would cut
+  // through over those bytes. The compares read held registers only.
   reg  [11:0] data_length;
   reg  [31:0] frame_end;
   reg         counted;
@@ -171,6 +175,8 @@ module cfx_tracker_fence #(
   reg         frame_above;
   reg  [31:0] span_start;
   reg  [31:0] span_end;
+  reg  [ 1:0] held_above;
+  reg         below_island;
   wire [31:0] frame_start;
 
   assign frame_start = held_plan[`CFX_PLAN_OFFSET];
@@ -204,14 +210,32 @@ module cfx_tracker_fence #(
     end_record = (counted && (held_plan[`CFX_PLAN_NEW_SEQ] || held_flags[`CFX_FLAG_END_SEQ])) ?
         with_frame : prior;
 
+    if (end_write && held_plan[`CFX_PLAN_SLOT]) end_record[1] = 1'b0;
+    else if (end_write) end_record[0] = 1'b0;
+
     // the span of a middle frame's own sequence
     span_start = held_plan[`CFX_PLAN_NEW_SEQ] ? 32'd0 : held_ssb[`CFX_SSB_SPAN_START];
-    span_end = held_plan[`CFX_PLAN_NEW_SEQ] ? 32'd0 : held_ssb[`CFX_SSB_SPAN_END];
+    span_end   = held_plan[`CFX_PLAN_NEW_SEQ] ? 32'd0 : held_ssb[`CFX_SSB_SPAN_END];
     if (counted && !held_plan[`CFX_PLAN_NEW_SEQ]) begin
       if (span_end == 32'd0 || frame_start < span_start) span_start = frame_start;
       if (frame_end > span_end) span_end = frame_end;
     end
     end_span = {span_end, span_start};
+  end
+
+  // A middle frame below the island voids its place's mark. Random offset
+  // mode holds every frame, so the mark is never read there and its frames
+  // skip the ESB write.
+  always @(*) begin
+    held_above = held_esb[`CFX_ESB_ABOVE];
+    below_island = held_esb[`CFX_ESB_ISLE_END] == 32'd0 ||
+                   frame_start < held_esb[`CFX_ESB_ISLE_START];
+    end_write = held_plan[`CFX_PLAN_KIND] == `CFX_PK_SEQ && !held_plan[`CFX_PLAN_RING] &&
+                held_plan[`CFX_PLAN_WRITE] && !held_plan[`CFX_PLAN_OFFSET_BAD] &&
+                !held_esb[`CFX_ESB_RANDOM_OFFSET] &&
+                !held_plan[`CFX_PLAN_NEW_SEQ] && !held_flags[`CFX_FLAG_END_SEQ] &&
+                held_above[held_plan[`CFX_PLAN_SLOT]] && below_island &&
+                op_length != {10'd0, held_flags[`CFX_FLAG_FILL]};
   end
 
   // ---- Timer check ---------------------------------------------------------------

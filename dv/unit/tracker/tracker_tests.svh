@@ -673,6 +673,53 @@ task automatic test_held_delivery(bit lose_older);
   end_test();
 endtask
 
+// ---- Accepted bytes below a first frame ----------------------------------------------------------
+// Sequence 2 opens at 32,768 and starts the island, sequence 3 opens at 0.
+// Sequence 2 then places 8 bytes without relative offset at its running byte
+// count of 1,088, below its first frame, so sequence 3's next frame at 1,024,
+// whose range reaches 3,136, must be held.
+task automatic test_below_first();
+  int esb;
+  int n[6];
+  frame_t f;
+  begin_test("accepted bytes below a first frame");
+  install_login(SLOT_A, SID_A, make_param());
+  open_exchange(esb, 16'hB40, `CFX_POLICY_PROCESS);
+  n[0] = send(seq_frame(SID_A, 16'hB40, esb, 8'd2, 0, 0, 1, 0, 1088, 32768));
+  n[1] = send(seq_frame(SID_A, 16'hB40, esb, 8'd3, 0, 0, 1, 0, 1024));
+  f = seq_frame(SID_A, 16'hB40, esb, 8'd2, 1, 0, 0, 0, 8);
+  f.rel_off = 1'b0;
+  n[2] = send(f);
+  n[3] = send(seq_frame(SID_A, 16'hB40, esb, 8'd3, 1, 0, 0, 0, 1024, 1024));
+  f = seq_frame(SID_A, 16'hB40, esb, 8'd2, 2, 0, 0, 1, 8);
+  f.rel_off = 1'b0;
+  n[4] = send(f);
+  n[5] = send(seq_frame(SID_A, 16'hB40, esb, 8'd3, 2, 0, 0, 1, 64, 2048));
+  wait_idle();
+
+  expect_frame(n[0], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 32768);
+  expect_verdict(n[0], 1'b1);
+  expect_frame(n[1], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 0);
+  expect_verdict(n[1], 1'b1);
+  expect_frame(n[2], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 1088);
+  expect_verdict(n[2], 1'b1);
+  expect_frame(n[3], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 1024);
+  expect_verdict(n[3], 1'b1);
+  expect_frame(n[4], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 1096);
+  expect_verdict(n[4], 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 2, 1104, F_LOSS, 0));
+  expect_frame(n[5], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, 2048);
+  expect_verdict(n[5], 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 0, 2, 2112, F_LOSS, 0));
+  for (int i = 0; i < 6; i++) expect_outcome(0);
+  // the frame below its first frame writes the mark into the ESB
+  expect_access(n[2], 1, 1, 1, 1, 0);
+  expect_access(n[3], 1, 0, 1, 1, 0);
+  close_exchange(esb);
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+  end_test();
+endtask
+
 // ---- Host operations inside a frame window -------------------------------------------------------
 task automatic test_host_in_window(int opcode);
   int esb;
@@ -1999,6 +2046,7 @@ initial begin
     test_ring_full();
     test_held_delivery(1'b0);
     test_held_delivery(1'b1);
+    test_below_first();
     test_host_in_window(`CFX_CMD_POST_BUFFER);
     test_host_in_window(`CFX_CMD_ABORT_EXCHANGE);
     test_host_in_window(`CFX_CMD_CLOSE_EXCHANGE);

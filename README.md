@@ -105,8 +105,8 @@ The features below are built and run at the top level.
   increasing modes with wrap, continuously increasing and random relative
   offset, open-sequence limits, and the Process, Discard Sequence and Discard
   Exchange policies with held delivery. A sequence that a frame opens while
-  ending another is parked in the ESB, so every received data frame makes at
-  most three context accesses.
+  ending another is parked in the ESB, so a received data frame makes at most
+  three context accesses, except the frame of known issue 30.
 - Timer wheel: per-sequence E_D_TOV in ticks of a programmable period, 64
   slots of SSB bitmaps in one RAM, two-pass timer checks in the context
   pipeline under RX priority, a frame in its window counted as activity, and
@@ -180,7 +180,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Last beat to last W beat, cut-through frames behind a held frame of another exchange, after a SEQ_CNT gap, or of 1,024 bytes | 40 cycles | at most 40 (behind a held ring frame 31 to 40); behind two held frames in a row at most 39; behind three held frames of 2,112 or of 256 bytes at most 33, behind a 2,112-byte held frame and two of 256 bytes up to 81 (known issue 32) | `make test-top_order_latency_held_other`, `make test-top_order_latency_held_two`, `make test-top_order_latency_held_three` |
 | Last beat to last W beat, cut-through frames in streams of 160 and 240 back-to-back frames with held frames among them | 40 cycles | with a held frame before every eight 2,112-byte frames at most 35, held frames up to 1,236; behind one held frame up to 92 and 94 (55 of 240 over 40), 90 behind a held frame of their own exchange's other sequence, 86 and 113 with frames of 1,000 to 2,112 bytes, receive rate 1.0000 in every case (known issue 4) | `make test-top_order_latency_stream`, `make test-top_order_latency_many`, `make test-top_order_stream_held` |
 | Last beat to last W beat, frames held until their CRC result | 40 cycles | up to 320 bytes at most 38; 384 to 960 bytes 44 to 82, 2,112 bytes 156 (known issue 9) | `make test-top_latency_held_short`, `make test-top_latency` |
-| Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3 | `make test-top_ctx_access` |
+| Context accesses per received data frame, ten frame classes | at most 3, as the table of section 14 | equal to the table in every class; at most 3; a middle frame that clears its sequence's mark in the record of accepted bytes makes 4 (known issue 30) | `make test-top_ctx_access`, `make test-top_fence_below_first` |
 | Unit clock enables after 1,000 idle cycles, after traffic and with a sequence open | all low but the timer tick | all low after 1,064 cycles | `make test-top_idle` |
 | 1,023 sequences timing out in one tick under full-rate receive traffic | none lost, receive rate kept | all 1,023 reported, receive rate 0.9983 while they drained | `make test-top_timeout_full_slot` |
 | Receive rate, back-to-back 128-byte frames while 1,020 sequences time out | 1 transfer per cycle | 1.0000, every timeout within the bound | `make test-top_rate_timeouts` |
@@ -446,16 +446,14 @@ their reasons.
 30. The record of accepted bytes (section 10.2) keeps a low span and one
     island, so it can cover bytes that were never accepted, and a matching
     frame whose possible range meets such bytes is held and misses the
-    latency target. The record relies on the assumption of section 16 that a
-    sequence places no frame below its own first frame. A frame that breaks
-    it while two sequences of the exchange are open is not in the record, and
-    a rejected cut-through frame of the other sequence can then write over
-    it.
-    `top_fence_below_first` shows it: 8 bytes that a sequence placed at
-    offset 1,088, below its first frame at 32,768, with no relative offset
-    or at its Parameter after a SEQ_CNT gap, are written again by a rejected
-    cut-through frame of the other sequence at offset 1,024 (2,116 bytes, or
-    1,024 bytes with a bad CRC), in all four cases.
+    latency target. A middle frame of a sequence marked as lying above the
+    island whose offset lies below the island clears the mark and writes the
+    ESB, so it makes four context accesses, one over the target.
+    `top_fence_below_first` shows it: the 8-byte frame that sequence 1
+    places at offset 1,088, below its first frame at 32,768, with no
+    relative offset or at its Parameter after a SEQ_CNT gap, makes four
+    accesses in all four cases, and the rejected cut-through frame of the
+    other sequence that follows is held and writes none of those bytes.
 31. The row map of the receive order is a 1,024 by 8-bit register file in
     flops (about 11,600 flops with the free list and the range queues,
     counted from their widths), read in the cycle of the fetch through a
