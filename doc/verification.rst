@@ -376,6 +376,9 @@ reclaim must be renamed there too.
    * - ``c_buffer_full``
      - command fetch
      - every one of the 64 entry credits in use
+   * - ``c_limit_floor_full``
+     - command fetch
+     - the read-ahead limit at its floor of 16 entries with all 16 credits in use
    * - ``c_tx_stall``
      - transmit sequencer
      - the MAC holds back a transmit transfer

@@ -178,6 +178,7 @@ module cfx_cmd_fetch_checker #(
       m_cr_ar_valid && m_cr_ar_ready && burst_beats.size() >= 3);
   c_buffer_full :
   cover property (@(posedge clk) disable iff (rst) int'(credits_reg) == DEPTH);
+  c_limit_floor_full :
   cover property (@(posedge clk) disable iff (rst) int'(limit_reg) == 16 && int'(credits_reg) == 16);
 
 endmodule
