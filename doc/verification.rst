@@ -461,23 +461,25 @@ statement, and excluding it also removes the lines that the statement spans.
 2.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` on the RTL of an
-earlier release, without the command intake, the late arms of the timer
-wheel, the hold of key lookups behind a close, the sequence tracker's changes
-to the drop precedence, the login counters, the timeout of a discarding
-sequence and the highest SEQ_CNT, the start order and start check of the
-transmit side, the write errors of strobe-free bursts, the return of payload
-rows ahead of the release pointer, the held frame queue, the record of
-accepted bytes, the marks of the next SEQ_CNT and the transmit lead. The run
-has not been repeated on this RTL. All 250 tests of that time ran, 9 of them
-on the expected-failure lists, and every test left its data. The run took 36
-minutes with three jobs on a machine shared with other work.
+The figures below were measured with ``make coverage`` on the RTL of this
+release before two changes of the sequence tracker: the clear of a sequence's
+mark in the record of accepted bytes by a middle frame below the island, and
+the move of the next SEQ_CNT by a timeout past a transmit end. The run has not
+been repeated on the final RTL. All 365 tests of that time ran and left their
+data. 358 passed, the 6 tests on the expected-failure lists failed as listed,
+and ``reclaim_small`` failed in the instrumented build only (a reclaim pass
+took 41 cycles against the testbench's bound of 40, README known issue 34).
+The run took 1 h 45 min with three jobs on a machine shared with a synthesis
+and other work.
 
-The target failed in that run on two checks that are not figures: the
-transmit sequencer's top file had no exclusion, and the cover point
-``c_two_returns_after_return`` was missing from the plan. Both were added to
-the exclusion list and to section 1.3 afterwards, and the target was not run
-again.
+The target failed in that run on checks that are not figures: five cover
+points of the checkers (``c_lag_past_revolution``, ``c_queued_frame``,
+``c_throttled_held_burst``, ``c_lead_wait`` and ``c_lead_none_left``) were
+missing from the plan, one cover property of the command fetch checker had
+no label, and ``reclaim_small`` failed. The plan rows and the label
+(``c_limit_floor_full``) were added afterwards, and the target was not run
+again. Every cover point was reached, the fewest hits being 3
+(``c_full_slot``).
 
 .. list-table::
    :header-rows: 1
@@ -493,65 +495,62 @@ again.
      - 20
      - 100.00%
    * - common
-     - 35
+     - 41
      - 100.00%
-     - 18
+     - 22
      - 100.00%
    * - host
-     - 445
-     - 99.78%
-     - 150
-     - 99.33%
+     - 464
+     - 100.00%
+     - 165
+     - 100.00%
    * - login
-     - 289
-     - 99.65%
-     - 81
-     - 98.77%
+     - 293
+     - 99.66%
+     - 85
+     - 98.82%
    * - lookup
-     - 476
-     - 99.58%
-     - 146
+     - 507
+     - 99.61%
+     - 158
      - 100.00%
    * - place
-     - 625
+     - 846
      - 100.00%
-     - 279
-     - 99.64%
+     - 463
+     - 99.78%
    * - reclaim
-     - 129
+     - 141
      - 100.00%
-     - 48
+     - 58
      - 100.00%
    * - rx
-     - 137
+     - 179
      - 100.00%
-     - 50
+     - 74
      - 100.00%
    * - timer
-     - 100
+     - 117
      - 100.00%
-     - 34
+     - 42
      - 100.00%
    * - tracker
-     - 1,702
-     - 99.41%
-     - 481
-     - 98.13%
+     - 1,947
+     - 99.23%
+     - 567
+     - 98.06%
    * - tx
-     - 702
+     - 819
      - 100.00%
-     - 206
+     - 256
      - 100.00%
    * - total
-     - 4,683
-     - 99.70%
-     - 1,513
-     - 99.21%
+     - 5,397
+     - 99.67%
+     - 1,910
+     - 99.32%
 
-Every cover point of the plan of that run was reached. The cover points
-``c_lag_past_revolution``, ``c_queued_frame``, ``c_throttled_held_burst``,
-``c_lead_wait`` and ``c_lead_none_left`` of section 1.3 were not in it. The
-points that no test reached are listed below.
+The points that no test reached are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -559,28 +558,28 @@ points that no test reached are listed below.
 
    * - Unit
      - Unreached points
-   * - host
-     - the default of the command executor's state case
    * - login
      - a remove whose S_ID is in neither a way nor the CAM
    * - lookup
      - a third pending delete for one way of the write buffer, which the
        checker asserts never happens
    * - place
-     - a segment that ends before the burst room in the plan stage
+     - a segment that ends before the burst room in the frame stage
    * - tracker
      - a held SSB refreshed by a write of the decide stage, the release of
        a reserved SSB when a loss discards the exchange and a second release
        in the same end pass, a frame of a discarding sequence behind its
        expected SEQ_CNT, one arm of the write stage's hold of a lookup
-       update, a timer check that needs no second pass, and a receive streak
+       update, a timer check that needs no second pass, a receive streak
        held at its limit while another source waits, which the issue choice
-       rules out
+       rules out, and a transmit end while place 0 holds an open received
+       sequence in continuously increasing mode (reached since by the unit
+       test ``tracker_seqcnt``, not measured)
 
-Five exclusions apply. The top level, the placement engine top and the
-transmit sequencer top hold only instances and continuous assignments, the
-macro wrapper only a generate choice of one instance, and the macro shape of
-the RAM tiles is chosen by constant functions that run during elaboration.
+Four exclusions apply. The top level and the placement engine top hold only
+instances and continuous assignments, the macro wrapper only a generate
+choice of one instance, and the macro shape of the RAM tiles is chosen by
+constant functions that run during elaboration.
 
 Points reached only while the random initial state settles before reset are
 counted too. A run of the unit tests with zero initial values, made on older

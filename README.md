@@ -191,7 +191,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Tests | | 359 pass, 6 known failures (`top_tx_rate_short`, `top_order_latency_stream`, `top_order_latency_many`, `top_latency_held_short`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers) | `make formal` |
-| Line and branch coverage | 90% | 99.70% of lines, 99.21% of branches, every cover point reached, measured on the RTL of an earlier release (known issue 21) | `make coverage` |
+| Line and branch coverage | 90% | 99.67% of lines, 99.32% of branches, every cover point reached, measured before the last two tracker changes; the target failed on plan rows since added and on `reclaim_small` (known issues 21 and 34) | `make coverage` |
 | CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 19 min 1 s (116 min of user CPU) with a whole-block synthesis on the same machine, over the aim (known issue 25) | `.ci/run` |
 | Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 85 s | `make model` |
 | Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 57 s | `make model` |
@@ -397,11 +397,12 @@ their reasons.
     (section 11.2) and the later received frames that meet it are checked
     only in simulation.
 21. `make coverage` is not in CI, because it runs every test a second time
-    with instrumented models. Its figures (99.70% of lines, 99.21% of
-    branches, every cover point reached) were measured on the RTL of an
-    earlier release, and that run failed on a missing exclusion and a cover
-    point missing from the plan, both added since without a new run. It was
-    not run on this release.
+    with instrumented models. Its figures (99.67% of lines, 99.32% of
+    branches, every cover point reached) were measured on this release
+    before the last two changes of the sequence tracker (verification plan,
+    section 2.3). That run failed on five cover points missing from the plan,
+    a cover property without a label and `reclaim_small` (known issue 34).
+    The plan rows and the label were added afterwards without a new run.
 22. The formal proofs use the behavioural RAM model at small sizes. The wait
     of the timer wheel from a slot coming due to the read of its row is not
     bounded by a proof, its drain bound is proved only with the check output
@@ -482,3 +483,7 @@ their reasons.
     unit test. The top-level phase of `top_order_stream_held` with WREADY at
     half rate runs the full-buffer load and checks its data and completions,
     but not that the buffer fills.
+34. `reclaim_small` failed in the instrumented build of `make coverage`: a
+    reclaim pass reset in mid-pass took 41 cycles against the unit
+    testbench's bound of 40. The plain build of the same seed draws a
+    different stimulus and passes. The case was not investigated.
