@@ -541,6 +541,55 @@ task automatic test_seqcnt_tx_end_timeout();
   timer_end();
 endtask
 
+// ---- Transmit end while the received sequence is in slot 0 ----------------------------------
+// Sequences 1 and 2 have ended in slots 0 and 1, so sequence 3 opens in slot
+// 0. Its frames at 2 and 3 have reached the exchange's value, and a transmit
+// end then sets it to 14. The frame at 9 does not reach 14, so sequence 3
+// does not hold the value, and a new sequence at 10 is stale.
+task automatic test_seqcnt_tx_end_slot0();
+  int esb;
+  int n;
+  begin_test("next SEQ_CNT, transmit end with the received sequence in slot 0");
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1));
+  open_tx_exchange(esb, 16'h3F90, 1'b1);
+  seqcnt_posted(esb);
+  n = send(seq_frame(SID_A, 16'h3F90, esb, 8'd2, 1, 0, 1, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 0);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 1, 1, 64, 0, 0, esb));
+  expect_outcome(0);
+
+  tx_start(esb, 32'hF901);
+  wait_idle();
+  expect_answer(1'b1, 1, 2);
+  seqcnt_written(seq_frame(SID_A, 16'h3F90, esb, 8'd3, 2, 1, 1, 0), esb, 64);
+  seqcnt_written(seq_frame(SID_A, 16'h3F90, esb, 8'd3, 3, 2, 0, 0), esb, 128);
+  tx_end(esb, 32'hF901, 0, 0, 1, 2, 13, 3000, 16'h3F90);
+  wait_idle();
+  expect_done(esb, 32'hF901, 0, 1, 2, 13, 3000, 16'h3F90, F_SEQ_ID_VALID);
+
+  n = send(seq_frame(SID_A, 16'h3F90, esb, 8'd3, 9, 3, 0, 0));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 192);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 3, 4, 8, ANY, 0, 0, esb));
+  expect_outcome(0);
+  seqcnt_dropped(seq_frame(SID_A, 16'h3F90, esb, 8'd4, 10, 4, 1, 1), `CFX_DROP_STALE);
+
+  n = send(seq_frame(SID_A, 16'h3F90, esb, 8'd3, 14, 4, 0, 1));
+  wait_idle();
+  expect_frame(n, `CFX_DEST_DATA, ANY, esb, 256);
+  expect_verdict(n, 1'b1, 64);
+  void'(expect_event(`CFX_CPL_LOSS, `CFX_LOSS_GAP, 3, 10, 13, ANY, 0, 0, esb));
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 2, 14, 256, F_LOSS, F_LOSS, esb));
+  expect_outcome(0);
+  seqcnt_send_one(esb, 16'h3F90, 32'hF902, 2, 15, 255);
+  close_exchange(esb);
+  expect_tx_quiet();
+  end_test();
+endtask
+
 task automatic run_seqcnt_tests();
   test_seqcnt_tx_end_refused(`CFX_POLICY_PROCESS);
   test_seqcnt_tx_end_refused(`CFX_POLICY_DISCARD_SEQ);
@@ -554,4 +603,5 @@ task automatic run_seqcnt_tests();
   test_seqcnt_tx_end_reached();
   test_seqcnt_tx_end_charge();
   test_seqcnt_tx_end_timeout();
+  test_seqcnt_tx_end_slot0();
 endtask

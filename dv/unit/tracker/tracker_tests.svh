@@ -720,6 +720,42 @@ task automatic test_below_first();
   end_test();
 endtask
 
+// ---- Range of a frame below the island -------------------------------------------------------
+// Sequence 2 opens at offset 0 and stays open while sequence 3 is received
+// whole, in three frames, from offset 2,176 less the shift. The record holds
+// [0, 64) and the island of sequence 3. The next frame of sequence 2, at
+// offset 64, can reach 64 + 2,112 = 2,176 bytes, so it cuts through only
+// when the island starts at 2,176 or above.
+task automatic test_fence_below(int lower);
+  int esb;
+  int n[5];
+  int island;
+  begin_test($sformatf("range below the island, shift %0d", lower));
+  island = 2176 - lower;
+  install_login(SLOT_A, SID_A, make_param());
+  open_exchange(esb, 16'hB40, `CFX_POLICY_DISCARD_EXCH);
+  n[0] = send(seq_frame(SID_A, 16'hB40, esb, 8'd2, 0, 0, 1, 0));
+  for (int i = 0; i < 3; i++)
+    n[1+i] = send(seq_frame(SID_A, 16'hB40, esb, 8'd3, i, i, i == 0, i == 2, 64, island));
+  n[4] = send(seq_frame(SID_A, 16'hB40, esb, 8'd2, 1, 1, 0, 1));
+  wait_idle();
+  expect_frame(n[0], `CFX_DEST_DATA, `CFX_MODE_CUT, esb, 0);
+  expect_verdict(n[0], 1'b1);
+  // sequence 2 is open and does not lie above an island
+  for (int i = 0; i < 3; i++) begin
+    expect_frame(n[1+i], `CFX_DEST_DATA, `CFX_MODE_HOLD, esb, island + 64 * i);
+    expect_verdict(n[1+i], 1'b1);
+  end
+  expect_frame(n[4], `CFX_DEST_DATA, (lower > 0) ? `CFX_MODE_HOLD : `CFX_MODE_CUT, esb, 64);
+  expect_verdict(n[4], 1'b1);
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 2, 0, 1, 128));
+  void'(expect_event(`CFX_CPL_SEQ_DELIVERED, ANY, 3, 0, 2, 192));
+  for (int i = 0; i < 5; i++) expect_outcome(0);
+  close_exchange(esb);
+  if (seq_count[SLOT_A] != 0) fail($sformatf("login sequence count %0d", seq_count[SLOT_A]));
+  end_test();
+endtask
+
 // ---- Host operations inside a frame window -------------------------------------------------------
 task automatic test_host_in_window(int opcode);
   int esb;
@@ -2047,6 +2083,8 @@ initial begin
     test_held_delivery(1'b0);
     test_held_delivery(1'b1);
     test_below_first();
+    test_fence_below(0);
+    test_fence_below(4);
     test_host_in_window(`CFX_CMD_POST_BUFFER);
     test_host_in_window(`CFX_CMD_ABORT_EXCHANGE);
     test_host_in_window(`CFX_CMD_CLOSE_EXCHANGE);
