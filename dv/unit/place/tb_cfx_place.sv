@@ -657,6 +657,7 @@ module tb_cfx_place;
       end
     end
     f.write = !chance(discard_percent);
+    if (force_write >= 0) f.write = force_write[0];
     if (f.dest == `CFX_DEST_DROP) begin
       f.esb   = rnd(EXCHANGES);
       f.write = chance(50);
@@ -1500,6 +1501,7 @@ module tb_cfx_place;
   int force_esb = -1;
   int force_hold = -1;
   int force_length = -1;
+  int force_write = -1;
   int gap_queue[$];
   bit ring_hold = 1'b0;
 
@@ -2127,14 +2129,14 @@ module tb_cfx_place;
   // in a buffer of one 64 KB page and back to back at the MAC. The second held
   // frame waits for the held slot while the cut-through frames are measured
   // against the latency target.
-  task automatic held_two(int held_first, int held_second, int bytes);
+  task automatic held_two(int held_first, int held_second, int bytes, bit first_discarded = 1'b0);
     int first;
     int buffer;
     int seq_id;
     int lengths[5];
     string name;
-    name = $sformatf("held frames of %0d and %0d bytes, cut-through frames of %0d bytes",
-                     held_first, held_second, bytes);
+    name = $sformatf("held frames of %0d and %0d bytes, cut-through frames of %0d bytes%s",
+                     held_first, held_second, bytes, first_discarded ? ", first discarded" : "");
     lengths = '{held_first, held_second, bytes, bytes, bytes};
     force_pages = 1;
     force_shift = 16;
@@ -2155,12 +2157,14 @@ module tb_cfx_place;
     for (int k = 0; k < 5; k++) begin
       force_length = lengths[k];
       force_hold   = (k < 2) ? 1 : 0;
+      if (first_discarded) force_write = (k == 0) ? 0 : 1;
       generate_frame();
     end
     force_buffer = -1;
     force_seq_id = -1;
     force_length = -1;
     force_hold   = -1;
+    force_write  = -1;
     drain(name);
     for (int k = first; k < first + 5; k++) frames[k].probe = !frames[k].hold;
     report_latency(first, $sformatf("cut-through frames behind two held frames, %s", name), 1'b1);
@@ -2543,6 +2547,34 @@ module tb_cfx_place;
       held_two(2112, 2112, 64);
       if (errors == 0) begin
         $display("PASS tb_cfx_place: held two, %0d cycles, seed %0d", cycle, seed);
+      end else begin
+        $display("FAIL tb_cfx_place: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    // Two held frames in a row, the first discarded by its verdict. The second
+    // and the cut-through frames behind it must each take their own verdict.
+    if ($test$plusargs("verdicts_held_two")) begin
+      settings_default();
+      weight_ring       = 0;
+      weight_drop       = 0;
+      discard_percent   = 0;
+      limit_cut_percent = 0;
+      event_rate        = 0;
+      aw_rate           = 100;
+      w_rate            = 100;
+      mac_rate          = 100;
+      plop_rate         = 100;
+      read_rate         = 100;
+      verdict_delay     = 16;
+      b_latency_min     = 20;
+      b_latency_max     = 128;
+      held_two(1416, 320, 816, 1'b1);
+      held_two(1724, 584, 816, 1'b1);
+      held_two(2112, 2112, 64, 1'b1);
+      if (errors == 0) begin
+        $display("PASS tb_cfx_place: held two, first discarded, %0d cycles, seed %0d", cycle, seed);
       end else begin
         $display("FAIL tb_cfx_place: %0d errors", errors);
       end

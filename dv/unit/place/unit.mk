@@ -23,7 +23,7 @@ TESTS += place_default place_default_seed2 place_small place_asap7 place_span pl
          place_small_seq_errors \
          place_ring_errors place_small_ring_errors place_empty_errors place_small_empty_errors \
          place_stop place_small_stop place_rows_race place_held_ahead place_held_tail \
-         place_held_two \
+         place_held_two place_held_two_discard \
          place_held_hazards place_small_held_hazards
 
 place_default_seed2_MODEL := place_default
@@ -85,6 +85,10 @@ place_held_two_ARGS  := +held_two
 # bytes and 0 to 3 idle cycles before each frame, against the latency target
 place_held_tail_MODEL := place_default
 place_held_tail_ARGS  := +held_tail
+
+# Two held frames in a row, the first discarded by its verdict
+place_held_two_discard_MODEL := place_default
+place_held_two_discard_ARGS  := +verdicts_held_two
 
 # Cut-through frames of other exchanges planned ahead of a held frame: write
 # errors on either side with a result between their verdicts, stops, a full
