@@ -487,3 +487,12 @@ their reasons.
     reclaim pass reset in mid-pass took 41 cycles against the unit
     testbench's bound of 40. The plain build of the same seed draws a
     different stimulus and passes. The case was not investigated.
+35. Found by planting one-line faults by hand in the units of the last
+    changes (not rows of the mutant table, whose rows are drawn by
+    `scripts/mutants_draw.py`): with the `!held_needs` term dropped from the
+    planner's take of a verdict by the held-slot queue, every placement unit
+    test still passes, because the placement testbench always delivers a
+    frame's verdict before the next frame's record. The term is therefore
+    not tested. Ten other such faults in the record of accepted bytes, the
+    next SEQ_CNT marks, the row map and row return, the transmit lead and the
+    burst path count were caught by the unit tests.
