@@ -2061,9 +2061,8 @@ CAMs, the free lists, the timer wheel, the scatter table and the payload
 buffers are not context accesses. They are counted and reported beside the
 context figure. A received data frame makes at most three context accesses,
 except a middle frame that clears its sequence's mark in the record of
-accepted bytes (section 10.2), which also writes the ESB and makes four. This
-exceeds the target of three accesses and is a known issue. The accepted frames
-of the classes below make exactly the accesses listed. A frame that starts a
+accepted bytes (section 10.2), which also writes the ESB and makes four. The
+accepted frames of the classes below make exactly the accesses listed. A frame that starts a
 sequence and ends another is the frame of section 8.3 in continuously
 increasing mode, and the sequence it opens is parked (section 8.1) until its
 next frame.
