@@ -492,11 +492,13 @@ its sequence. Both results are computed from the held registers, so the late
 acceptance only selects between them. A middle frame of a marked place whose
 offset lies below the start of the island, or that finds no island, clears the
 mark and writes the ESB as a fourth context access, unless its plan does not
-write it, its offset failed the check or the exchange is in random offset
-mode. Its test compares held registers only, so the decision gains a bit
-select on the record and a term of the ESB write enable. A frame that writes
-the ESB sets its SSB's anchor to its own SEQ_CNT, as a frame of a parked
-sequence does. A timeout takes the span of the SSB it read. The header pass
+write it, its offset failed the check, or the exchange is in random offset
+mode or counts SEQ_CNT continuously (one open sequence, so the mark is never
+read). Its test compares held registers only, so the decision gains a bit
+select on the record and a term of the ESB write enable. That write keeps the
+highest SEQ_CNT and the SSB's anchor as a middle frame leaves them, because
+the other sequence may hold a chain of gaps in its SSB only. A timeout takes
+the span of the SSB it read. The header pass
 compares the frame's offset candidates (the Parameter, the SSB's byte count
 and zero) with the record and the SSB's span in parallel with the sequence
 lookup, and a failed check turns the frame command into a held one after the
@@ -572,7 +574,9 @@ and a counted frame of another SEQ_ID ends the sequence (Interface
 Specification, section 8.3). The header pass of a frame of another SEQ_ID
 takes the value from the SSB, and the sequence's end and timeout copy it to
 the ESB, without comparing it with the ESB's older copy, so a chain of gaps
-longer than half the counter range is followed. Two events leave the value in
+longer than half the counter range is followed. A marked sequence that times
+out copies its value only when it is ahead of the ESB's, because a transmit
+end may have set the ESB's value behind frames counted before it. Two events leave the value in
 the ESB instead. A sequence that opens behind the ESB's value (a later frame
 of the refused SEQ_ID) has its place marked (``CFX_SQ_BEHIND``, the high cause
 bit of an open place). A transmit end sets the ESB's value and marks an open
@@ -586,7 +590,8 @@ a transmit end writes no SSB, so it cannot clear a bit that a frame set before
 it. A transmit start fails while a received sequence is open, so no sequence
 meets two transmit ends. The header pass, the end pass, the timeout and the
 end of a sequence read the value from the SSB when the place is unmarked or
-its bit is set, and from the ESB otherwise, and never compare the two. Each
+its bit is set, and from the ESB otherwise, and compare the two only at the
+timeout of a marked sequence. Each
 counted frame is compared only with the value that holds before it, so the
 value follows the rule of the Interface Specification (section 8.2) frame by
 frame. A frame that opens a sequence and ends another takes the ended one's

@@ -250,3 +250,13 @@ are listed below.
      - low
      - No change. No transmit latency is specified, and the wait is listed as a known issue.
      - tx_rate_mixed, top_tx_rate_sizes, top_tx_rate_mixed
+   * - A15
+     - The ESB write of a middle frame that clears its mark in the record of accepted bytes, with the other sequence of the exchange running a chain of SEQ_CNT gaps (0, 20000, 40000, 45000) held only in its SSB, and with continuously increasing SEQ_CNT.
+     - medium
+     - The write keeps the highest SEQ_CNT as read and the frame's SSB anchor as a middle frame leaves it, so an abort reports 45000. Exchanges with continuously increasing SEQ_CNT open one sequence at a time and never read the mark, so their frames make no such write. A cheaper rule, a write only while the other place is open and otherwise the clear of the other place's mark by the next opening frame, was not built.
+     - tracker_directed (highest SEQ_CNT over a mark clear, frame below the island with continuously increasing SEQ_CNT), top_fence_below_first
+   * - A16
+     - The timeout of a sequence marked by a transmit end, whose frames counted before that end lie ahead of the value the end set, and of a sequence marked because it opened behind the value, through chains of gaps longer than half the counter range.
+     - medium
+     - A marked sequence that times out moves the next SEQ_CNT to its own expected SEQ_CNT only when that is ahead of the ESB's value (Interface Specification, sections 8.2 and 9.3), and the reference model does the same. A sequence opened behind the value cannot meet the condition. The end of such a sequence by a flagged frame of another SEQ_ID hands on the ESB's value without that compare. No case where that differs from the specification was found, and it was not worked through in full.
+     - top_rand_seqcnt_next and its seeds and ``top_min_`` forms, tracker_seqcnt

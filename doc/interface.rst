@@ -1270,8 +1270,9 @@ written to the buffer, passed the offset check, and has an offset below the
 start of the island or finds no island. The bytes of an open sequence's later
 frames are not in the record, so the mark stands only while all of them lie at
 or above the start of the island. A frame that clears the mark writes the ESB
-(section 14). In random offset mode every frame is held, so the mark is not
-used and no frame clears it. Because the record widens spans, a frame whose
+(section 14). In random offset mode every frame is held, and with
+continuously increasing SEQ_CNT only one sequence is open, so the mark is not
+used there and no frame clears it. Because the record widens spans, a frame whose
 bytes would not have met an accepted byte can still be held.
 
 A cut-through frame can be written ahead of an older held frame, and the held
@@ -2061,8 +2062,9 @@ CAMs, the free lists, the timer wheel, the scatter table and the payload
 buffers are not context accesses. They are counted and reported beside the
 context figure. A received data frame makes at most three context accesses,
 except a middle frame that clears its sequence's mark in the record of
-accepted bytes (section 10.2), which also writes the ESB and makes four. The
-accepted frames of the classes below make exactly the accesses listed. A frame that starts a
+accepted bytes (section 10.2), which also writes the ESB and makes four, one
+more than the requirement of at most three allows. The accepted frames of the
+classes below make exactly the accesses listed. A frame that starts a
 sequence and ends another is the frame of section 8.3 in continuously
 increasing mode, and the sequence it opens is parked (section 8.1) until its
 next frame.

@@ -549,7 +549,7 @@ module cfx_tracker_end (
             // The anchor is the exchange's value that the chain is ahead of:
             // this frame's own SEQ_CNT when the frame writes the ESB, else the
             // value it passed, which a middle frame leaves in the ESB.
-            if (held_plan[`CFX_PLAN_NEW_SEQ] || held_plan[`CFX_PLAN_PARKED] || record_write)
+            if (held_plan[`CFX_PLAN_NEW_SEQ] || held_plan[`CFX_PLAN_PARKED])
               ssb[`CFX_SSB_ANCHOR] = seq_cnt;
             else if (ahead(seq_cnt, esb[`CFX_ESB_HIGH_SEQ_CNT]))
               ssb[`CFX_SSB_ANCHOR] = esb[`CFX_ESB_HIGH_SEQ_CNT];
@@ -679,7 +679,13 @@ module cfx_tracker_end (
               end else begin
                 ssb_we = 1'b1;
                 unpark;
-                if (record_write) esb_we = 1'b1;
+                // The mark clear writes the highest SEQ_CNT as read, because
+                // a chain of gaps of the other sequence may be held only in
+                // its SSB.
+                if (record_write) begin
+                  esb_we = 1'b1;
+                  esb[`CFX_ESB_HIGH_SEQ_CNT] = held_esb[`CFX_ESB_HIGH_SEQ_CNT];
+                end
               end
             end
           end

@@ -223,16 +223,17 @@ module cfx_tracker_fence #(
     end_span = {span_end, span_start};
   end
 
-  // A middle frame below the island voids its place's mark. Random offset
-  // mode holds every frame, so the mark is never read there and its frames
-  // skip the ESB write.
+  // A middle frame below the island voids its place's mark. The mark is
+  // never read in random offset mode, which holds every frame, nor with
+  // continuously increasing SEQ_CNT, which opens one sequence at a time, so
+  // frames there skip the ESB write.
   always @(*) begin
     held_above = held_esb[`CFX_ESB_ABOVE];
     below_island = held_esb[`CFX_ESB_ISLE_END] == 32'd0 ||
                    frame_start < held_esb[`CFX_ESB_ISLE_START];
     end_write = held_plan[`CFX_PLAN_KIND] == `CFX_PK_SEQ && !held_plan[`CFX_PLAN_RING] &&
                 held_plan[`CFX_PLAN_WRITE] && !held_plan[`CFX_PLAN_OFFSET_BAD] &&
-                !held_esb[`CFX_ESB_RANDOM_OFFSET] &&
+                !held_esb[`CFX_ESB_RANDOM_OFFSET] && !held_esb[`CFX_ESB_SEQCNT_CI] &&
                 !held_plan[`CFX_PLAN_NEW_SEQ] && !held_flags[`CFX_FLAG_END_SEQ] &&
                 held_above[held_plan[`CFX_PLAN_SLOT]] && below_island &&
                 op_length != {10'd0, held_flags[`CFX_FLAG_FILL]};

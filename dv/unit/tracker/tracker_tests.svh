@@ -720,6 +720,84 @@ task automatic test_below_first();
   end_test();
 endtask
 
+// ---- Highest SEQ_CNT over a mark clear --------------------------------------------------------
+// Sequence 2 runs a chain of gaps (0, 20000, 40000, 45000) held in its SSB
+// while sequence 3, opened at offset 32,768, places frames 10000 and 15000
+// either below the island or above it. The highest SEQ_CNT counted is 45000
+// in both cases, and the abort reports it.
+task automatic test_high_over_clear(bit below);
+  int esb;
+  int n[7];
+  int found;
+  frame_t f;
+  bit [`CFX_PLOP_W-1:0] p;
+  bit [255:0] e;
+  begin_test($sformatf("highest SEQ_CNT over a mark clear, %s the island",
+                       below ? "below" : "above"));
+  install_login(SLOT_A, SID_A, make_param());
+  open_exchange(esb, 16'hE00, `CFX_POLICY_PROCESS);
+  n[0] = send(seq_frame(SID_A, 16'hE00, esb, 8'd2, 0, 0, 1, 0, 256, 0));
+  n[1] = send(seq_frame(SID_A, 16'hE00, esb, 8'd3, 0, 0, 1, 0, 1024, 32768));
+  n[2] = send(seq_frame(SID_A, 16'hE00, esb, 8'd2, 20000, 0, 0, 0, 256, 256));
+  n[3] = send(seq_frame(SID_A, 16'hE00, esb, 8'd2, 40000, 0, 0, 0, 256, 512));
+  f = seq_frame(SID_A, 16'hE00, esb, 8'd3, 10000, 0, 0, 0, 1024, 33792);
+  if (below) f.rel_off = 1'b0;
+  n[4] = send(f);
+  n[5] = send(seq_frame(SID_A, 16'hE00, esb, 8'd2, 45000, 0, 0, 1, 256, 768));
+  f = seq_frame(SID_A, 16'hE00, esb, 8'd3, 15000, 0, 0, 1, 1024, 34816);
+  if (below) f.rel_off = 1'b0;
+  n[6] = send(f);
+  wait_idle();
+  host_op(`CFX_CMD_ABORT_EXCHANGE, esb, 32'hE1);
+  wait_idle();
+
+  found = 0;
+  while (plop_log.size() != 0) begin
+    p = plop_log.pop_front();
+    e = p[`CFX_PLOP_EVENT];
+    if (p[`CFX_PLOP_KIND] == `CFX_PL_EVENT && e[`CFX_CPL_TYPE] == `CFX_CPL_ABORTED) begin
+      found++;
+      checks++;
+      if (e[`CFX_CPL_SEQ_CNT_LAST] != 16'd45000)
+        fail($sformatf("ABORTED reports last SEQ_CNT %0d, expected 45000",
+                       e[`CFX_CPL_SEQ_CNT_LAST]));
+    end
+  end
+  if (found != 1) fail($sformatf("%0d ABORTED entries, expected 1", found));
+  drop_log.delete();
+  commit_log.delete();
+  delete_log.delete();
+  free_log.delete();
+  end_test();
+endtask
+
+// ---- Mark clear with one sequence open ------------------------------------------------------
+// With continuously increasing SEQ_CNT only one sequence is open, so a frame
+// below the island needs no ESB write and stays within three accesses.
+task automatic test_clear_one_open();
+  int esb;
+  int n[3];
+  frame_t f;
+  begin_test("frame below the island with continuously increasing SEQ_CNT");
+  install_login(SLOT_A, SID_A, make_param(2112, 255, 2, 7, 1'b0, 1'b1));
+  open_exchange(esb, 16'hE40, `CFX_POLICY_PROCESS);
+  n[0] = send(seq_frame(SID_A, 16'hE40, esb, 8'd2, 1, 0, 1, 0, 1024, 32768));
+  f = seq_frame(SID_A, 16'hE40, esb, 8'd2, 2, 0, 0, 0, 8);
+  f.rel_off = 1'b0;
+  n[1] = send(f);
+  f = seq_frame(SID_A, 16'hE40, esb, 8'd2, 3, 0, 0, 1, 8);
+  f.rel_off = 1'b0;
+  n[2] = send(f);
+  wait_idle();
+  expect_access(n[1], 1, 0, 1, 1, 0);
+  plop_log.delete();
+  drop_log.delete();
+  commit_log.delete();
+  delete_log.delete();
+  free_log.delete();
+  end_test();
+endtask
+
 // ---- Range of a frame below the island -------------------------------------------------------
 // Sequence 2 opens at offset 0 and stays open while sequence 3 is received
 // whole, in three frames, from offset 2,176 less the shift. The record holds
@@ -2083,6 +2161,9 @@ initial begin
     test_held_delivery(1'b0);
     test_held_delivery(1'b1);
     test_below_first();
+    test_high_over_clear(1'b1);
+    test_high_over_clear(1'b0);
+    test_clear_one_open();
     test_fence_below(0);
     test_fence_below(4);
     test_host_in_window(`CFX_CMD_POST_BUFFER);

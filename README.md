@@ -448,7 +448,8 @@ their reasons.
 30. The record of accepted bytes (section 10.2) keeps a low span and one
     island, so it can cover bytes that were never accepted, and a matching
     frame whose possible range meets such bytes is held and misses the
-    latency target. A middle frame of a sequence marked as lying above the
+    latency target. With normal SEQ_CNT, where two sequences of an exchange
+    can be open, a middle frame of a sequence marked as lying above the
     island whose offset lies below the island clears the mark and writes the
     ESB, so it makes four context accesses, one over the target.
     `top_fence_below_first` shows it: the 8-byte frame that sequence 1
