@@ -228,7 +228,11 @@ Cut-through frames behind a held frame in a long stream of back-to-back frames
 miss the 40-cycle latency in ``top_order_latency_stream`` and
 ``top_order_latency_many``, and frames held until their CRC result miss it
 past 320 bytes in ``top_latency_held_short``. Both are known misses of the
-Interface Specification (section 15). The buffer-full case of
+Interface Specification (section 15). Cut-through frames behind a run of three
+held frames of 2,112, 256 and 256 bytes miss it in
+``top_order_latency_held_three``. In ``top_fence_below_first`` the frame that
+clears its sequence's mark in the record of accepted bytes makes four context
+accesses, one more than the requirement allows. The buffer-full case of
 ``place_held_hazards`` does not fill the buffer, because the held frame takes
 the write channel once three quarters of the buffer are in use. In
 ``tx_start_contexts`` a command read ahead starts before older commands of
