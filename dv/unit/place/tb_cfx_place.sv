@@ -1552,6 +1552,24 @@ module tb_cfx_place;
     verdict_delay     = VERDICT_DELAY;
   endtask
 
+  // full rates, no ring, drop or discard, write responses of 20 to 128 cycles
+  task automatic settings_held_two();
+    settings_default();
+    weight_ring       = 0;
+    weight_drop       = 0;
+    discard_percent   = 0;
+    limit_cut_percent = 0;
+    event_rate        = 0;
+    aw_rate           = 100;
+    w_rate            = 100;
+    mac_rate          = 100;
+    plop_rate         = 100;
+    read_rate         = 100;
+    verdict_delay     = 16;
+    b_latency_min     = 20;
+    b_latency_max     = 128;
+  endtask
+
   task automatic do_reset(int length);
     @(negedge clk);
     rst = 1'b1;
@@ -2527,20 +2545,7 @@ module tb_cfx_place;
     end
 
     if ($test$plusargs("held_two")) begin
-      settings_default();
-      weight_ring       = 0;
-      weight_drop       = 0;
-      discard_percent   = 0;
-      limit_cut_percent = 0;
-      event_rate        = 0;
-      aw_rate           = 100;
-      w_rate            = 100;
-      mac_rate          = 100;
-      plop_rate         = 100;
-      read_rate         = 100;
-      verdict_delay     = 16;
-      b_latency_min     = 20;
-      b_latency_max     = 128;
+      settings_held_two();
       held_two(1416, 320, 816);
       held_two(1724, 584, 816);
       held_two(2024, 1380, 224);
@@ -2556,20 +2561,7 @@ module tb_cfx_place;
     // Two held frames in a row, the first discarded by its verdict. The second
     // and the cut-through frames behind it must each take their own verdict.
     if ($test$plusargs("verdicts_held_two")) begin
-      settings_default();
-      weight_ring       = 0;
-      weight_drop       = 0;
-      discard_percent   = 0;
-      limit_cut_percent = 0;
-      event_rate        = 0;
-      aw_rate           = 100;
-      w_rate            = 100;
-      mac_rate          = 100;
-      plop_rate         = 100;
-      read_rate         = 100;
-      verdict_delay     = 16;
-      b_latency_min     = 20;
-      b_latency_max     = 128;
+      settings_held_two();
       held_two(1416, 320, 816, 1'b1);
       held_two(1724, 584, 816, 1'b1);
       held_two(2112, 2112, 64, 1'b1);
