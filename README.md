@@ -188,11 +188,11 @@ otherwise. Targets are those of the interface specification, section 15.
 | Frames begun after an abort, ABTS, close or re-login reaches a transmit sequence, 47 stop points each | at most 2 | at most 1 | `make test-top_tx_stop` |
 | Timeout bound of section 9.3 at `TICK_PERIOD` 1, 2, 3, 63 and 64, last frames at every phase of the wheel | (`E_D_TOV` + 2) x `TICK_PERIOD` + 64 + 8n cycles | every timeout within the bound | `make test-top_timeout_bound`, `make test-timer_bound` |
 | Reclaim pass against map updates and terminate requests | the timing table of section 9.5 | within it in every measured pass (275 cycles empty, bound 322) | `make test-top_reclaim_updates`, `make test-reclaim_stream` |
-| Tests | | 359 pass, 6 known failures (`top_tx_rate_short`, `top_order_latency_stream`, `top_order_latency_many`, `top_latency_held_short`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
+| Tests | | 372 pass, 8 known failures (`top_tx_rate_short`, `top_order_latency_stream`, `top_order_latency_many`, `top_order_latency_held_three`, `top_latency_held_short`, `top_fence_below_first`, `place_held_hazards`, `tx_start_contexts`) | `make test` |
 | Deliberate test bugs (mutants) | 30 drawn, later draws add rows; at most 2 waived | 40 rows, all in CI: 35 killed, 3 survivors proved equivalent (M036, M040, M048), 2 waived with their reasons (M012, M033) | `make mutants` |
 | Formal proofs | proved, no bounded-only result | 21 SymbiYosys jobs pass (complete proofs and covers) | `make formal` |
 | Line and branch coverage | 90% | 99.67% of lines, 99.32% of branches, every cover point reached, measured before the last two tracker changes; the target failed on plan rows since added and on `reclaim_small` (known issues 21 and 34) | `make coverage` |
-| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 19 min 1 s (116 min of user CPU) with a whole-block synthesis on the same machine, over the aim (known issue 25) | `.ci/run` |
+| CI run (`.ci/run`: lint, test, elab, mutants, formal) on a clean clone, 8 cores | about 10 minutes | 40 min 48 s (214 min of user CPU) with a whole-block synthesis on the same machine, over the aim (known issue 25) | `.ci/run` |
 | Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 85 s | `make model` |
 | Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 57 s | `make model` |
 | Layout of the block on ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `cfx_regs` and `cfx_axi_manager` only: routed, 0 DRC, setup slack 1,430.55 ps or more, hold slack 29.70 ps or more; the other units not laid out (known issue 6) | `make pnr` |
@@ -301,7 +301,9 @@ their reasons.
    this release add logic where timing is at risk: the 1,024:1 row map read on
    the payload read address (design review record, row A12), the record of
    accepted bytes on the accept decision of the tracker's end pass, already
-   the worst stage (row A13), and the planner's held-slot queue. The
+   the worst stage (rows A13 and A15), the compare of the next SEQ_CNT at a
+   timeout (row A16), and the planner's held-slot queue. A whole-block
+   synthesis of the released RTL was running at release. The
    tracker's decide stage still computes the whole end pass in one cycle;
    splitting it is the fix and was not made. No layout of these units has
    been made, so wire delay and the buffering of high-fanout nets are not in
@@ -417,7 +419,7 @@ their reasons.
     outcome, as section 7.2 of the specification allows, and no test forces
     it; a transmit load that mixes exchanges that read ahead with one long
     sequence is estimated to idle the MAC at every single-frame sequence.
-25. `.ci/run` took 19 min 1 s on a clean clone with 8 cores, over the
+25. `.ci/run` took 40 min 48 s on a clean clone with 8 cores, over the
     ten-minute aim, while a whole-block synthesis ran on the same machine.
     `top_timeout_tick_max` alone takes about 300 CPU seconds against its
     600 s wall-clock limit, so a run on a heavily loaded machine can fail on
