@@ -70,7 +70,7 @@ log holds one of its messages, every message appears, its closing error count
 equals the errors it printed, and it hit no watchdog or time-out
 (`scripts/test_summary.py`). Any other failure of a listed test fails the run.
 The block is far past 40,000 cells, and its transmit sequencer alone maps to
-265,256 cells at the default size, so `make pnr` lays out units one at a
+269,618 cells at the default size, so `make pnr` lays out units one at a
 time. By default it lays out the register unit `cfx_regs` (7,218 cells) and
 the AXI manager `cfx_axi_manager` (9,205 cells), because a layout of about
 30,000 cells takes an hour on this machine. `make synth`
@@ -196,7 +196,7 @@ otherwise. Targets are those of the interface specification, section 15.
 | Murphi sequence rules model | no error, under five minutes | 17,817,870 states, no error, 85 s | `make model` |
 | Murphi context pipeline model | no error, under five minutes | 8,426,635 states, no error, 57 s | `make model` |
 | Layout of the block on ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `cfx_regs` and `cfx_axi_manager` only: routed, 0 DRC, setup slack 1,430.55 ps or more, hold slack 29.70 ps or more; the other units not laid out (known issue 6) | `make pnr` |
-| Clock on ASAP7 | 320 MHz | not measured on this release; the RTL of the previous release: every endpoint meets before placement, worst 2,926 ps in the tracker, 81 over the 2.6 ns aim (known issue 5) | `make synth` |
+| Clock on ASAP7 | 320 MHz | every endpoint meets 3.125 ns before placement, worst 2,741 ps in the tracker, 236 endpoints over the 2.6 ns aim (known issue 5) | `make synth` |
 
 The synthesis figures below come from `make synth` on the default build:
 Yosys with ABC mapping each kept module on its own, then OpenSTA at the slow
@@ -205,35 +205,33 @@ are left out, because the reset net has no buffer tree before placement. Other
 high-fanout nets are not buffered either, so their delays are pessimistic. The
 aim before placement is 2.6 ns of the 3.125 ns period. "Over aim" counts
 endpoints whose arrival exceeds 2.6 ns, "failing" those with negative slack.
-The whole-block run below is of the RTL of the previous release. The changes
-of this release (the return of payload rows out of order, the queue beside the
-held planning slot, the planner's burst rules, the record of accepted bytes,
-the marks of the next SEQ_CNT and the transmit lead) are not in it, and no
-synthesis of them had finished at release (known issue 5).
+The whole-block run below is of the released RTL.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Worst arrival (ps) | Endpoints | Failing | Over aim |
 |---|---|---|---|---|---|---|---|---|
-| RX ingress | 9,438 | 6,859 | 1,916 | 2 | 1,131 | 2,448 | 0 | 0 |
-| Login table | 100,833 | 16,870 | 10,404 | 14 | 1,943 | 10,986 | 0 | 0 |
-| Exchange lookup | 42,396 | 28,952 | 5,123 | 7 | 1,352 | 5,406 | 0 | 0 |
-| Sequence tracker | 136,906 | 115,797 | 10,516 | 40 | 2,926 | 19,220 | 0 | 81 |
-| Placement engine | 63,354 | 42,717 | 10,252 | 17 | 2,316 | 11,245 | 0 | 0 |
-| AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,091 | 1,460 | 0 | 0 |
-| Host queues | 9,148 | 2,735 | 1,690 | 19 | 1,339 | 2,355 | 0 | 0 |
-| Registers | 7,112 | 987 | 1,135 | 0 | 1,461 | 1,134 | 0 | 0 |
-| Timer wheel | 14,955 | 7,858 | 1,368 | 4 | 1,338 | 2,424 | 0 | 0 |
-| Login reclaim | 9,300 | 2,747 | 402 | 5 | 869 | 612 | 0 | 0 |
-| Transmit sequencer | 266,678 | 42,521 | 34,631 | 4 | 1,844 | 35,689 | 0 | 0 |
-| Top and clock gates | 1,681 | 245 | 268 | 0 | 1,717 | 279 | 0 | 0 |
-| Top-level ports | 0 | 0 | 0 | 0 | 1,085 | 947 | 0 | 0 |
-| Whole block | 671,006 | 269,491 | 79,165 | 112 | 2,926 | 94,205 | 0 | 81 |
+| RX ingress | 87,727 | 17,029 | 13,723 | 2 | 1,347 | 14,255 | 0 | 0 |
+| Login table | 100,914 | 16,865 | 10,426 | 14 | 2,003 | 11,008 | 0 | 0 |
+| Exchange lookup | 41,908 | 28,954 | 5,137 | 7 | 1,303 | 5,420 | 0 | 0 |
+| Sequence tracker | 136,122 | 128,678 | 11,465 | 38 | 2,741 | 14,049 | 0 | 234 |
+| Placement engine | 66,924 | 43,255 | 10,888 | 17 | 2,639 | 11,881 | 0 | 2 |
+| AXI manager | 9,205 | 1,202 | 1,460 | 0 | 1,170 | 1,460 | 0 | 0 |
+| Host queues | 9,167 | 2,736 | 1,690 | 19 | 1,361 | 2,355 | 0 | 0 |
+| Registers | 7,167 | 995 | 1,135 | 0 | 1,438 | 1,134 | 0 | 0 |
+| Timer wheel | 14,947 | 7,866 | 1,368 | 4 | 1,313 | 2,424 | 0 | 0 |
+| Login reclaim | 9,370 | 2,754 | 402 | 5 | 900 | 612 | 0 | 0 |
+| Transmit sequencer | 269,618 | 42,561 | 34,635 | 4 | 1,872 | 35,693 | 0 | 0 |
+| Top and clock gates | 1,772 | 255 | 284 | 0 | 1,621 | 295 | 0 | 0 |
+| Top-level ports | 0 | 0 | 0 | 0 | 1,301 | 947 | 0 | 0 |
+| Whole block | 754,841 | 293,150 | 92,613 | 110 | 2,741 | 101,533 | 0 | 236 |
 
-Area includes the macros: 16 fakeram7_2048x39, 40 fakeram7_256x256, 21
+Area includes the macros: 46 fakeram7_2048x39, 8 fakeram7_256x256, 21
 fakeram7_256x32, 19 fakeram7_64x28, 7 fakeram7_64x256, 5 fakeram7_128x64 and
 4 fakeram7_256x34. The worst path runs in the tracker's event stage, from the
-delete index register to the event record register. Synthesis of the whole
-block took 49 minutes on this machine while other work ran, and its netlist
-passes `make gate-reset`. The transmit fetch's 64-entry frame record queue
+delete index register through the operand compares to the event record
+register. The RX ingress holds the row map of the receive order in flops
+(known issue 31). Synthesis of the whole block took 2 h 25 min on this
+machine while a CI run and other work ran, and its netlist passes `make
+gate-reset`. The transmit fetch's 64-entry frame record queue
 (4,352 bits) stays in flops, so `syn/config.mk` accepts flop arrays up to
 8,192 bits.
 
@@ -293,21 +291,17 @@ their reasons.
    cut-through frame whose write range meets that of a held frame of
    another sequence of its own exchange waits for it (section 10.2) and can
    miss the target too.
-5. Timing of this release is not measured. The whole-block synthesis of its
-   RTL did not finish before release, so the figures above are of the RTL of
-   the previous release: every endpoint meets the 3.125 ns period at the slow
-   corner before placement, the worst at 2,926 ps in the tracker's event
-   stage, and 81 tracker endpoints are after the 2.6 ns aim. The changes of
-   this release add logic where timing is at risk: the 1,024:1 row map read on
-   the payload read address (design review record, row A12), the record of
-   accepted bytes on the accept decision of the tracker's end pass, already
-   the worst stage (rows A13 and A15), the compare of the next SEQ_CNT at a
-   timeout (row A16), and the planner's held-slot queue. A whole-block
-   synthesis of the released RTL was running at release. The
-   tracker's decide stage still computes the whole end pass in one cycle;
-   splitting it is the fix and was not made. No layout of these units has
-   been made, so wire delay and the buffering of high-fanout nets are not in
-   any of these figures.
+5. Timing before placement only: every endpoint of the block meets the
+   3.125 ns period at the slow corner (`make synth`), but 234 tracker
+   endpoints and 2 placement endpoints arrive after the 2.6 ns aim, the worst
+   at 2,741 ps in the tracker's event stage, from the delete index register
+   through the operand compares. The tracker's decide stage computes the
+   whole end pass in one cycle, with the record of accepted bytes on its
+   accept decision (design review record, rows A13 and A15); splitting it is
+   the fix and was not made. The 1,024:1 row map read on the payload read
+   address (row A12) stays within the aim. No layout of these units has been
+   made, so wire delay and the buffering of high-fanout nets are not in these
+   figures.
 6. `make pnr` lays out `cfx_regs` and `cfx_axi_manager` only, and the other
    units have not been laid out, so the release criterion of a laid-out
    block is not met. Both layouts, rerun on this release (their RTL is
@@ -323,10 +317,9 @@ their reasons.
    widen the ESB row, and the highest-SEQ_CNT anchor, the marks of the next
    SEQ_CNT and the span of accepted bytes widen the SSB row (Coalinga-FC2
    Microarchitecture, section 3.4). The RAM wrapper builds the ESB RAM from
-   fakeram7_2048x39 macros, and the macro count and area of both RAMs are
-   not measured (known issue 5). The command entry buffer of the host queues
-   takes 19 fakeram7_64x28 macros.
-8. The transmit sequencer maps to 265,256 cells, 34,631 of them flops (`make
+   fakeram7_2048x39 macros, of which the block uses 46 (`make synth`). The
+   command entry buffer of the host queues takes 19 fakeram7_64x28 macros.
+8. The transmit sequencer maps to 269,618 cells, 34,635 of them flops (`make
    synth`), most of them the 48 sequence contexts and the 64-entry frame
    queues in flops.
 9. Frames held until their CRC result and longer than 320 bytes miss the
