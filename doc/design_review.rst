@@ -238,12 +238,12 @@ are listed below.
    * - A12
      - The out-of-order return of payload rows (Coalinga-FC2 Microarchitecture, sections 3.1 and 3.5) was worked through these cases: a cut-through frame stopped by a quiesce, a discarded frame, a burst with a write error, ring frames, held and dropped frames, frames with no payload that share a handle, a last burst cut at the known-row bound, and two frames ended by one record. Each row returned exactly once. Nothing in the RTL stops the ingress from taking a slot again before the release walk has read its row, which would return a row in use and lose another. By count this cannot happen (Coalinga-FC2 Microarchitecture, section 3.1). The row map is read in the cycle of the fetch, through a 1,024:1 multiplexer on the payload read address.
      - low
-     - The row checker fails a slot taken again before its row was returned and a row returned twice for one slot (Coalinga-FC2 Verification, section 3). The bound rests on the 14-frame waiting limit and is not enforced in the RTL. Before placement the map read stays within the 2.6 ns aim (`make synth`).
+     - The row checker fails a slot taken again before its row was returned and a row returned twice for one slot (Coalinga-FC2 Verification, section 3). The bound rests on the 14-frame waiting limit and is not enforced in the RTL. Before placement the map read stays within the 2.6 ns aim (``make synth``).
      - rx_default, rx_small, rx_asap7 (early-return phase) and every top-level test, with the row checker bound
    * - A13
      - The record of accepted bytes (Interface Specification, section 10.2) was worked through every rejection of a cut-through frame (too long, past the buffer, bad CRC, offset, ring full), overlapping and adjacent spans, offsets near the top of the 32-bit range, a timeout, a parked sequence and an ESB row taken by a new exchange. One case let a rejected frame write a byte accepted before it: with two sequences of an exchange open, a frame of one placed below that sequence's first frame (without relative offset, or at its Parameter after a SEQ_CNT gap) stayed out of the record, and a rejected cut-through frame of the other wrote over it. The record adds 98 bits to the ESB row and 64 to the SSB row, and its update adds load to the accept decision of the end pass, which is the worst path of the tracker.
      - high
-     - A middle frame of a place marked as lying above the island whose offset lies below the island clears the mark and writes the ESB, so the other sequence's frames are held while it stays open. The test compares held registers only. The write is a fourth context access of that frame, over the target of three, and is listed as a known issue. The wider ESB row is built from fakeram7_2048x39 macros. Before placement the tracker meets the period with 234 endpoints past the 2.6 ns aim (`make synth`), which is listed as a known issue.
+     - A middle frame of a place marked as lying above the island whose offset lies below the island clears the mark and writes the ESB, so the other sequence's frames are held while it stays open. The test compares held registers only. The write is a fourth context access of that frame, over the target of three, and is listed as a known issue. The wider ESB row is built from fakeram7_2048x39 macros. Before placement the tracker meets the period with 234 endpoints past the 2.6 ns aim (``make synth``), which is listed as a known issue.
      - top_fence_below_first, top_fence_reject_over_accepted, top_cut_reject_overwrite and its ``top_mid_`` and ``top_min_`` forms, top_order_overlap, tracker_directed
    * - A14
      - The lead of the transmit frame builder was checked for a frame that never leaves: reserved rows are written even when their read returns an error, a dropped frame waits for its own rows, and a reset context leaves both counts consistent, so the lead is reached or the reads drain. The lead is armed again after any cycle with no frame record queued, so a one-frame response that follows a stream of other exchanges waits for the whole lead (Coalinga-FC2 Microarchitecture, section 3.12.5).
